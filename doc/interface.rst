@@ -1,0 +1,1402 @@
+Nagpur-BF interface specification
+#################################
+
+Nagpur-BF forms beams from 16 dual-polarization antennas and adds them to the
+partial beams of the chip upstream. One chip has 32 antenna-polarization inputs
+(AP, numbered ``p = 2a + pol`` for antenna ``a`` and polarization ``pol``, with
+``pol = 0`` for X) and 128 beam lanes. Up to 16 chips form a chain. The head
+starts the sums, each middle chip adds its own, and the tail requantizes the
+station beams and sends them to an Ethernet MAC as beam packets. A chip on its
+own has the single role, which is head and tail at once.
+
+This document specifies everything that can be seen at the ports and
+registers, with every number and rounding rule that a reference model needs.
+Where two requests can meet on one resource, the outcome is given in
+`Concurrent requests`_.
+
+Notation
+========
+
+All arithmetic is on two's-complement integers. ``x >>> s`` is an arithmetic
+shift right (a floor division by ``2^s``). Two helper functions are used
+throughout:
+
+* ``rnd_s(x) = (x + 2^(s-1)) >>> s``, which rounds to nearest with ties towards
+  plus infinity.
+* ``sat_w(x)`` clamps ``x`` to ``[-2^(w-1), 2^(w-1) - 1]``.
+
+A value "modulo its width" wraps as a register of that width does. Field
+``[m:n]`` of a vector means bits ``m`` down to ``n``, bit 0 being the least
+significant. Multi-byte fields are little-endian.
+
+Clocks, resets and ports
+========================
+
+There are three clock domains, each with its own synchronous active-low reset.
+
+.. list-table:: Clock domains
+   :header-rows: 1
+
+   * - Domain
+     - Clock, reset
+     - Frequency
+     - Contents
+   * - core
+     - ``i_clk``, ``i_rst_n``
+     - 360 MHz
+     - beamformer, model engine, aligner, tail, control, both AXI slaves
+   * - link receive
+     - ``i_rx_clk``, ``i_rx_rst_n``
+     - 390.625 MHz
+     - receive lane logic
+   * - link transmit
+     - ``i_tx_clk``, ``i_tx_rst_n``
+     - 390.625 MHz
+     - transmit lane logic
+
+.. list-table:: Ports of ``ngp_top``
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Domain
+     - Meaning
+   * - ``i_clk``, ``i_rst_n``
+     - in
+     - 1
+     - core
+     - core clock and reset
+   * - ``i_rx_clk``, ``i_rx_rst_n``
+     - in
+     - 1
+     - rx
+     - link receive clock and reset
+   * - ``i_tx_clk``, ``i_tx_rst_n``
+     - in
+     - 1
+     - tx
+     - link transmit clock and reset
+   * - ``i_sync``
+     - in
+     - 1
+     - core
+     - timebase load strobe
+   * - ``o_irq``
+     - out
+     - 1
+     - core
+     - interrupt, OR of the enabled status bits
+   * - ``i_in_tvalid``, ``o_in_tready``
+     - in, out
+     - 1
+     - core
+     - input stream handshake
+   * - ``i_in_tdata``
+     - in
+     - 512
+     - core
+     - one sample of all 32 APs
+   * - ``i_in_tuser``
+     - in
+     - 80
+     - core
+     - timestamp and antenna flags
+   * - ``i_in_tlast``
+     - in
+     - 1
+     - core
+     - last beat of an input frame
+   * - ``o_out_tvalid``, ``i_out_tready``
+     - out, in
+     - 1
+     - core
+     - beam packet stream handshake
+   * - ``o_out_tdata``
+     - out
+     - 512
+     - core
+     - beam packet beat
+   * - ``o_out_tlast``
+     - out
+     - 1
+     - core
+     - last beat of a packet
+   * - ``i_rx_data``
+     - in
+     - 4 x 128
+     - rx
+     - receive lane words, lane ``l`` in ``[128l+127:128l]``
+   * - ``i_rx_ctrl``
+     - in
+     - 4
+     - rx
+     - control bit of each lane word
+   * - ``i_rx_valid``
+     - in
+     - 4
+     - rx
+     - a lane word is present on lane ``l``
+   * - ``o_tx_data``, ``o_tx_ctrl``, ``o_tx_valid``
+     - out
+     - 4 x 128, 4, 4
+     - tx
+     - transmit lane words, same layout
+   * - ``i_regs_*``, ``o_regs_*``
+     - 
+     - 
+     - core
+     - AXI4-Lite register slave, 16-bit address, 32-bit data
+   * - ``i_tbl_*``, ``o_tbl_*``
+     - 
+     - 
+     - core
+     - AXI4 model-table slave, 16-bit address, 64-bit data, 4-bit IDs
+
+The AXI4-Lite slave has the channels ``aw`` (``awaddr``, ``awprot``),
+``w`` (``wdata``, ``wstrb``), ``b`` (``bresp``), ``ar`` (``araddr``,
+``arprot``) and ``r`` (``rdata``, ``rresp``), each with ``valid`` and
+``ready``. Inputs are named ``i_regs_<signal>`` and outputs
+``o_regs_<signal>``. The AXI4 slave adds ``awid``, ``awlen``, ``awsize``,
+``awburst``, ``wlast``, ``bid``, ``arid``, ``arlen``, ``arsize``,
+``arburst``, ``rid`` and ``rlast`` under the prefix ``tbl``. Lock, cache,
+QoS and region signals are not present. ``awprot`` and ``arprot`` are ignored.
+
+No port accepts a transfer while the logic behind it is in reset. While
+``i_rst_n`` is low, ``o_in_tready``, every AXI ready, ``o_out_tvalid`` and
+every AXI response valid are low. While ``i_tx_rst_n`` is low,
+``o_tx_valid`` is low. While ``i_rx_rst_n`` is low the receive lanes are
+ignored. In the first cycle after a reset ends, every port of that domain
+accepts transfers as in any other cycle.
+
+Time, modes and the schedule
+============================
+
+Ticks and the timebase
+----------------------
+
+Time is counted in ticks, one per core cycle. The 64-bit timebase ``TB`` is
+loaded and then advances by one every core cycle. Software writes the load
+value to ``TB_LOAD`` and sets ``TB_ARM``. In the first cycle in which
+``i_sync`` is high while the load is armed, the load happens: ``TB`` reads
+``TB_LOAD`` in the next cycle and ``TB_LOAD + 1`` in the one after. The arm
+is then cleared and ``STATUS.TB_RUNNING`` is set. A load while the timebase
+is running is allowed and restarts the datapath as described in
+`Starting and stopping`_. Every chip of a chain sees the same ``i_sync``
+cycle, so all chips agree on the tick.
+
+Every timestamp in the design is a tick: input timestamps, switch ticks,
+epochs, link frame headers and beam packet headers.
+
+Modes
+-----
+
+The mode code ``m`` (0 to 3) sets ``N = 2^m`` core cycles per sample. In mode
+``N`` a sample starts on every tick that is a multiple of ``N``, and its
+timestamp is that tick. Each lane serves ``N`` beams, one per cycle. The
+cycle within the sample, ``j = t mod N``, is the lane context, and beam
+``b = 4j + s`` is served by slot ``s`` (0 to 3). So there are ``4N`` beams
+per polarization.
+
+.. list-table:: Modes
+   :header-rows: 1
+
+   * - Mode code
+     - N
+     - Sample rate
+     - Beams per polarization
+   * - 0
+     - 1
+     - 360 Msps
+     - 4
+   * - 1
+     - 2
+     - 180 Msps
+     - 8
+   * - 2
+     - 4
+     - 90 Msps
+     - 16
+   * - 3
+     - 8
+     - 45 Msps
+     - 32
+
+.. list-table:: Units of time
+   :header-rows: 1
+
+   * - Unit
+     - Ticks
+     - Alignment
+     - Used for
+   * - sample
+     - N
+     - multiple of N
+     - one input beat, one branch filter step
+   * - block
+     - 64N
+     - multiple of 64N
+     - delay and weight updates, table switches
+   * - frame
+     - 64
+     - multiple of 64
+     - link frames, skew buffer slots, beam packets
+   * - epoch
+     - 
+     - multiple of 512
+     - mode changes and staged settings
+
+A frame is numbered by its first tick, so frame ``f`` covers ticks ``f`` to
+``f + 63`` (``f`` a multiple of 64). A row is the 8 sums that the adder trees
+produce for one tick (4 slots by 2 polarizations). Frame ``f`` holds the rows
+of its 64 ticks, which are ``64/N`` samples of ``4N`` beams.
+
+The schedule
+------------
+
+Processing is locked to the timebase, not to input arrival. Every unit in the
+core handles data tagged with the tick it belongs to and schedules by that tag,
+never by the live timebase, so a block or frame boundary means the same sample
+everywhere. No unit in the core waits for data or stalls. A sample that has not
+arrived in time is processed as missing. The latency from the timebase to every
+unit is a design constant, and every chip of a chain emits frame ``f`` in the
+same cycle.
+
+Epochs and staged settings
+--------------------------
+
+The mode, the coarse delays, the Farrow coefficients and the tail scales are
+staged settings. Each has an active value and a shadow register. Software
+writes the shadows, writes the epoch tick ``E`` to ``EPOCH`` and then writes
+``EPOCH_ARM``. From then on the epoch is pending (``STATUS.EPOCH_PENDING``).
+Every unit uses the shadow value for data tagged ``E`` or later and the active
+value for earlier data. The epoch stops being pending when the row tagged
+``E`` has passed the tail scaling stage, which is the last stage to use a staged
+setting. At that moment every active value takes its shadow value.
+
+While an epoch is pending, writes to shadow registers and to ``EPOCH`` and
+``EPOCH_ARM`` are refused with SLVERR and change nothing, because the tail of
+a long chain reaches tag ``E`` thousands of cycles after the timebase passes
+``E`` and a shadow changed in between would be used for part of the data.
+
+An arm is refused with SLVERR, and nothing changes, unless all of these hold
+when it is written: the timebase is running, ``E`` is a multiple of 512,
+``E >= TB + 2048``, and no epoch is pending. The margin of 2048 ticks covers
+the input lead of up to 256 samples in mode 3, because input for the new mode
+arrives before the epoch tick.
+
+While the timebase is not running (after a core reset and before the first
+load), a write to a shadow register also sets the active value. This is how
+the chip is configured before it starts.
+
+At an epoch the input history is restarted. Input samples stamped before ``E``
+read as missing from ``E`` on, and every branch filter tap and history window
+entry that holds a sample stamped before ``E`` is flagged. The model tables are
+rebased, as described in `Table time`_.
+
+Starting and stopping
+---------------------
+
+``CTRL.ENABLE`` starts the datapath. Role and chain position may only be
+changed while ``ENABLE`` is 0. When ``ENABLE`` is 1 and the timebase is
+running, the datapath is running from the start tick
+
+``T_START = 512 * (floor(T / 512) + 3)``
+
+where ``T`` is the value of ``TB`` in the first cycle in which both hold
+(after a write that sets ``ENABLE``, or after a timebase load). Rows are
+produced for ticks ``t >= T_START`` only, and the first frame out is frame
+``T_START``. The start acts as an epoch with the mode in force. Input samples
+stamped before ``T_START`` read as missing, the filter history is flagged, and
+the tables are rebased to ``T_START``.
+
+Clearing ``ENABLE`` stops the datapath at once. A frame that was not complete
+at the aligner output is never emitted, on the link or as a beam packet.
+Clearing ``ENABLE`` does not reset registers, counters, tables or the
+timebase. A timebase load while running stops the datapath and starts it
+again with a new ``T_START`` from the loaded value.
+
+Input stream
+============
+
+One beat of the 512-bit input stream carries one sample of all 32 APs.
+
+.. list-table:: Input beat
+   :header-rows: 1
+
+   * - Field
+     - Bits
+     - Meaning
+   * - I of AP ``p``
+     - ``TDATA[16p+7:16p]``
+     - signed 8-bit
+   * - Q of AP ``p``
+     - ``TDATA[16p+15:16p+8]``
+     - signed 8-bit
+   * - timestamp
+     - ``TUSER[63:0]``
+     - tick of the frame's first beat, valid on that beat only
+   * - flags
+     - ``TUSER[79:64]``
+     - bit ``64+a`` flags antenna ``a`` (both polarizations), every beat
+   * - last
+     - ``TLAST``
+     - last beat of an input frame
+
+An input frame is the run of beats from the first beat after reset or after a
+``TLAST`` beat, up to and including the next ``TLAST`` beat. A frame may have
+any length. ``o_in_tready`` is high in every cycle outside core reset, so the
+source is never stalled. Input is accepted but discarded (no counter moves)
+while the timebase is not running or ``ENABLE`` is 0.
+
+The stride of a frame is the ``N`` in force at its timestamp ``ts``: the
+pending epoch's mode if an epoch is pending and ``ts >= E``, and the active
+mode otherwise. Beat ``k`` of the frame is stamped ``s_k = ts + k*N``.
+
+The checks below are made on each beat when it is accepted, with ``T`` the
+value of ``TB`` in that cycle. They are applied in this order, and each beat is
+counted in exactly one counter or written.
+
+.. list-table:: Input checks
+   :header-rows: 1
+
+   * - Check
+     - Outcome
+     - Counter, interrupt bit
+   * - ``ts`` is not a multiple of the frame's ``N``
+     - every beat of the frame dropped
+     - ``CNT_IN_TS``, ``IN_TS``
+   * - an epoch is pending, ``ts < E`` and ``s_k >= E`` (frame straddles the
+       epoch)
+     - this beat dropped
+     - ``CNT_IN_TS``, ``IN_TS``
+   * - ``s_k < T``
+     - late, dropped
+     - ``CNT_IN_LATE``, ``IN_LATE``
+   * - the beat leads ``T`` by 256 samples or more
+     - early, dropped
+     - ``CNT_IN_EARLY``, ``IN_EARLY``
+   * - otherwise
+     - written to the coarse delay buffers
+     - 
+
+The lead of a beat is counted in buffer entries, which are samples of the
+mode in force at each stamp. Normally it is ``(s_k - T) / N``. While an epoch
+``E`` is pending and ``T < E <= s_k``, it is
+``ceil((E - T) / N_old) + (s_k - E) / N_new``, with the modes before and after
+the epoch. A source whose lead is constant in time, up to 255 ticks, therefore
+never gets an early beat at a mode change. The stride and timestamp of a frame
+are fixed at its first beat, also when that beat is discarded.
+
+Per-AP power and per-antenna flag counts are taken over written beats. Each
+AP accumulates ``I^2 + Q^2`` over ``PWR_SAMPLES`` written beats, then copies
+the sum to its ``POWER`` register and starts again. Each antenna counts the
+written beats that carry its flag in ``FLAGCNT``.
+
+Coarse delay
+------------
+
+Each antenna has a buffer of 512 samples (both polarizations, the flag and a
+tag), so that 256 samples cover the coarse delay ``d`` (0 to 255 samples) and
+256 cover the input lead. The delay in force for tick ``t`` is staged like every
+other setting. On each sample tick ``t`` the read side fetches, for each
+antenna, the sample stamped ``t - N*d``. It is missing when any of these holds:
+
+* no beat with that stamp was written since the last core reset,
+* a later beat has reused its entry (the entry's tag does not match),
+* the stamp is earlier than the epoch or start tick in force for ``t``.
+
+A missing sample enters the branch filters with value 0 and its flag set, and
+increments ``CNT_UNDERRUN`` once per antenna. A sample that was written and was
+neither late nor early is never missing because of the buffer size, in every
+mode and across every epoch. This holds because the buffer index continues
+across an epoch. Entry ``i(s) = (I_E + (s - E) / N) mod 512`` holds stamp
+``s``, where ``I_E`` is the index that the old mode would have given to tick
+``E``.
+
+Branch filters
+==============
+
+Each AP has four complex 8-tap branch filters sharing one programmable set of
+32 coefficients ``h[r][k]`` (branch ``r`` 0 to 3, tap ``k`` 0 to 7), each an
+18-bit signed value scaled by ``2^-16``. Register ``FARROW[8r + k]`` holds
+``h[r][k]``. On each sample tick ``t`` the filter of AP ``p`` takes the new
+sample ``x(t)`` and computes, for I and Q separately,
+
+``v_r(t) = sat_20( rnd_8( sum_{k=0..7} h[r][k] * x(t - k*N) ) )``
+
+with the coefficient set in force at ``t``. The flag of the result is the OR of
+the flags of the eight samples ``x(t - k*N)``. Taps that hold a sample stamped
+before the epoch or start tick in force at ``t`` are flagged.
+
+The reset coefficient set is the cubic Farrow interpolator of the reference
+thesis (Minimum Symbol Error Rate Timing Recovery System, figure 3.3), placed
+on the centre taps 2 to 5 with zeros elsewhere. Each value is
+``round(2^16 * c)`` of the exact fraction.
+
+.. list-table:: Reset coefficients ``h[r][k]`` (taps 0, 1, 6 and 7 are zero)
+   :header-rows: 1
+
+   * - Branch
+     - Tap 2
+     - Tap 3
+     - Tap 4
+     - Tap 5
+   * - 0
+     - 0
+     - 65536
+     - 0
+     - 0
+   * - 1
+     - -21845
+     - -32768
+     - 65536
+     - -10923
+   * - 2
+     - 32768
+     - -65536
+     - 32768
+     - 0
+   * - 3
+     - -10923
+     - 32768
+     - -32768
+     - 10923
+
+With these values the Horner sum of the lanes interpolates between the samples
+``x(t - 3N)`` and ``x(t - 4N)``. A ``mu`` of 0 gives ``x(t - 3N)``, and a
+``mu`` near 1 moves towards ``x(t - 4N)``. The output is delayed by
+``3 + mu`` samples from the newest sample.
+
+History window
+--------------
+
+Each AP keeps its last 32 filter results in a history window. Entry ``w[i]``
+(``i`` 0 to 31) is the result for the sample ``i`` samples older than the
+newest sample. An entry that belongs to a sample stamped before the epoch or
+start tick in force is flagged.
+
+Delay model and tables
+======================
+
+Per antenna-beam pair the active table holds a delay polynomial
+``tau(u) = c0 + c1*u + c2*u^2`` in samples and a fringe phase
+``phi(u) = p0 + p1*u`` in turns, where ``u`` counts samples from the table
+time origin. Per AP it holds a complex calibration gain.
+
+.. list-table:: Table entry formats
+   :header-rows: 1
+
+   * - Field
+     - Width
+     - Format
+     - Unit
+   * - ``c0``
+     - 32
+     - signed
+     - ``2^-16`` sample
+   * - ``c1``
+     - 32
+     - signed
+     - ``2^-40`` sample per sample
+   * - ``c2``
+     - 32
+     - signed
+     - ``2^-60`` sample per sample squared
+   * - ``p0``
+     - 32
+     - unsigned
+     - ``2^-32`` turn
+   * - ``p1``
+     - 32
+     - signed
+     - ``2^-46`` turn per sample
+   * - gain I, Q
+     - 16, 16
+     - signed
+     - ``2^-14``
+
+Table memory map
+----------------
+
+The AXI4 slave addresses only the inactive bank. Pair ``q = 32a + b``
+(antenna ``a``, beam ``b`` 0 to 31) has four 64-bit words at byte address
+``32q``.
+
+.. list-table:: Table address map
+   :header-rows: 1
+
+   * - Address
+     - Bits 31 to 0
+     - Bits 63 to 32
+   * - ``0x0000 + 32q``
+     - ``c0``
+     - ``c1``
+   * - ``0x0008 + 32q``
+     - ``c2``
+     - ``p0``
+   * - ``0x0010 + 32q``
+     - ``p1``
+     - reserved
+   * - ``0x0018 + 32q``
+     - reserved
+     - reserved
+   * - ``0x4000 + 8p``
+     - gain of AP ``p``, I in ``[15:0]``, Q in ``[31:16]``
+     - reserved
+
+Reserved fields read as zero and ignore writes. An address at or above
+``0x4100`` answers DECERR. The slave takes INCR and FIXED bursts of any
+length with ``size`` 3 (8 bytes), several IDs, and reads and writes at once.
+A write with a ``wstrb`` other than all ones, or a burst with another
+``size``, answers SLVERR and writes nothing. A write while a table switch is
+pending answers SLVERR and writes nothing, because the inactive bank is the one
+armed to become active. Reads are always answered OKAY from the inactive bank.
+Responses for one ID come in order. Every beat of a burst gets its own error
+decision, and a write burst's response is the worst of its beats.
+
+Table switches
+--------------
+
+After a core reset there is no valid table, and every lane contributes zero.
+Software writes the inactive bank, writes the switch tick to ``SWITCH`` and
+writes ``SWITCH_ARM``. Let ``B0`` be the first block boundary at or after the
+switch tick. The switch lands at ``B0`` if the arm was written while
+``TB <= B0 - 64*N' - 64``, where ``N'`` belongs to the block before ``B0``.
+Otherwise it lands at the first later block boundary ``B`` for which the arm
+was written while ``TB <= B - 64*N' - 64``, and ``IRQ_STATUS.SWITCH_LATE`` is
+set. From the block at which it lands, the new bank is active and valid. The
+switch stops being pending (``STATUS.SWITCH_PENDING``) before the block at
+which it lands, once the engine has started evaluating that block. From then
+on the AXI4 slave addresses the other bank. An arm while a switch is pending is
+refused with SLVERR and the pending switch stays.
+
+Table time
+----------
+
+The table time origin ``T_REF`` of a block ``B`` is the latest of the block
+at which the active bank landed, the last epoch and the start tick, at or
+before ``B``. A late switch is therefore rebased to the block where it landed.
+A switch that lands before the start tick makes its bank active from that
+block, and the start tick then rebases it. Let ``kB = (B - T_REF) / (64N)`` count blocks from the origin.
+The delay state in units of ``2^-48`` sample and the phase state in units of
+``2^-40`` turn are, with every product taken exactly,
+
+* ``tau(k) = (c0 << 32) + k*(c1 << 14) + k^2 * c2``, modulo ``2^64``,
+* ``delta(k) = (c1 << 14) + (2k + 1) * c2``, modulo ``2^64``,
+* ``phi(k) = (p0 << 8) + k*p1``, modulo ``2^40``.
+
+These equal ``tau`` and ``phi`` at ``u = 64k``. The engine computes them by
+exact forward differences, ``tau(k+1) = tau(k) + delta(k)``,
+``delta(k+1) = delta(k) + 2*c2`` and ``phi(k+1) = phi(k) + p1``, and takes the
+first value it needs for a pair from the closed form, at ``k = 0`` or
+``k = 1``.
+
+Engine schedule and valid tables
+--------------------------------
+
+During block ``B'`` the engine evaluates, one pair per cycle, the pairs of the
+next block ``B`` in the order ``q = 64j + 4a + s`` (context first, then
+antenna, then slot). It evaluates the first ``64N'`` of the ``64N`` pairs of
+``B``. A pair of block ``B`` has a valid table when a bank is active for ``B``
+and the pair was evaluated. Pairs are skipped only at an epoch that raises
+``N``. The first block at the start tick skips none, because the block before
+it is taken in the same mode. For example, from mode 0 to mode 3 only context 0 (beams 0 to 3) is
+valid in the first new block, and beams 4 to 31 contribute zero with count
+zero in that block. A pair skipped in block ``B`` starts in the next block
+from the closed form at ``k = 1``.
+
+Values sent to the lanes
+------------------------
+
+For each valid pair of block ``B`` the engine sends:
+
+* the start offset ``k0 = sat_8(tau >>> 48)`` and the start residue
+  ``r0 = tau[47:16]`` (32 bits, unsigned),
+* the decrement ``w = (-delta) >>> 22``, wrapped to 32 bits (signed),
+* the phase ``theta = phi[39:16]`` (24 bits),
+* the weights ``WX`` and ``WY`` from the phasor unit.
+
+Phasor
+======
+
+The phasor unit turns ``theta`` into an 18-bit cosine and sine with a
+16-stage CORDIC in rotation mode, exactly as follows.
+
+1. Quadrant ``qd = theta[23:22]``, and ``z0 = theta[21:0]`` as a positive
+   26-bit value (units of ``2^-24`` turn, ``0 <= z0 < 2^22``).
+2. ``x0 = 159188`` (``round(2^18 / A)`` with ``A`` the CORDIC gain of 16
+   iterations, 1.6467602578...), ``y0 = 0``. ``x`` and ``y`` are 22-bit
+   signed.
+3. For ``i = 0`` to 15: ``d = +1`` if ``z_i >= 0``, else ``-1``;
+   ``x_{i+1} = x_i - d*(y_i >>> i)``, ``y_{i+1} = y_i + d*(x_i >>> i)``,
+   ``z_{i+1} = z_i - d*ATAN[i]``, with
+   ``ATAN[i] = round(2^24 * atan(2^-i) / (2*pi))``.
+4. By quadrant, ``(c, s)`` is ``(x, y)``, ``(-y, x)``, ``(-x, -y)`` or
+   ``(y, -x)`` for ``qd`` 0 to 3, with ``x = x_16`` and ``y = y_16``.
+5. ``cos = sat_18(rnd_2(c))`` and ``sin = sat_18(rnd_2(s))``, scaled by
+   ``2^-16``.
+
+.. list-table:: ``ATAN[i]`` for i = 0 to 15
+   :header-rows: 0
+
+   * - 2097152, 1238021, 654136, 332050, 166669, 83416, 41718, 20860,
+       10430, 5215, 2608, 1304, 652, 326, 163, 81
+
+The weight of AP ``p`` for the pair is the phasor times its gain ``(gr, gi)``:
+
+* ``Wr = sat_18( rnd_14( cos*gr - sin*gi ) )``
+* ``Wi = sat_18( rnd_14( cos*gi + sin*gr ) )``
+
+``WX`` uses the gain of AP ``2a`` and ``WY`` that of AP ``2a + 1``. Weights are
+scaled by ``2^-16``.
+
+Beam lanes
+==========
+
+Lane pair ``(a, s)`` serves antenna ``a`` and slot ``s`` for both
+polarizations. At tick ``t`` it handles context ``j = t mod N``, beam
+``b = 4j + s``, and the sample ``n`` stamped ``t - j``. Let ``B`` be the start
+of the block containing ``t`` and ``mb = (t - j - B) / N`` the sample within
+the block (0 to 63).
+
+Modulo-1 counter
+----------------
+
+Each context runs the decrementing modulo-1 counter of the reference thesis
+(section 3.2). The counter is the 40-bit value ``C`` whose upper 8 bits are the
+signed integer offset and whose lower 32 bits are the residue. At the first
+sample of the block it loads ``C = {k0, r0}``. On each later sample of the
+block it steps ``C <- C - w`` modulo ``2^40``, so ``C(mb) = {k0, r0} - mb*w``.
+A borrow out of the residue steps the offset down and a carry steps it up. The
+offset is ``k = C[39:32]`` (signed) and ``mu = C[31:16]`` (16-bit unsigned,
+scaled by ``2^-16``).
+
+Contribution
+------------
+
+The lane pair contributes for the sample only when the pair has a valid table
+for ``B``, ``-15 <= k <= 15``, and the window entry ``w[16 + k]`` of its
+antenna is not flagged. A pair with a valid table and ``k`` outside that range
+is clamped. ``CNT_CLAMP`` then increments and ``IRQ_STATUS.CLAMP`` is set, once
+per lane pair and cycle. The flag is the same for both polarizations. A lane pair that does not
+contribute adds zero to both sums and is not counted.
+
+For each polarization the lane reads the entry ``w[16 + k]`` of AP
+``p = 2a + pol`` and evaluates Horner in ``mu``, for I and Q separately:
+
+* ``a3 = v3``
+* ``a2 = sat_20( v2 + rnd_16(a3 * mu) )``
+* ``a1 = sat_20( v1 + rnd_16(a2 * mu) )``
+* ``y = sat_20( v0 + rnd_16(a1 * mu) )``
+
+and applies the weight ``W`` of its polarization:
+
+* ``zr = sat_16( rnd_17( yr*Wr - yi*Wi ) )``
+* ``zi = sat_16( rnd_17( yr*Wi + yi*Wr ) )``
+
+The lane output is scaled so that one unit of input with unit gain gives 128.
+Centre entry 16 and the default coefficients give every beam a fixed delay of
+19 samples plus its coarse delay and ``tau``.
+
+Adder trees and rows
+====================
+
+For each slot ``s`` and polarization, the row sum at tick ``t`` is the sum of
+the 16 antennas' contributions, a 24-bit two's-complement value, and the
+count ``cnt_s(t)`` is the number of contributing lane pairs (0 to 16). Because
+every contribution fits 16 bits and a chain has at most 256 antennas, no sum
+in the design can overflow. Every sum is a plain modular 24-bit addition.
+
+Frame ``f`` carries, per beam ``b``, the count sum ``CS_b``, which is the sum
+of ``cnt_s(t)`` over the ticks ``t`` of the frame with ``4*(t mod N) + s = b``.
+It is at most ``64 * 256`` over a chain and is carried in 15 bits. Beams
+``4N`` and above have count sum 0.
+
+Frame ``f`` has the input-missing flag when any coarse delay read on a sample
+tick of the frame returned a missing sample.
+
+Reduction aligner
+=================
+
+The aligner emits one row every cycle, a fixed hold ``H = 256 * P`` cycles
+after the row left the adder trees, where ``P`` is the chain position
+(``CTRL.POSITION``, 0 to 15). In the head and single roles ``P`` must be 0 and
+rows pass straight through. In the middle and tail roles local rows wait in
+the skew buffer.
+
+Upstream frames are committed into a six-frame upstream buffer by the link
+receiver. When the readout of local frame ``f`` starts, the aligner examines
+the oldest committed upstream frame. A frame committed in the first cycle of
+the readout or later is not seen by that readout.
+
+.. list-table:: Matching at readout
+   :header-rows: 1
+
+   * - Oldest committed upstream frame
+     - Outcome
+     - Counter
+   * - stamped earlier than ``f``
+     - discarded as stale, the next one is examined
+     - ``CNT_UP_STALE``
+   * - stamped later than ``f + 384``
+     - discarded, the next one is examined
+     - ``CNT_UP_STALE``
+   * - stamped ``f``, same mode
+     - added to frame ``f``
+     - ``CNT_UP_MATCH``
+   * - stamped ``f``, other mode
+     - discarded, ``f`` goes out local-only with the upstream-missing flag
+     - ``CNT_UP_MODE``, ``CNT_UP_MISSING``
+   * - stamped ``f + 64`` to ``f + 384``, or none
+     - kept, ``f`` goes out local-only with the upstream-missing flag
+     - ``CNT_UP_MISSING``
+
+When frames are added, each row's sums are added modulo ``2^24``, the count sums
+are added, the flags are ORed and the number of chips summed is the upstream's
+plus one. A local-only frame has chips summed 1. The far-future rule stops a
+frame stamped by a wrong timebase from blocking the buffer until time catches
+up, so a bad upstream frame costs only its own contribution.
+``STATUS.UP_STALE`` is set while at least 8 of the last 16 readouts discarded a
+stale frame, which points to a wrong position setting.
+
+Link
+====
+
+Lane words
+----------
+
+A column is 512 bits sent in one link cycle, lane ``l`` carrying bits
+``[128l+127:128l]``. Each lane word has a control bit. A lane word with control
+bit 1 is decoded as below. A control word that matches neither form is treated
+as a data word.
+
+.. list-table:: Control words
+   :header-rows: 1
+
+   * - Word
+     - Bits
+   * - IDLE
+     - ``[7:0] = 0x07``, all other bits 0
+   * - ALIGN
+     - ``[7:0] = 0x78``, ``[15:8]`` lane index, ``[23:16]`` sequence number,
+       ``[31:24]`` the sequence number inverted, all other bits 0
+
+An ALIGN column carries the same sequence number on all four lanes. The
+transmitter increments the sequence number, modulo 256, for every ALIGN
+column it sends.
+
+Frames
+------
+
+A frame is one ALIGN column and 50 data columns: the header, 48 payload columns
+and the trailer.
+
+.. list-table:: Header column
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - ``[63:0]``
+     - frame timestamp ``f``
+   * - ``[65:64]``
+     - mode code
+   * - ``[70:66]``
+     - chips summed (1 to 16)
+   * - ``[71]``
+     - upstream missing
+   * - ``[72]``
+     - input missing
+   * - ``[76:73]``
+     - position of the sending chip
+   * - ``[511:77]``
+     - zero
+
+Row ``r`` of the frame (tick ``f + r``) holds, for element ``e = 2s + pol``,
+the I sum in ``[48e+23:48e]`` and the Q sum in ``[48e+47:48e+24]`` of its 384
+bits. Rows ``4g`` to ``4g + 3`` are packed into payload columns ``3g`` to
+``3g + 2``. Row ``4g + i`` takes bits ``[384i+383:384i]`` of the 1536-bit
+group, and payload column ``3g + c`` is bits ``[512c+511:512c]`` of the group.
+
+The trailer holds the count sum of beam ``b`` in ``[15b+14:15b]`` (``b`` 0 to
+31) and the CRC in ``[511:480]``. The CRC is the standard CRC-32 (as
+``zlib.crc32`` computes it) over the bytes of the header, the 48 payload
+columns and the first 60 bytes of the trailer, each column sent as its bytes
+0 to 63, byte ``k`` being bits ``[8k+7:8k]``. The CRC value is placed with its
+least significant byte in bits ``[487:480]``.
+
+Transmitter
+-----------
+
+Aligner rows go through a 4-to-3 gearbox into a clock-crossing FIFO of at least
+two frames. The framer starts a frame only when the whole frame is in the FIFO
+and sends it back to back. When it has no frame it sends IDLE columns, and an
+ALIGN column at least every 64 link cycles. A frame that does not fit in the
+FIFO is dropped whole and counted (``CNT_TX_DROP``, ``TX_DROP``). A frame cut by
+a reset on either side is never sent. Nothing pushes back on the aligner.
+The transmitter sends frames in the head and middle roles only. In the other
+roles it sends IDLE and ALIGN columns.
+
+Receiver
+--------
+
+Each lane writes its non-IDLE words into a lane FIFO of 128 words, so a PCS
+that inserts or deletes idles does not disturb alignment. A column is taken
+when all four lane FIFOs hold a word. While searching, a lane whose head is not
+ALIGN is popped on its own. When all heads are ALIGN but the sequence numbers
+differ, the lanes that are behind, compared within a window of 128 modulo 256,
+are popped, until all four heads are ALIGN with the same sequence number. Then
+the receiver is aligned. A lane FIFO that overflows is flushed and counted
+(``CNT_RX_LANE_OVF``), and the search goes on. A column in which some but not
+all heads are ALIGN, or in which the sequence numbers differ, while aligned is
+an alignment loss (``CNT_RX_ALIGN``, ``RX_ALIGN``). The frame in progress is
+dropped and the receiver searches again, so a slipped, corrupted or lost word
+on one lane costs the frame it hit. The receiver handles a lane skew of up to 32
+link cycles.
+
+A frame is committed to the upstream buffer only if its CRC is right and its
+header is valid: reserved bits zero, chips summed 1 to 15, and the sender's
+position one less than this chip's. Otherwise its space is released and the
+error is counted (``CNT_RX_CRC``, ``RX_CRC``). A frame that finds the upstream
+buffer full is dropped and counted (``CNT_UP_FULL``). The receiver works in the
+middle and tail roles and ignores the lanes in the others.
+
+Tail output
+===========
+
+Rows from the aligner are scaled per beam and polarization. Register
+``TAIL_SCALE[2b + pol]`` holds the multiplier ``M`` (16-bit unsigned, bits
+``[15:0]``) and the shift ``R`` (0 to 31, bits ``[20:16]``), staged at epochs.
+For each 24-bit sum ``S`` (I and Q separately) the output is
+
+``o = sat_8( rnd_R(S * M) )``, with ``rnd_0(x) = x``.
+
+An output sample saturates when its I or its Q saturates, and the saturation
+counter ``SAT_CNT[2b + pol]`` then increments by one. Scaling and saturation
+counting happen in the single and tail roles only.
+
+Each frame becomes one beam packet of 18 beats: two header beats and 16
+payload beats. Packets are sent in the single and tail roles only.
+
+.. list-table:: Packet header beat 0
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - ``[31:0]``
+     - magic ``0x4E475042``
+   * - ``[39:32]``
+     - version 1
+   * - ``[41:40]``
+     - mode code
+   * - ``[47:42]``
+     - zero
+   * - ``[52:48]``
+     - chips summed
+   * - ``[55:53]``
+     - zero
+   * - ``[56]``
+     - upstream missing
+   * - ``[57]``
+     - input missing
+   * - ``[63:58]``
+     - zero
+   * - ``[67:64]``
+     - chain position of the emitting chip
+   * - ``[127:68]``
+     - zero
+   * - ``[191:128]``
+     - frame timestamp ``f``
+   * - ``[511:192]``
+     - zero
+
+Header beat 1 holds the count sum of beam ``b`` in ``[16b+14:16b]``, with bit
+``16b+15`` zero. Payload beat ``k`` holds rows ``4k`` to ``4k + 3``. Row
+``4k + i`` takes bits ``[128i+127:128i]``, in which element ``e = 2s + pol``
+has the 8-bit I in ``[16e+7:16e]`` and Q in ``[16e+15:16e+8]``. ``o_out_tlast``
+is high on beat 17.
+
+An output FIFO holds at least four packets. A packet is written only if the
+whole packet fits when its first row arrives. Otherwise it is dropped whole,
+``CNT_PKT_DROP`` increments and ``IRQ_STATUS.PKT_DROP`` is set. The beamformer
+never waits for the MAC. ``CNT_PKT_SENT`` counts packets whose last beat was
+accepted.
+
+With the MAC ready and the FIFO empty, the first beat of the packet for frame
+``f`` is presented a constant number of cycles after ``TB`` reaches ``f``, plus
+``H``. That constant is ``OUT_LATENCY`` in `Constants`_.
+
+Registers
+=========
+
+The AXI4-Lite slave has 32-bit registers at word-aligned byte addresses.
+A read or write of an unmapped address answers SLVERR. A write to a read-only
+register answers SLVERR and changes nothing. ``wstrb`` is ignored, and a write
+replaces the whole register. Reserved bits read as zero. Counters are 32 bits,
+wrap at ``2^32`` and are cleared by a core reset only. The input counters,
+``POWER`` and ``FLAGCNT`` count while the timebase runs and ``ENABLE`` is 1.
+The other counters count events of ticks at or after the start tick. The software header ``sw/ngp_regs.h`` defines every address
+and field below.
+
+.. list-table:: Register map
+   :header-rows: 1
+
+   * - Address
+     - Name
+     - Access
+     - Reset
+     - Contents
+   * - ``0x000``
+     - ``ID``
+     - RO
+     - ``0x4E475042``
+     - block identifier
+   * - ``0x004``
+     - ``VERSION``
+     - RO
+     - ``0x00010000``
+     - major in ``[31:16]``, minor in ``[15:0]``
+   * - ``0x008``
+     - ``CTRL``
+     - RW
+     - 0
+     - ``[0]`` ENABLE, ``[3:2]`` ROLE (0 single, 1 head, 2 middle, 3 tail),
+       ``[11:8]`` POSITION
+   * - ``0x00C``
+     - ``STATUS``
+     - RO
+     - 0
+     - ``[0]`` TB_RUNNING, ``[1]`` RUNNING, ``[2]`` TB_ARMED, ``[3]``
+       EPOCH_PENDING, ``[4]`` SWITCH_PENDING, ``[5]`` ACTIVE_BANK, ``[6]``
+       TABLE_VALID, ``[7]`` RX_ALIGNED, ``[8]`` UP_STALE, ``[9]`` RX_IN_RESET,
+       ``[10]`` TX_IN_RESET
+   * - ``0x010``
+     - ``IRQ_STATUS``
+     - W1C
+     - 0
+     - sticky event bits, see `Interrupts`_
+   * - ``0x014``
+     - ``IRQ_ENABLE``
+     - RW
+     - 0
+     - one enable per ``IRQ_STATUS`` bit
+   * - ``0x018``
+     - ``TB_LOAD_LO``
+     - RW
+     - 0
+     - load value ``[31:0]``
+   * - ``0x01C``
+     - ``TB_LOAD_HI``
+     - RW
+     - 0
+     - load value ``[63:32]``
+   * - ``0x020``
+     - ``TB_ARM``
+     - RW
+     - 0
+     - ``[0]`` write 1 to arm the load, reads 1 while armed; writing 0
+       disarms
+   * - ``0x024``
+     - ``TB_LO``
+     - RO
+     - 0
+     - ``TB[31:0]``; reading it captures ``TB[63:32]`` into ``TB_HI``
+   * - ``0x028``
+     - ``TB_HI``
+     - RO
+     - 0
+     - ``TB[63:32]`` as captured by the last ``TB_LO`` read
+   * - ``0x030``
+     - ``EPOCH_LO``
+     - RW, staged
+     - 0
+     - epoch tick ``[31:0]``
+   * - ``0x034``
+     - ``EPOCH_HI``
+     - RW, staged
+     - 0
+     - epoch tick ``[63:32]``
+   * - ``0x038``
+     - ``EPOCH_ARM``
+     - WO
+     - 
+     - write 1 to arm, see `Epochs and staged settings`_; reads 0
+   * - ``0x040``
+     - ``MODE``
+     - RW, staged
+     - 0
+     - ``[1:0]`` mode code (shadow)
+   * - ``0x044``
+     - ``MODE_ACTIVE``
+     - RO
+     - 0
+     - ``[1:0]`` active mode code
+   * - ``0x048``
+     - ``PWR_SAMPLES``
+     - RW
+     - 1024
+     - ``[16:0]`` beats per power integration, 1 to 65536 (0 acts as 1)
+   * - ``0x050``
+     - ``SWITCH_LO``
+     - RW
+     - 0
+     - table switch tick ``[31:0]``
+   * - ``0x054``
+     - ``SWITCH_HI``
+     - RW
+     - 0
+     - table switch tick ``[63:32]``
+   * - ``0x058``
+     - ``SWITCH_ARM``
+     - WO
+     - 
+     - write 1 to arm a table switch; reads 0
+   * - ``0x060``
+     - ``PROBE_SEL``
+     - RW
+     - 0
+     - ``[3:0]`` antenna, ``[5:4]`` slot
+   * - ``0x064``
+     - ``PROBE_TICK_LO``
+     - RW
+     - 0
+     - probe tick ``[31:0]``
+   * - ``0x068``
+     - ``PROBE_TICK_HI``
+     - RW
+     - 0
+     - probe tick ``[63:32]``
+   * - ``0x06C``
+     - ``PROBE_ARM``
+     - WO
+     - 
+     - write 1 to arm the probe; reads 0
+   * - ``0x070``
+     - ``PROBE_STATE``
+     - RO
+     - 0
+     - ``[7:0]`` offset ``k``, ``[8]`` table valid, ``[9]`` clamped, ``[12:10]``
+       context, ``[30]`` armed, ``[31]`` done
+   * - ``0x074``
+     - ``PROBE_MU``
+     - RO
+     - 0
+     - ``[15:0]`` ``mu``
+   * - ``0x078``
+     - ``PROBE_WX_I``
+     - RO
+     - 0
+     - ``[17:0]`` ``WX`` real part, sign-extended
+   * - ``0x07C``
+     - ``PROBE_WX_Q``
+     - RO
+     - 0
+     - ``[17:0]`` ``WX`` imaginary part, sign-extended
+   * - ``0x080``
+     - ``PROBE_WY_I``
+     - RO
+     - 0
+     - ``WY`` real part
+   * - ``0x084``
+     - ``PROBE_WY_Q``
+     - RO
+     - 0
+     - ``WY`` imaginary part
+   * - ``0x100`` to ``0x140``
+     - counters
+     - RO
+     - 0
+     - see `Counters`_
+   * - ``0x200 + 4p``
+     - ``POWER[p]``
+     - RO
+     - 0
+     - last completed power sum of AP ``p`` (saturating at ``2^32 - 1``)
+   * - ``0x280 + 4a``
+     - ``FLAGCNT[a]``
+     - RO
+     - 0
+     - flagged written beats of antenna ``a``
+   * - ``0x300 + 4a``
+     - ``COARSE_DELAY[a]``
+     - RW, staged
+     - 0
+     - ``[7:0]`` coarse delay of antenna ``a`` in samples
+   * - ``0x400 + 4i``
+     - ``FARROW[i]``
+     - RW, staged
+     - reset set
+     - ``[17:0]`` ``h[i/8][i mod 8]``; reads return it sign-extended
+   * - ``0x500 + 4i``
+     - ``TAIL_SCALE[i]``
+     - RW, staged
+     - ``0x00070001``
+     - ``i = 2b + pol``, ``[15:0]`` multiplier, ``[20:16]`` shift
+   * - ``0x600 + 4i``
+     - ``SAT_CNT[i]``
+     - RO
+     - 0
+     - saturated output samples of beam ``b``, polarization ``pol``
+       (``i = 2b + pol``)
+
+Staged registers read back their shadow value. ``FARROW`` writes take bits
+``[17:0]`` and ignore the rest.
+
+Counters
+--------
+
+.. list-table:: Counters
+   :header-rows: 1
+
+   * - Address
+     - Name
+     - Counts
+   * - ``0x100``
+     - ``CNT_IN_LATE``
+     - late input beats
+   * - ``0x104``
+     - ``CNT_IN_EARLY``
+     - early input beats
+   * - ``0x108``
+     - ``CNT_IN_TS``
+     - beats dropped for a bad timestamp or an epoch straddle
+   * - ``0x10C``
+     - ``CNT_UNDERRUN``
+     - missing samples, per antenna and sample
+   * - ``0x110``
+     - ``CNT_CLAMP``
+     - clamped offsets, per lane pair and cycle
+   * - ``0x114``
+     - ``CNT_RX_CRC``
+     - frames with a CRC or header error
+   * - ``0x118``
+     - ``CNT_RX_ALIGN``
+     - receiver alignment losses
+   * - ``0x11C``
+     - ``CNT_RX_LANE_OVF``
+     - lane FIFO overflows
+   * - ``0x120``
+     - ``CNT_UP_MISSING``
+     - local-only frames sent with the upstream-missing flag
+   * - ``0x124``
+     - ``CNT_UP_STALE``
+     - stale and far-future upstream frames discarded
+   * - ``0x128``
+     - ``CNT_UP_FULL``
+     - upstream frames dropped on a full buffer
+   * - ``0x12C``
+     - ``CNT_UP_MODE``
+     - upstream frames dropped for a mode mismatch
+   * - ``0x130``
+     - ``CNT_UP_MATCH``
+     - upstream frames added
+   * - ``0x134``
+     - ``CNT_TX_DROP``
+     - frames dropped by the transmitter
+   * - ``0x138``
+     - ``CNT_PKT_DROP``
+     - beam packets dropped at the tail
+   * - ``0x13C``
+     - ``CNT_PKT_SENT``
+     - beam packets sent
+   * - ``0x140``
+     - ``CNT_FRAMES``
+     - frames out of the aligner
+
+Interrupts
+----------
+
+Each bit of ``IRQ_STATUS`` is set by its event and stays set until software
+writes 1 to it. ``o_irq`` is high while ``IRQ_STATUS & IRQ_ENABLE`` is not
+zero. It is a registered output.
+
+.. list-table:: Interrupt bits
+   :header-rows: 1
+
+   * - Bit
+     - Name
+     - Event
+   * - 0
+     - ``IN_LATE``
+     - late input beat
+   * - 1
+     - ``IN_EARLY``
+     - early input beat
+   * - 2
+     - ``IN_TS``
+     - bad timestamp or epoch straddle
+   * - 3
+     - ``CLAMP``
+     - clamped offset
+   * - 4
+     - ``SWITCH_LATE``
+     - table switch landed late
+   * - 5
+     - ``RX_ALIGN``
+     - receiver alignment loss
+   * - 6
+     - ``RX_CRC``
+     - CRC or header error
+   * - 7
+     - ``UP_MISSING``
+     - local-only frame sent in the middle or tail role
+   * - 8
+     - ``TX_DROP``
+     - transmitter dropped a frame
+   * - 9
+     - ``PKT_DROP``
+     - beam packet dropped
+
+Delay probe
+-----------
+
+The probe captures what lane pair ``(a, s)`` of ``PROBE_SEL`` uses at tick
+``PROBE_TICK``. Writing ``PROBE_ARM`` clears ``done`` and sets ``armed``. When
+the lane pair handles the tick ``PROBE_TICK``, it captures the context
+``j = PROBE_TICK mod N``, the offset ``k`` and ``mu`` of that sample, whether
+the pair had a valid table and whether the offset was clamped, and the weights
+``WX`` and ``WY`` of the context. Then ``armed`` clears and ``done`` sets.
+The offset, ``mu`` and weights are meaningful only when the table-valid bit
+is set. The
+captured beam is ``4j + s``. A probe armed for a tick that the lanes have
+already passed stays armed until it is armed again. The probe registers change
+only at a capture, so a read always returns one consistent capture.
+
+Concurrent requests
+===================
+
+.. list-table:: Requests that meet
+   :header-rows: 1
+
+   * - Requests
+     - Outcome
+   * - W1C write to ``IRQ_STATUS`` and a new event on the same bit in the same
+       cycle
+     - the bit stays set
+   * - shadow register write while an epoch is pending
+     - refused with SLVERR, nothing changes
+   * - ``EPOCH_ARM`` while an epoch is pending
+     - refused with SLVERR, the pending epoch stays
+   * - ``SWITCH_ARM`` while a switch is pending
+     - refused with SLVERR, the pending switch stays
+   * - AXI4 table write while a switch is pending
+     - SLVERR, not written
+   * - AXI4 table read and the engine
+     - never meet, because the engine reads only the active bank
+   * - AXI4 table read and write to the same address in flight
+     - the order between the read and write channels is free, each is
+       answered as if it had happened entirely before or after the other
+   * - table switch and epoch at the same tick
+     - both take effect at that tick, and the table time origin is that tick
+   * - ``TB_ARM`` and ``i_sync`` in the same cycle
+     - the sync is ignored, the arm takes effect from the next cycle
+   * - ``CTRL`` write that changes ROLE or POSITION while ENABLE is 1
+     - refused with SLVERR, nothing changes; a write that clears ENABLE
+       and keeps ROLE and POSITION is accepted
+   * - counter event and counter read in the same cycle
+     - the read returns the value before the event
+   * - ``PROBE_ARM`` in the cycle the probe captures
+     - the capture completes, then the probe is armed again
+   * - upstream frame commit in the first cycle of a readout
+     - not seen by that readout, stale at the next one
+
+Resets of one domain
+====================
+
+A core reset returns every register and counter to its reset value, stops the
+timebase, clears the tables' valid state (the table contents are not cleared),
+empties the coarse delay buffers (every entry reads as missing until written),
+the skew buffer, the upstream buffer and the output FIFO, and ends any packet
+in progress on ``o_out_*`` without completing it. The link domains keep running.
+The clock-crossing FIFOs to and from the core are emptied on both sides, so the
+transmitter never sends a frame cut by the reset, and the receiver drops the
+frame in progress.
+
+A reset of the link receive domain alone drops the frame in progress on both
+sides of the receive crossing FIFO. The core keeps running, and every local
+frame goes out local-only with the upstream-missing flag until upstream frames
+are committed again. ``STATUS.RX_IN_RESET`` is high while the reset is seen in
+the core domain.
+
+A reset of the link transmit domain alone drops every frame in the transmit
+crossing FIFO. Frames that arrive from the aligner while the transmitter is in
+reset are dropped whole and counted in ``CNT_TX_DROP``. ``STATUS.TX_IN_RESET``
+is high while the reset is seen in the core domain.
+
+Errors
+======
+
+.. list-table:: Error outcomes
+   :header-rows: 1
+
+   * - Condition
+     - Response
+     - Reported
+   * - input beat late, early or with a bad timestamp
+     - dropped
+     - counter, interrupt
+   * - sample missing at its tick
+     - processed as flagged
+     - ``CNT_UNDERRUN``
+   * - delay offset beyond 15 samples either way
+     - clamped, pair does not contribute
+     - counter, interrupt
+   * - table switch armed too late
+     - switch at the next reachable block boundary
+     - interrupt
+   * - AXI4 write to the bank armed to become active
+     - SLVERR, not written
+     - none
+   * - link alignment loss
+     - frame dropped, receiver searches
+     - counter, interrupt
+   * - CRC or header error
+     - frame dropped
+     - counter, interrupt
+   * - upstream frame stale, far future, full buffer or mode mismatch
+     - dropped
+     - counter
+   * - upstream frame missing at readout
+     - local-only frame with flag
+     - counter, interrupt
+   * - transmit FIFO cannot take a frame
+     - frame dropped whole
+     - counter, interrupt
+   * - MAC too slow
+     - packet dropped whole
+     - counter, interrupt
+   * - reset of one domain
+     - that domain's partial frames dropped on both sides of its FIFOs
+     - status
+   * - receiver lane FIFO overflow
+     - FIFO flushed, search goes on
+     - counter
+
+Constants
+=========
+
+.. list-table:: Constants
+   :header-rows: 1
+
+   * - Name
+     - Value
+     - Meaning
+   * - ``EPOCH_MIN_LEAD``
+     - 2048
+     - ticks between an epoch arm and its tick
+   * - ``SWITCH_MARGIN``
+     - 64
+     - ticks before the evaluation of a block by which an arm must arrive
+   * - ``START_BOUNDARIES``
+     - 3
+     - 512-tick boundaries from enable to ``T_START``
+   * - ``H_STEP``
+     - 256
+     - aligner hold per chain position
+   * - ``FAR_FUTURE``
+     - 384
+     - ticks beyond which an upstream frame is discarded
+   * - ``OUT_LATENCY``
+     - ``ngp_pkg::OUT_LATENCY``
+     - cycles from ``TB = f`` to the first packet beat with the MAC ready, in
+       the single role
