@@ -1,0 +1,299 @@
+#!/usr/bin/env python3
+"""Run one cocotb bench on poppy or Verilator, and report over all runs."""
+
+import argparse
+import os
+import re
+import sys
+import xml.etree.ElementTree as ET
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parent.parent
+PRIMARY = "poppy"
+KNOWN_FAILURES = ROOT / "dv" / "known_failures.txt"
+
+# Lines that mark a failed assertion or $error in each simulator's log
+SIM_ERROR = {
+    "poppy": re.compile(r"^(ERROR|FATAL):"),
+    "verilator": re.compile(r"^(\[\d+\] )?%(Error|Fatal)"),
+}
+TEST_START = re.compile(r"\brunning \S+\.(\w+) \(\d+/\d+\)")
+TEST_END = re.compile(r"\b\S+\.\w+ (passed|failed|skipped)\b")
+TIMEOUT_CODES = (124, 137)
+
+
+def expand_file_list(path, out):
+    """Flatten a file list into tokens with absolute paths."""
+    text = Path(path).read_text()
+    text = re.sub(r"//.*|#.*", "", text)
+    tokens = iter(text.split())
+    for token in tokens:
+        if token in ("-f", "-F"):
+            expand_file_list(ROOT / next(tokens), out)
+        elif token.startswith("+incdir+"):
+            out.append("+incdir+" + str(ROOT / token[len("+incdir+"):]))
+        elif token.startswith(("-", "+")):
+            out.append(token)
+        else:
+            out.append(str(ROOT / token))
+
+
+def write_sources(args, build):
+    tokens = []
+    for name in args.files:
+        if name.endswith(".f"):
+            expand_file_list(ROOT / name, tokens)
+        else:
+            tokens.append(str(ROOT / name))
+    sources = build / "sources.f"
+    sources.write_text("\n".join(tokens) + "\n")
+    return sources
+
+
+def test_modules(args):
+    names = sorted(p.stem for p in (ROOT / args.tests).glob("test_*.py"))
+    if not names:
+        sys.exit(f"no test_*.py in {args.tests}")
+    return ",".join(names)
+
+
+def python_path(args):
+    return [str(ROOT / args.tests), str(ROOT / "dv" / "model")]
+
+
+def run_poppy(args, build, sources, modules):
+    from cocotb_tools import config
+    import find_libpython
+
+    env = dict(os.environ)
+    # cocotb loads through its Icarus VPI library on poppy
+    env.update(
+        COCOTB_TEST_MODULES=modules,
+        COCOTB_TOPLEVEL=args.toplevel,
+        TOPLEVEL_LANG="verilog",
+        COCOTB_RESULTS_FILE=str(build / "results.xml"),
+        COCOTB_RANDOM_SEED=str(args.seed),
+        PYGPI_PYTHON_BIN=sys.executable,
+        GPI_USERS=f"{find_libpython.find_libpython()};{config.pygpi_entry_point()}",
+        PYTHONPATH=os.pathsep.join(python_path(args) + sys.path),
+    )
+    command = [
+        "poppy", "sim", "-f", str(sources), *args.compile_options,
+        "--top", args.toplevel,
+        "--timescale", "1ns/1ps",
+        "--seed", str(args.seed),
+        f"--two-state=random:{args.seed}",
+        "--two-state-module", args.dut or args.toplevel,
+        "-vpi", str(config.lib_name_path("vpi", "icarus")),
+        *args.plusargs,
+    ]
+    (build / "command.txt").write_text(" ".join(command) + "\n")
+    sys.stdout.flush()
+    os.chdir(build)
+    os.execvpe(command[0], command, env)
+
+
+def run_verilator(args, build, sources, modules):
+    from cocotb_tools.runner import get_runner
+
+    sys.path[:0] = python_path(args)
+    runner = get_runner("verilator")
+    runner.build(
+        hdl_toplevel=args.toplevel,
+        build_dir=build,
+        build_args=[
+            "--assert", "--timing", "-Wno-fatal",
+            "--x-assign", "unique", "--x-initial", "unique",
+            "-f", str(sources), *args.compile_options,
+        ],
+        timescale=("1ns", "1ps"),
+        log_file=build / "build.log",
+    )
+    try:
+        runner.test(
+            test_module=modules,
+            hdl_toplevel=args.toplevel,
+            hdl_toplevel_lang="verilog",
+            build_dir=build,
+            test_dir=build,
+            seed=args.seed,
+            plusargs=[
+                "+verilator+rand+reset+2",
+                f"+verilator+seed+{args.seed}",
+                "+verilator+error+limit+100",
+                *args.plusargs,
+            ],
+            results_xml=str(build / "results.xml"),
+            log_file=build / "sim.log",
+        )
+    except RuntimeError as error:
+        print(error)
+        return 1
+    return 0
+
+
+def run(args):
+    build = Path(args.dir).resolve()
+    build.mkdir(parents=True, exist_ok=True)
+    sources = write_sources(args, build)
+    args.compile_options = [o for o in args.options if o.startswith(("-G", "-D"))]
+    args.plusargs = [o for o in args.options if o.startswith("+")]
+    if len(args.compile_options) + len(args.plusargs) != len(args.options):
+        sys.exit(f"bench options must be -G, -D or plusargs: {args.options}")
+    modules = test_modules(args)
+    if args.sim == "verilator":
+        return run_verilator(args, build, sources, modules)
+    return run_poppy(args, build, sources, modules)
+
+
+def load_known_failures():
+    """Map (bench, sim, test) to the written reason."""
+    known = {}
+    if not KNOWN_FAILURES.exists():
+        return known, []
+    problems = []
+    for number, line in enumerate(KNOWN_FAILURES.read_text().splitlines(), 1):
+        entry, _, reason = line.partition("#")
+        fields = entry.split()
+        if not fields:
+            continue
+        if len(fields) != 3 or not reason.strip():
+            problems.append(f"{KNOWN_FAILURES.name}:{number}: expected 'bench sim test  # reason'")
+            continue
+        bench, sim, test = fields
+        # The table names the project simulator by role, not by tool
+        sim = PRIMARY if sim == "simulator" else sim
+        known[(bench, sim, test)] = reason.strip()
+    return known, problems
+
+
+def read_results(xml_path):
+    """Return [(name, outcome, message)] from a cocotb JUnit file."""
+    cases = []
+    for case in ET.parse(xml_path).getroot().iter("testcase"):
+        name = case.get("name")
+        outcome, message = "passed", ""
+        for tag in ("failure", "error", "skipped"):
+            element = case.find(tag)
+            if element is not None:
+                outcome = "skipped" if tag == "skipped" else "failed"
+                message = (element.get("message") or tag).splitlines()[0][:160]
+                break
+        cases.append([name, outcome, message])
+    return cases
+
+
+def scan_log(log_path, sim):
+    """Errors printed by the simulator, keyed by the test running at the time."""
+    pattern = SIM_ERROR[sim]
+    errors = {}
+    current = None
+    if not log_path.exists():
+        return errors
+    for line in log_path.read_text(errors="replace").splitlines():
+        start = TEST_START.search(line)
+        if start:
+            current = start.group(1)
+        elif TEST_END.search(line):
+            current = None
+        elif pattern.match(line):
+            errors.setdefault(current, line.strip()[:160])
+    return errors
+
+
+def judge(run_dir, known):
+    sim, bench = run_dir.parent.name, run_dir.name
+    status = (run_dir / "exit").read_text().split()
+    code, seconds = int(status[0]), int(status[1])
+    log = run_dir / ("sim.log" if sim == "verilator" else "run.log")
+    results = run_dir / "results.xml"
+    problems = []
+    cases = []
+    if code in TIMEOUT_CODES:
+        problems.append(f"time-out after {seconds} s")
+    elif results.exists():
+        try:
+            cases = read_results(results)
+        except ET.ParseError as error:
+            problems.append(f"unreadable results.xml ({error})")
+    else:
+        problems.append("no results.xml")
+    if not cases and not problems:
+        problems.append("no test ran")
+
+    errors = scan_log(log, sim)
+    for case in cases:
+        if case[0] in errors:
+            case[1:] = ["failed", errors.pop(case[0])]
+    for test, line in errors.items():
+        if test not in [case[0] for case in cases]:
+            problems.append(f"simulator error outside a test: {line}")
+    if code and not problems and all(case[1] == "passed" for case in cases):
+        problems.append(f"exit code {code}")
+
+    lines = []
+    passed = failed = 0
+    for name, outcome, message in cases:
+        reason = known.get((bench, sim, name))
+        if outcome == "passed":
+            passed += 1
+            if reason is not None:
+                lines.append(f"unexpected pass: {bench} {sim} {name}")
+        elif reason is not None:
+            lines.append(f"known failure: {bench} {sim} {name} ({reason})")
+        else:
+            failed += 1
+            lines.append(f"FAILED: {bench} {sim} {name}: {outcome} {message}")
+    for problem in problems:
+        failed += 1
+        lines.append(f"FAILED: {bench} {sim}: {problem} (see {run_dir.relative_to(ROOT)})")
+    row = f"{bench:<16}{sim:<12}{passed:>6}{failed:>8}{seconds:>8} s"
+    return passed, failed, row, lines
+
+
+def report(args):
+    known, problems = load_known_failures()
+    total_passed = total_failed = 0
+    rows, details = [], []
+    for exit_file in args.runs:
+        run_dir = (ROOT / exit_file).parent
+        if not (run_dir / "exit").exists():
+            total_failed += 1
+            details.append(f"FAILED: {run_dir.relative_to(ROOT)} did not run")
+            continue
+        passed, failed, row, lines = judge(run_dir, known)
+        total_passed += passed
+        total_failed += failed
+        rows.append(row)
+        details += lines
+    for problem in problems:
+        total_failed += 1
+        details.append(f"FAILED: {problem}")
+    print(f"{'bench':<16}{'sim':<12}{'passed':>6}{'failed':>8}{'time':>10}")
+    print("\n".join(rows))
+    if details:
+        print("\n".join(details))
+    print(f"{total_passed} passed, {total_failed} failed")
+    return 1 if total_failed or not args.runs else 0
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    commands = parser.add_subparsers(dest="command", required=True)
+    bench = commands.add_parser("run")
+    bench.add_argument("--sim", required=True, choices=sorted(SIM_ERROR))
+    bench.add_argument("--dir", required=True)
+    bench.add_argument("--toplevel", required=True)
+    bench.add_argument("--dut")
+    bench.add_argument("--tests", required=True)
+    bench.add_argument("--seed", type=int, default=1)
+    bench.add_argument("--files", nargs="*", default=[])
+    bench.add_argument("--options", type=str.split, default=[])
+    summary = commands.add_parser("report")
+    summary.add_argument("runs", nargs="*")
+    args = parser.parse_args()
+    return run(args) if args.command == "run" else report(args)
+
+
+if __name__ == "__main__":
+    sys.exit(main())
