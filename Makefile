@@ -1,0 +1,98 @@
+# Nagpur-BF lint, elaboration, simulation and model checks
+
+SHELL := bash
+.SHELLFLAGS := -eu -o pipefail -c
+.DEFAULT_GOAL := ci
+MAKEFLAGS += --no-builtin-rules
+
+BUILD := build
+PYTHON ?= python3
+JOBS ?= $(shell nproc)
+PARALLEL = $(if $(filter -j%,$(MAKEFLAGS)),,-j$(JOBS))
+SEED ?= 1
+export PYTHONPYCACHEPREFIX := $(abspath $(BUILD))/pycache
+
+TOP := ngp_top
+TOP_FILES := rtl/ngp_top.f
+MACRO_FILES := rtl/ngp_macros_sim.f
+
+include tools/flow.mk
+
+# Benches
+#
+# A row gives the bench name, its toplevel, the files it adds to rtl/ngp_top.f
+# and the macro models, its cocotb test directory, a time limit in seconds,
+# and any -G, -D or +plusarg options. The simulator starts the toplevel's
+# registers from random values. A bench whose testbench code sits above the
+# design sets NAME.dut to the design module instead.
+define bench_row
+BENCHES += $(strip $1)
+$(strip $1).top := $(strip $2)
+$(strip $1).files := $(strip $3)
+$(strip $1).tests := $(strip $4)
+$(strip $1).seconds := $(strip $5)
+$(strip $1).options := $(strip $6)
+endef
+bench = $(eval $(call bench_row,$1,$2,$3,$4,$5,$6))
+
+$(call bench, wrappers, ngp_tb_wrappers, dv/tb/ngp_tb_wrappers.sv, dv/unit/wrappers, 600)
+
+SIMS := $(SIMULATOR) verilator
+SIM ?= $(SIMS)
+BENCH ?= $(BENCHES)
+RUNS := $(foreach s,$(SIM),$(foreach b,$(BENCH),$(BUILD)/$s/$b/exit))
+
+.PHONY: ci lint elab test model clean FORCE
+
+ci: lint elab test
+
+# Lint
+lint:
+	verilator --lint-only -Wall --top-module $(TOP) rtl/lint/ngp_verilator.vlt -f $(TOP_FILES) -f $(MACRO_FILES)
+	slang --top $(TOP) -Wextra -Werror -f rtl/lint/ngp_slang.f -f $(TOP_FILES) -f $(MACRO_FILES)
+
+# Simulation
+#
+# Every run records its exit code and duration and never stops make, so the
+# report below sees every bench. The report alone decides the result.
+test:
+	@$(MAKE) -f $(firstword $(MAKEFILE_LIST)) --no-print-directory -k $(PARALLEL) $(RUNS)
+	@$(PYTHON) tools/cocotb_bench.py report $(RUNS)
+
+$(BUILD)/%/exit: row = $(notdir $*)
+$(BUILD)/%/exit: FORCE
+	@mkdir -p $(@D)
+	@rm -f $@ $(@D)/results.xml $(@D)/sim.log
+	@echo "running $*"
+	@start=$$(date +%s); \
+	timeout -k 30 $($(row).seconds) \
+	  $(PYTHON) tools/cocotb_bench.py run --sim $(firstword $(subst /, ,$*)) --dir $(@D) \
+	  --toplevel $($(row).top) --dut "$($(row).dut)" --tests $($(row).tests) \
+	  --seed $(SEED) --files $(TOP_FILES) $(MACRO_FILES) $($(row).files) \
+	  --options="$($(row).options)" > $(@D)/run.log 2>&1 && code=0 || code=$$?; \
+	echo "$$code $$(( $$(date +%s) - start ))" > $@
+
+# Murphi models, outside CI
+MODEL_DIR := dv/murphi
+MODELS := $(wildcard $(MODEL_DIR)/*.m)
+MODEL_SECONDS := 300
+
+model: $(MODELS:$(MODEL_DIR)/%.m=$(BUILD)/model/%.ok)
+
+$(BUILD)/model/%.ok: $(MODEL_DIR)/%.m
+	@mkdir -p $(@D)
+	rumur --output $(BUILD)/model/$*.c $<
+	cc -std=c11 -O2 -mcx16 -o $(BUILD)/model/$* $(BUILD)/model/$*.c -lpthread
+	@echo "checking $*"
+	@timeout -k 10 $(MODEL_SECONDS) $(BUILD)/model/$* > $(BUILD)/model/$*.log 2>&1 || { \
+	  code=$$?; tail -n 20 $(BUILD)/model/$*.log; \
+	  [ $$code -lt 124 ] || echo "$*: time-out after $(MODEL_SECONDS) s"; exit 1; }
+	@tail -n 4 $(BUILD)/model/$*.log
+	@touch $@
+
+# Later: coverage, formal, mutants, synth and pnr
+
+clean:
+	rm -rf $(BUILD)
+
+FORCE:
