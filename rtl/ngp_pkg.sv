@@ -1,0 +1,270 @@
+// Nagpur-BF shared parameters and types
+package ngp_pkg;
+
+  // Array sizes
+  localparam int NUM_ANT = 16;
+  localparam int NUM_POL = 2;
+  localparam int NUM_AP = NUM_ANT * NUM_POL;
+  localparam int NUM_SLOT = 4;
+  localparam int NUM_CTX = 8;
+  localparam int NUM_BEAM = NUM_SLOT * NUM_CTX;
+  localparam int NUM_PAIR = NUM_ANT * NUM_BEAM;
+  localparam int NUM_ELEM = NUM_SLOT * NUM_POL;
+  localparam int NUM_LANE_PAIR = NUM_ANT * NUM_SLOT;
+  localparam int NUM_LANE = NUM_LANE_PAIR * NUM_POL;
+  localparam int NUM_LINK_LANE = 4;
+
+  // Widths
+  localparam int TICK_W = 64;
+  localparam int MODE_W = 2;
+  localparam int SAMPLE_W = 8;
+  localparam int COEF_W = 18;
+  localparam int NUM_BRANCH = 4;
+  localparam int NUM_TAP = 8;
+  localparam int NUM_COEF = NUM_BRANCH * NUM_TAP;
+  localparam int BRANCH_W = 20;
+  localparam int WINDOW_DEPTH = 32;
+  localparam int WINDOW_CENTRE = 16;
+  localparam int MAX_OFFSET = 15;
+  localparam int OFFSET_W = 8;
+  localparam int RESIDUE_W = 32;
+  localparam int MU_W = 16;
+  localparam int STEP_W = 32;
+  localparam int PHASE_W = 24;
+  localparam int WEIGHT_W = 18;
+  localparam int GAIN_W = 16;
+  localparam int LANE_OUT_W = 16;
+  localparam int SUM_W = 24;
+  localparam int COUNT_W = 5;
+  localparam int COUNT_SUM_W = 15;
+  localparam int DELAY_W = 8;
+  localparam int SCALE_MULT_W = 16;
+  localparam int SCALE_SHIFT_W = 5;
+  localparam int OUT_SAMPLE_W = 8;
+  localparam int ROW_W = NUM_ELEM * 2 * SUM_W;
+  localparam int COLUMN_W = 512;
+  localparam int LANE_WORD_W = 128;
+  localparam int AXIS_W = 512;
+  localparam int TUSER_W = 80;
+  localparam int REG_ADDR_W = 16;
+  localparam int REG_DATA_W = 32;
+  localparam int TBL_ADDR_W = 16;
+  localparam int TBL_DATA_W = 64;
+  localparam int TBL_ID_W = 4;
+  localparam int COUNTER_W = 32;
+
+  // Time units in ticks
+  localparam int SAMPLES_PER_BLOCK = 64;
+  localparam int FRAME_TICKS = 64;
+  localparam int EPOCH_ALIGN = 512;
+  localparam int EPOCH_MIN_LEAD = 2048;
+  localparam int SWITCH_MARGIN = 64;
+  localparam int START_BOUNDARIES = 3;
+  localparam int H_STEP = 256;
+  localparam int FAR_FUTURE = 384;
+  localparam int UP_SLOTS = 6;
+  localparam int SKEW_ROWS = 4096;
+  localparam int COARSE_DEPTH = 512;
+  localparam int MAX_LEAD_SAMPLES = 256;
+  localparam int PKT_BEATS = 18;
+  localparam int OUT_FIFO_PACKETS = 4;
+  localparam logic [31:0] PKT_MAGIC = 32'h4E47_5042;
+  localparam logic [7:0] PKT_VERSION = 8'd1;
+
+  // Roles
+  typedef enum logic [1:0] {
+    ROLE_SINGLE = 2'd0,
+    ROLE_HEAD   = 2'd1,
+    ROLE_MIDDLE = 2'd2,
+    ROLE_TAIL   = 2'd3
+  } role_e;
+
+  // Schedule tag: one per core cycle, travels with the data it describes.
+  // tick advances by one per cycle while valid; staged selects the shadow
+  // value of every staged setting (pending epoch and tick >= epoch).
+  typedef struct packed {
+    logic valid;
+    logic run;
+    logic restart;
+    logic staged;
+    logic [MODE_W-1:0] mode;
+    logic [TICK_W-1:0] tick;
+  } tag_t;
+
+  // Complex values
+  typedef struct packed {
+    logic signed [SAMPLE_W-1:0] im;
+    logic signed [SAMPLE_W-1:0] re;
+  } sample_t;
+
+  typedef struct packed {
+    logic signed [BRANCH_W-1:0] im;
+    logic signed [BRANCH_W-1:0] re;
+  } branch_t;
+
+  typedef struct packed {
+    logic signed [WEIGHT_W-1:0] im;
+    logic signed [WEIGHT_W-1:0] re;
+  } weight_t;
+
+  typedef struct packed {
+    logic signed [GAIN_W-1:0] im;
+    logic signed [GAIN_W-1:0] re;
+  } gain_t;
+
+  typedef struct packed {
+    logic signed [LANE_OUT_W-1:0] im;
+    logic signed [LANE_OUT_W-1:0] re;
+  } lane_out_t;
+
+  typedef struct packed {
+    logic signed [SUM_W-1:0] im;
+    logic signed [SUM_W-1:0] re;
+  } sum_t;
+
+  // History window entry: four branch outputs and the OR of the input flags
+  typedef struct packed {
+    logic flag;
+    branch_t [NUM_BRANCH-1:0] branch;
+  } window_entry_t;
+
+  typedef window_entry_t [WINDOW_DEPTH-1:0] window_t;
+
+  // Ingest to branch filters, one sample of every AP on sample ticks
+  typedef struct packed {
+    logic strobe;
+    logic missing_any;
+    logic [NUM_ANT-1:0] flag;
+    sample_t [NUM_AP-1:0] sample;
+  } ingest_out_t;
+
+  // Engine and phasor to lanes: one pair result per cycle
+  typedef struct packed {
+    logic valid;
+    logic [TICK_W-1:0] tick;
+    logic [$clog2(NUM_CTX)-1:0] ctx;
+    logic [$clog2(NUM_ANT)-1:0] antenna;
+    logic [$clog2(NUM_SLOT)-1:0] slot;
+    logic table_valid;
+    logic signed [OFFSET_W-1:0] offset;
+    logic [RESIDUE_W-1:0] residue;
+    logic signed [STEP_W-1:0] step;
+    weight_t weight_x;
+    weight_t weight_y;
+  } lane_load_t;
+
+  // Beam sums of one tick, element e = 2 * slot + pol
+  typedef sum_t [NUM_ELEM-1:0] row_t;
+
+  // Per-frame fields, valid with the last row of a frame
+  typedef struct packed {
+    logic input_missing;
+    logic upstream_missing;
+    logic [4:0] chips;
+    logic [NUM_BEAM-1:0][COUNT_SUM_W-1:0] count_sum;
+  } frame_info_t;
+
+  // Upstream words from the link receiver, in order, through the crossing
+  // FIFO: header, 48 payload columns, trailer, then the verdict
+  typedef enum logic [1:0] {
+    UP_HEADER  = 2'd0,
+    UP_PAYLOAD = 2'd1,
+    UP_TRAILER = 2'd2,
+    UP_VERDICT = 2'd3
+  } up_kind_e;
+
+  typedef struct packed {
+    up_kind_e kind;
+    logic [7:0] seq;
+    logic commit;
+    logic [COLUMN_W-1:0] data;
+  } up_word_t;
+
+  // Probe request and capture
+  typedef struct packed {
+    logic armed;
+    logic [$clog2(NUM_ANT)-1:0] antenna;
+    logic [$clog2(NUM_SLOT)-1:0] slot;
+    logic [TICK_W-1:0] tick;
+  } probe_req_t;
+
+  typedef struct packed {
+    logic done;
+    logic [$clog2(NUM_CTX)-1:0] ctx;
+    logic table_valid;
+    logic clamped;
+    logic signed [OFFSET_W-1:0] offset;
+    logic [MU_W-1:0] mu;
+    weight_t weight_x;
+    weight_t weight_y;
+  } probe_capture_t;
+
+  // Event strobes into the counters, one cycle each
+  typedef struct packed {
+    logic in_late;
+    logic in_early;
+    logic in_ts;
+    logic [$clog2(NUM_ANT+1)-1:0] underrun;
+    logic [$clog2(NUM_LANE_PAIR+1)-1:0] clamp;
+    logic rx_crc;
+    logic rx_align;
+    logic [2:0] rx_lane_ovf;
+    logic up_missing;
+    logic up_stale;
+    logic up_full;
+    logic up_mode;
+    logic up_match;
+    logic tx_drop;
+    logic pkt_drop;
+    logic pkt_sent;
+    logic frame_out;
+  } events_t;
+
+  // Interrupt bits
+  localparam int IRQ_IN_LATE = 0;
+  localparam int IRQ_IN_EARLY = 1;
+  localparam int IRQ_IN_TS = 2;
+  localparam int IRQ_CLAMP = 3;
+  localparam int IRQ_SWITCH_LATE = 4;
+  localparam int IRQ_RX_ALIGN = 5;
+  localparam int IRQ_RX_CRC = 6;
+  localparam int IRQ_UP_MISSING = 7;
+  localparam int IRQ_TX_DROP = 8;
+  localparam int IRQ_PKT_DROP = 9;
+  localparam int NUM_IRQ = 10;
+
+  // Reset Farrow coefficients, h[r][k] at index 8r + k
+  function automatic logic signed [COEF_W-1:0] farrow_reset(input int index);
+    case (index)
+      3: return 18'sd65536;
+      10: return -18'sd21845;
+      11: return -18'sd32768;
+      12: return 18'sd65536;
+      13: return -18'sd10923;
+      18: return 18'sd32768;
+      19: return -18'sd65536;
+      20: return 18'sd32768;
+      26: return -18'sd10923;
+      27: return 18'sd32768;
+      28: return -18'sd32768;
+      29: return 18'sd10923;
+      default: return '0;
+    endcase
+  endfunction
+
+  // Pipeline positions in core cycles. The control unit issues the schedule
+  // tag SCHED_LEAD ticks ahead of the timebase; the top delays it for each
+  // consumer from these latencies.
+  localparam int SCHED_LEAD = 64;
+  localparam int INGEST_READ_LAG = 6;
+  localparam int INGEST_LAT = 4;
+  localparam int BF_LAT = 5;
+  localparam int LANE_LAT = 9;
+  localparam int TREE_LAT = 2;
+  localparam int LANE_LAG = INGEST_READ_LAG + INGEST_LAT + BF_LAT;
+  localparam int ENGINE_LAT = 28;
+  localparam int ALIGN_LAT = 10;
+  localparam int TAIL_LAT = 73;
+  localparam int OUT_LATENCY = 0;
+
+endpackage
