@@ -1,0 +1,443 @@
+"""Unit tests of the model engine: AXI4 table slave, switches and pair evaluation."""
+
+import logging
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import Combine, FallingEdge, ReadOnly
+from cocotbext.axi import AxiBurstType
+
+from engine_env import (CORE_PERIOD_PS, GAIN_BASE, MAP_END, MASK32, NUM_PAIR, RESP_DECERR,
+                        RESP_OKAY, RESP_SLVERR, EngineBench, random_table, read)
+
+TIMEOUT_US = 3000
+
+
+def quiet(bench):
+    for interface in (bench.axi.write_if, bench.axi.read_if):
+        interface.log.setLevel(logging.WARNING)
+
+
+async def new_bench(dut, seed, base_mode=0, **kwargs):
+    bench = EngineBench(dut, seed, base_mode=base_mode, **kwargs)
+    await bench.start()
+    quiet(bench)
+    return bench
+
+
+async def settle(bench, limit=100000):
+    """Wait until no switch is pending in the design or the reference."""
+    waited = 0
+    while read(bench.dut.switch_pending) or bench.ref.arms or bench.arms_scheduled:
+        await FallingEdge(bench.dut.clk)
+        waited += 1
+        assert waited < limit, "watchdog: switch never landed"
+    await bench.cycles(64)
+
+
+def block_after(tick, length):
+    return (tick // length + 1) * length
+
+
+# AXI4 slave
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_first_cycle_after_reset(dut):
+    """A write and a read offered in the first cycle after reset are taken in that cycle."""
+    bench = EngineBench(dut, 11)
+    bench.idle_inputs()
+    Clock(dut.clk, CORE_PERIOD_PS, unit="ps").start()
+    await bench.reset(cycles=5)
+
+    address = 0x0008 + 32 * 17
+    data = 0x0123_4567_89AB_CDEF
+    dut.rst_n.value = 1
+    dut.tbl_awvalid.value = 1
+    dut.tbl_awaddr.value = address
+    dut.tbl_awlen.value = 0
+    dut.tbl_awsize.value = 3
+    dut.tbl_awburst.value = 1
+    dut.tbl_awid.value = 5
+    dut.tbl_wvalid.value = 1
+    dut.tbl_wdata.value = data
+    dut.tbl_wstrb.value = 0xFF
+    dut.tbl_wlast.value = 1
+    dut.tbl_arvalid.value = 1
+    dut.tbl_araddr.value = 0x0018
+    dut.tbl_arlen.value = 0
+    dut.tbl_arsize.value = 3
+    dut.tbl_arburst.value = 1
+    dut.tbl_arid.value = 9
+    dut.tbl_bready.value = 1
+    dut.tbl_rready.value = 1
+    await ReadOnly()
+    assert read(dut.tbl_awready) == 1, "AW not ready in the first cycle after reset"
+    assert read(dut.tbl_arready) == 1, "AR not ready in the first cycle after reset"
+    await FallingEdge(dut.clk)
+    dut.tbl_awvalid.value = 0
+    dut.tbl_arvalid.value = 0
+
+    responses = {}
+    w_valid = True
+    w_taken = False
+    for _ in range(40):
+        if w_taken:
+            dut.tbl_wvalid.value = 0
+            w_valid = False
+            w_taken = False
+        if w_valid and read(dut.tbl_wready):
+            w_taken = True
+        if read(dut.tbl_bvalid):
+            responses.setdefault("b", []).append((read(dut.tbl_bid), read(dut.tbl_bresp)))
+        if read(dut.tbl_rvalid):
+            responses.setdefault("r", []).append((read(dut.tbl_rid), read(dut.tbl_rresp),
+                                                  read(dut.tbl_rdata), read(dut.tbl_rlast)))
+        await FallingEdge(dut.clk)
+    assert not w_valid, "write data never taken"
+    responses = {key: value[0] if len(value) == 1 else value for key, value in responses.items()}
+    assert responses.get("b") == (5, RESP_OKAY), f"write response {responses.get('b')}"
+    assert responses.get("r") == (9, RESP_OKAY, 0, 1), f"read response {responses.get('r')}"
+
+    cocotb.start_soon(bench.cycle_loop())
+    bench.start_axi()
+    quiet(bench)
+    result = await bench.axi.read(address, 8)
+    assert result.resp == RESP_OKAY
+    assert int.from_bytes(result.data, "little") == data, "first-cycle write not stored"
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_bursts(dut):
+    """INCR and FIXED bursts of many lengths and IDs, reads and writes at once."""
+    bench = await new_bench(dut, 21)
+    rng = bench.rng
+    pairs, gains = random_table(rng)
+    await bench.write_table(pairs, gains)
+    bank = bench.ref.active ^ 1
+    await bench.check_words(bank, [0, 8, 16, 24, 32 * 511 + 16, GAIN_BASE, GAIN_BASE + 8 * 31])
+
+    async def worker(axi_id, region, count):
+        base, size = region
+        for _ in range(count):
+            burst = rng.choice([AxiBurstType.INCR, AxiBurstType.INCR, AxiBurstType.FIXED])
+            length = rng.choice([1, 2, 3, 4, 7, 16, 33, 64])
+            if burst == AxiBurstType.INCR:
+                length = min(length, size)
+            start = base + 8 * rng.randrange(size - length + 1 if burst == AxiBurstType.INCR
+                                             else size)
+            if rng.random() < 0.5:
+                words = [rng.getrandbits(64) for _ in range(length)]
+                data = b"".join(w.to_bytes(8, "little") for w in words)
+                result = await bench.axi.write(start, data, awid=axi_id, burst=burst, size=3)
+                assert result.resp == RESP_OKAY, f"write {start:#x} answered {result.resp}"
+                for index, word in enumerate(words):
+                    offset = 0 if burst == AxiBurstType.FIXED else 8 * index
+                    bench.banks.write(bank, start + offset, word)
+            else:
+                result = await bench.axi.read(start, 8 * length, arid=axi_id, burst=burst, size=3)
+                assert result.resp == RESP_OKAY, f"read {start:#x} answered {result.resp}"
+                for index in range(length):
+                    offset = 0 if burst == AxiBurstType.FIXED else 8 * index
+                    got = int.from_bytes(result.data[8 * index:8 * index + 8], "little")
+                    want = bench.banks.read(bank, start + offset)
+                    assert got == want, (
+                        f"ID {axi_id} burst {burst.name} at {start:#x} beat {index}: "
+                        f"{got:#x}, expected {want:#x}")
+
+    # Disjoint regions, so every ID sees its own order
+    regions = [(0x0000, 256), (0x0800, 256), (0x1000, 512), (0x2000, 256), (0x3000, 512),
+               (GAIN_BASE, 32)]
+    tasks = [cocotb.start_soon(worker(axi_id, region, 14))
+             for axi_id, region in zip([0, 3, 7, 9, 12, 15], regions)]
+    await Combine(*tasks)
+
+    # Longest bursts both ways
+    words = [rng.getrandbits(64) for _ in range(256)]
+    result = await bench.axi.write(0x1800, b"".join(w.to_bytes(8, "little") for w in words),
+                                   awid=2)
+    assert result.resp == RESP_OKAY
+    for index, word in enumerate(words):
+        bench.banks.write(bank, 0x1800 + 8 * index, word)
+    await bench.check_words(bank, [0x1800 + 8 * i for i in range(0, 256, 17)])
+    result = await bench.axi.read(0x1800, 8 * 256, arid=4)
+    for index in range(256):
+        got = int.from_bytes(result.data[8 * index:8 * index + 8], "little")
+        assert got == bench.banks.read(bank, 0x1800 + 8 * index), f"long burst beat {index}"
+
+    # A read burst over a write burst in flight sees all of it or none of it
+    for attempt in range(6):
+        start = 0x2800 + 0x200 * attempt
+        before = [bench.banks.read(bank, start + 8 * i) for i in range(32)]
+        words = [rng.getrandbits(64) for _ in range(32)]
+        write = cocotb.start_soon(bench.axi.write(
+            start, b"".join(w.to_bytes(8, "little") for w in words), awid=1))
+        await bench.cycles(attempt)
+        read_task = cocotb.start_soon(bench.axi.read(start, 8 * 32, arid=6))
+        await Combine(write, read_task)
+        for index, word in enumerate(words):
+            bench.banks.write(bank, start + 8 * index, word)
+        got = [int.from_bytes(read_task.result().data[8 * i:8 * i + 8], "little")
+               for i in range(32)]
+        expected_new = [bench.banks.read(bank, start + 8 * i) for i in range(32)]
+        assert got in (before, expected_new), f"read mixed an in-flight write, attempt {attempt}"
+    bench.finish()
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_errors(dut):
+    """Partial strobes, wrong size, DECERR above the map and writes while a switch is pending."""
+    bench = await new_bench(dut, 31)
+    rng = bench.rng
+    pairs, gains = random_table(rng)
+    await bench.write_table(pairs, gains)
+    bank = bench.ref.active ^ 1
+
+    # Partial strobes: SLVERR, nothing written
+    for address, length in ((0x0100, 4), (0x0204, 4), (0x0304, 8), (GAIN_BASE + 16, 2)):
+        result = await bench.axi.write(address, bytes(rng.getrandbits(8) for _ in range(length)))
+        assert result.resp == RESP_SLVERR, f"partial write at {address:#x} answered {result.resp}"
+    await bench.check_words(bank, [0x0100, 0x0200, 0x0300, 0x0308, GAIN_BASE + 16])
+
+    # Size other than 8 bytes: SLVERR both ways, nothing written
+    result = await bench.axi.write(0x0400, bytes(16), size=2)
+    assert result.resp == RESP_SLVERR, f"size 2 write answered {result.resp}"
+    result = await bench.axi.read(0x0400, 16, size=2)
+    assert result.resp == RESP_SLVERR, f"size 2 read answered {result.resp}"
+    await bench.check_words(bank, [0x0400, 0x0408])
+
+    # Above the map: DECERR, also for the second beat of a burst that runs past it
+    for address in (MAP_END, MAP_END + 8, 0x8000, 0xFFF8):
+        result = await bench.axi.write(address, bytes(8))
+        assert result.resp == RESP_DECERR, f"write {address:#x} answered {result.resp}"
+        result = await bench.axi.read(address, 8)
+        assert result.resp == RESP_DECERR, f"read {address:#x} answered {result.resp}"
+    word = rng.getrandbits(64)
+    result = await bench.axi.write(MAP_END - 8, word.to_bytes(8, "little") + bytes(8))
+    assert result.resp == RESP_DECERR, f"burst past the map answered {result.resp}"
+    bench.banks.write(bank, MAP_END - 8, word)
+    await bench.check_words(bank, [MAP_END - 8])
+
+    beats = []
+
+    async def r_monitor():
+        while True:
+            await FallingEdge(dut.clk)
+            if read(dut.tbl_rvalid) and read(dut.tbl_rready):
+                beats.append((read(dut.tbl_rresp), read(dut.tbl_rdata)))
+    monitor = cocotb.start_soon(r_monitor())
+    result = await bench.axi.read(MAP_END - 8, 16)
+    await bench.cycles(2)
+    monitor.cancel()
+    want = [(RESP_OKAY, bench.banks.read(bank, MAP_END - 8)), (RESP_DECERR, 0)]
+    assert beats == want, f"beats across the map end {beats}, expected {want}"
+
+    # Reserved fields read as zero and ignore writes
+    result = await bench.axi.write(0x0018, (2**64 - 1).to_bytes(8, "little"))
+    assert result.resp == RESP_OKAY
+    await bench.check_words(bank, [0x0018, 0x0010, GAIN_BASE + 8])
+    result = await bench.axi.read(0x0010, 8)
+    assert int.from_bytes(result.data, "little") >> 32 == 0, "reserved half of p1 not zero"
+
+    # While a switch is pending: writes SLVERR and not written, reads OKAY from the armed bank
+    bench.arm_now(1 << 40, 0)
+    await bench.cycles(3)
+    assert read(dut.switch_pending) == 1, "arm did not set pending"
+    for address, length in ((0x0040, 8), (0x0080, 64), (GAIN_BASE, 16)):
+        result = await bench.axi.write(address, bytes(rng.getrandbits(8) for _ in range(length)))
+        assert result.resp == RESP_SLVERR, f"write while pending answered {result.resp}"
+    result = await bench.axi.write(MAP_END, bytes(8))
+    assert result.resp == RESP_DECERR, "decode error takes precedence over the pending switch"
+    await bench.check_words(bank, [0x0040, 0x0080, 0x00B8, GAIN_BASE, GAIN_BASE + 8])
+    assert read(dut.active_bank) == 0 and read(dut.table_valid) == 0
+
+
+# Switches and evaluation
+
+
+async def run_blocks(bench, blocks, length):
+    await bench.until_tick(bench.current_tick() + blocks * length)
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_switch_on_time_and_late(dut):
+    """Arms exactly at the rule's edge land at B0, one tick later they land a block late."""
+    mode = 1
+    length = 64 << mode
+    bench = await new_bench(dut, 41, base_mode=mode)
+    rng = bench.rng
+    origin = 0x0000_1234_5678_0000
+    bench.start_tag(origin - 3 * length + 17)
+
+    # No bank active: loads go out without a valid table
+    await bench.until_tick(origin)
+    assert bench.checked > 0 and bench.checked_valid == 0
+
+    for late in (False, True, False):
+        pairs, gains = random_table(rng, "physical")
+        await bench.write_table(pairs, gains)
+        now = bench.current_tick()
+        switch_tick = block_after(now + 3 * length, length) - rng.randrange(1, length)
+        first_boundary = block_after(switch_tick - 1, length)
+        # Tag tick at which control's captured timebase is exactly B0 - 64N' - 64
+        arm_tick = first_boundary - length - 64 + 1 + bench.lead
+        bench.arm_switch(arm_tick + int(late), switch_tick)
+        landing = first_boundary + length * int(late)
+        await bench.until_tick(landing + 2 * length)
+        cycle, block, was_late = bench.ref.landings[-1]
+        assert (block, was_late) == (landing, late), (
+            f"reference landed at {block:#x} late={was_late}, expected {landing:#x} {late}")
+        assert read(dut.switch_pending) == 0
+        await settle(bench)
+        inactive = bench.ref.active ^ 1
+        addresses = [8 * rng.randrange(0x800) for _ in range(12)] + [GAIN_BASE + 8 * 3]
+        addresses = [a for a in addresses if bench.banks.known(inactive, a)]
+        await bench.check_words(inactive, addresses)
+    assert read(dut.table_valid) == 1
+    assert bench.checked_valid > 1000
+    bench.finish()
+
+
+async def random_run(dut, seed, mode, switches, kind):
+    """Random tables and switch times, with the start tick rebasing the first table."""
+    length = 64 << mode
+    bench = await new_bench(dut, seed, base_mode=mode, lead=14)
+    rng = bench.rng
+    bench.start_tag(rng.getrandbits(52) << 9 | rng.randrange(512))
+    pairs, gains = random_table(rng, kind)
+    await bench.write_table(pairs, gains)
+    now = bench.current_tick()
+    bench.arm_switch(now + 8, now + 64)
+    await settle(bench)
+    start_tick = block_after(bench.current_tick() + 1024, 512)
+    bench.set_start(start_tick)
+    await bench.until_tick(start_tick + 2 * length)
+    assert bench.ref.t_ref == start_tick
+    for _ in range(switches):
+        pairs, gains = random_table(rng, kind)
+        await bench.write_table(pairs, gains)
+        now = bench.current_tick()
+        switch_tick = now + rng.randrange(64, 4 * length)
+        arm_tick = now + rng.randrange(8, 3 * length)
+        bench.arm_switch(arm_tick, switch_tick)
+        await settle(bench)
+        await run_blocks(bench, rng.randrange(1, 4), length)
+    await run_blocks(bench, 2, length)
+    bench.finish()
+    return bench
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_random_mode0(dut):
+    """Mode 0 over hundreds of blocks: forward differences against the closed form."""
+    bench = await random_run(dut, 50, 0, 2, "wild")
+    await run_blocks(bench, 100, 64)
+    assert bench.ref.block.k >= 100, f"only reached k = {bench.ref.block.k}"
+    bench.finish()
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_random_mode1(dut):
+    """Mode 1, random tables and switch times."""
+    bench = await random_run(dut, 51, 1, 3, "wild")
+    assert bench.checked_valid > 2000
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_random_mode2(dut):
+    """Mode 2, random tables and switch times."""
+    bench = await random_run(dut, 52, 2, 2, "physical")
+    assert bench.checked_valid > 2000
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_random_mode3(dut):
+    """Mode 3, random tables and switch times."""
+    bench = await random_run(dut, 53, 3, 2, "wild")
+    assert bench.checked_valid > 2000
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_rate_sign_change(dut):
+    """A switch at a block edge where the delay rate changes sign and mu wraps."""
+    mode = 0
+    length = 64
+    bench = await new_bench(dut, 61, base_mode=mode)
+    rng = bench.rng
+    origin = 0x0000_0040_0000_0000
+
+    # Rising delay, then falling, both close to a whole sample so mu passes 0
+    rising = [[(5 << 16) - 40, 0x0100_0000, 0, rng.getrandbits(32), rng.getrandbits(32)]
+              for _ in range(NUM_PAIR)]
+    falling = [[(5 << 16) + 40, (-0x0100_0000) & MASK32, 0, rng.getrandbits(32),
+                rng.getrandbits(32)] for _ in range(NUM_PAIR)]
+    gains = [16384 for _ in range(32)]
+    await bench.write_table(rising, gains)
+    bench.start_tag(origin - 4 * length)
+    bench.keep_loads = True
+    bench.arm_switch(origin - 3 * length, origin)
+    await bench.until_tick(origin + 4 * length)
+    await settle(bench)
+    await bench.write_table(falling, gains)
+    edge = block_after(bench.current_tick() + 2 * length, length)
+    bench.arm_switch(edge - 2 * length, edge)
+    await bench.until_tick(edge + 4 * length)
+
+    steps = {load.step > 0 for load in bench.loads if load.table_valid}
+    assert steps == {True, False}, f"the delay rate never changed sign: {steps}"
+    residues = [load.residue for load in bench.loads
+                if load.table_valid and load.antenna == 0 and load.slot == 0]
+    assert any(r < 1 << 24 for r in residues) and any(r > MASK32 - (1 << 24) for r in residues), (
+        "the residue never passed through zero")
+    bench.finish()
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_epoch_raises_mode(dut):
+    """Mode 0 to mode 3: only context 0 is valid in the first block, the rest starts at k = 1."""
+    bench = await new_bench(dut, 71, base_mode=0)
+    rng = bench.rng
+    origin = 0x0000_0002_0000_0000
+    epoch = origin + 0x1000
+    pairs, gains = random_table(rng, "wild")
+    await bench.write_table(pairs, gains)
+    bench.start_tag(origin - 256)
+    bench.arm_switch(origin - 128, origin)
+    bench.plan_epoch(epoch, 3, epoch - 2048, epoch + 2048)
+    bench.keep_loads = True
+    await bench.until_tick(epoch + 3 * 512)
+
+    first = [load for load in bench.loads if epoch - 64 <= load.tick < epoch]
+    assert len(first) == 64 and all(load.ctx == 0 for load in first), (
+        "block at the epoch must get exactly the 64 pairs of context 0")
+    second = [load for load in bench.loads if epoch <= load.tick < epoch + 512]
+    assert len(second) == 512 and all(load.table_valid for load in second)
+    assert bench.skipped == 0, "no tag of mode 0 falls outside its block"
+    bench.finish()
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_epoch_lowers_mode(dut):
+    """Mode 3 to mode 0 with a table switch landing at the same tick as the epoch."""
+    bench = await new_bench(dut, 72, base_mode=3)
+    rng = bench.rng
+    origin = 0x0000_0003_0000_0000
+    epoch = origin + 0x2000
+    pairs, gains = random_table(rng, "wild")
+    await bench.write_table(pairs, gains)
+    bench.start_tag(origin - 1024)
+    bench.arm_switch(origin - 700, origin)
+    bench.plan_epoch(epoch, 0, epoch - 3000, epoch + 4096)
+    await bench.until_tick(origin + 512)
+    await settle(bench)
+    pairs, gains = random_table(rng, "physical")
+    await bench.write_table(pairs, gains)
+    bench.arm_switch(epoch - 1500, epoch)
+    bench.keep_loads = True
+    await bench.until_tick(epoch + 40 * 64)
+
+    before = [load for load in bench.loads if epoch - 512 <= load.tick < epoch]
+    assert len(before) == 64, f"{len(before)} pairs issued for the first block of mode 0"
+    assert bench.ref.landings[-1][1] == epoch
+    assert bench.skipped >= 448
+    bench.finish()
