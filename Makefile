@@ -36,13 +36,16 @@ endef
 bench = $(eval $(call bench_row,$1,$2,$3,$4,$5,$6))
 
 $(call bench, wrappers, ngp_tb_wrappers, dv/tb/ngp_tb_wrappers.sv, dv/unit/wrappers, 600)
+$(call bench, phasor, ngp_phasor, , dv/unit/phasor, 300, -GSIDE_W=16)
+$(call bench, model_engine, ngp_tb_model_engine, dv/tb/ngp_tb_model_engine.sv, dv/unit/model_engine, 600)
+model_engine.dut := ngp_model_engine
 
 SIMS := $(SIMULATOR) verilator
 SIM ?= $(SIMS)
 BENCH ?= $(BENCHES)
 RUNS := $(foreach s,$(SIM),$(foreach b,$(BENCH),$(BUILD)/$s/$b/exit))
 
-.PHONY: ci lint elab test model clean FORCE
+.PHONY: ci lint elab test model mutants mutants-ci clean FORCE
 
 ci: lint elab test
 
@@ -90,7 +93,18 @@ $(BUILD)/model/%.ok: $(MODEL_DIR)/%.m
 	@tail -n 4 $(BUILD)/model/$*.log
 	@touch $@
 
-# Later: coverage, formal, mutants, synth and pnr
+# Mutants: deliberate test bugs from dv/mutants/table.csv, each run on a copy.
+# MUTANT_UNITS lists the units whose own tests pass, which CI runs.
+MUTANT_UNITS :=
+UNITS ?=
+
+mutants:
+	$(PYTHON) dv/mutants/run.py --jobs $(JOBS) $(UNITS)
+
+mutants-ci:
+	$(if $(strip $(MUTANT_UNITS)),$(PYTHON) dv/mutants/run.py --jobs $(JOBS) $(MUTANT_UNITS),@echo "no mutant units yet")
+
+# Later: coverage, formal, synth and pnr
 
 clean:
 	rm -rf $(BUILD)

@@ -1,0 +1,188 @@
+#!/usr/bin/env python3
+"""Run mutants from the table, each in its own copy of the repository."""
+
+import argparse
+import csv
+import os
+import re
+import shutil
+import signal
+import subprocess
+import sys
+import time
+from concurrent.futures import ThreadPoolExecutor
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[2]
+BUILD = ROOT / "build" / "mutants"
+COPIED = ("Makefile", "rtl", "dv", "tools")
+TIMEOUT_CODES = (124, 137)
+MAX_WAIVERS = 2
+
+# A make above us must not lend its job server to the copies
+ENVIRONMENT = {key: value for key, value in os.environ.items() if key not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL")}
+
+# A failing test, or an assertion that fired between tests
+KILL = re.compile(r"^FAILED: \S+ verilator(?: \w+: |: simulator error outside a test)")
+
+
+def read_table(path):
+    lines = path.read_text().splitlines()
+    if not lines or "deliberate test bugs" not in lines[0].lower():
+        sys.exit(f"{path}: the first line must say that these are deliberate test bugs")
+    return list(csv.DictReader(lines[1:]))
+
+
+def known_benches():
+    result = subprocess.run(["make", "-s", "-C", str(ROOT), "--eval", "benches: ; @echo $(BENCHES)", "benches"],
+                            capture_output=True, text=True, env=ENVIRONMENT)
+    return set(result.stdout.split())
+
+
+def prepare(row, work):
+    """Copy the repository into work and apply the row's fault, if any."""
+    shutil.rmtree(work, ignore_errors=True)
+    work.mkdir(parents=True)
+    for name in COPIED:
+        if (ROOT / name).is_dir():
+            shutil.copytree(ROOT / name, work / name, ignore=shutil.ignore_patterns("__pycache__"))
+        else:
+            shutil.copy2(ROOT / name, work / name)
+    if row is None:
+        return True
+
+    # The old text must still be on its line
+    target = work / row["file"]
+    if not target.exists():
+        return False
+    lines = target.read_text().splitlines(keepends=True)
+    index = int(row["line"]) - 1
+    if index >= len(lines) or lines[index].strip() != row["old"]:
+        return False
+    indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + row["new"] + "\n"
+    target.write_text("".join(lines))
+    return True
+
+
+def classify(work, bench, log):
+    run_dir = work / "build" / "verilator" / bench
+    exit_file = run_dir / "exit"
+    if not exit_file.exists():
+        return "error"
+    if int(exit_file.read_text().split()[0]) in TIMEOUT_CODES:
+        return "time-out"
+
+    # The bench runner starts the simulation log only after a good build
+    if not (run_dir / "sim.log").exists():
+        return "no build"
+    if not (run_dir / "results.xml").exists():
+        return "crash"
+    if any(KILL.match(line) for line in log.splitlines()):
+        return "killed"
+    return "survived" if re.search(r"^\d+ passed, 0 failed$", log, re.M) else "error"
+
+
+def descendants(pid):
+    children = {}
+    for stat in Path("/proc").glob("[0-9]*/stat"):
+        try:
+            parent = int(stat.read_text().rsplit(")", 1)[1].split()[1])
+        except (OSError, IndexError):
+            continue
+        children.setdefault(parent, []).append(int(stat.parent.name))
+    found, queue = [], [pid]
+    while queue:
+        for child in children.get(queue.pop(), []):
+            found.append(child)
+            queue.append(child)
+    return found
+
+
+def run_bench(row, bench, work, timeout):
+    start = time.monotonic()
+    if not prepare(row, work):
+        return "line gone", 0
+
+    command = ["make", "-C", str(work), "--no-print-directory", "test", f"BENCH={bench}", "SIM=verilator"]
+    process = subprocess.Popen(command, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
+                               env=ENVIRONMENT)
+    try:
+        output = process.communicate(timeout=timeout)[0]
+    except subprocess.TimeoutExpired:
+        # The bench time limit sits in a process group of its own, so we stop each descendant by id
+        for pid in [process.pid] + descendants(process.pid):
+            try:
+                os.kill(pid, signal.SIGKILL)
+            except ProcessLookupError:
+                pass
+        process.communicate()
+        return "time-out", round(time.monotonic() - start)
+    (work / "make.log").write_text(output)
+    return classify(work, bench, output), round(time.monotonic() - start)
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("units", nargs="*", help="units to run, all rows when none is given")
+    parser.add_argument("--table", type=Path, default=ROOT / "dv" / "mutants" / "table.csv")
+    parser.add_argument("--ids", nargs="*", default=[], help="run only these row ids")
+    parser.add_argument("--jobs", "-j", type=int, default=os.cpu_count())
+    parser.add_argument("--timeout", type=int, default=3600, help="seconds per mutant, build included")
+    args = parser.parse_args()
+
+    table = read_table(args.table)
+    waived = [row for row in table if row["waiver"].strip()]
+    if len(waived) > MAX_WAIVERS:
+        sys.exit(f"{len(waived)} waived rows, at most {MAX_WAIVERS} are allowed")
+    rows = [row for row in table if (not args.units or row["unit"] in args.units)
+            and (not args.ids or row["id"] in args.ids)]
+    for unit in sorted(set(args.units) - {row["unit"] for row in table}):
+        print(f"no rows for unit {unit}")
+    if not rows:
+        sys.exit("no mutant selected")
+
+    # Every bench must pass on the product first, or its kills mean nothing
+    BUILD.mkdir(parents=True, exist_ok=True)
+    known = known_benches()
+    needed = sorted({row["bench"] for row in rows} & known)
+    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        jobs = {bench: pool.submit(run_bench, None, bench, BUILD / f"product-{bench}", args.timeout)
+                for bench in needed}
+        good = set()
+        for bench in needed:
+            result, seconds = jobs[bench].result()
+            print(f"bench {bench} on the product: {'passed' if result == 'survived' else result}, {seconds} s")
+            if result == "survived":
+                good.add(bench)
+
+    results = {row["id"]: ("no bench", 0) for row in rows if row["bench"] not in known}
+    results.update({row["id"]: ("bench fails", 0) for row in rows if row["bench"] in set(needed) - good})
+    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        jobs = {row["id"]: pool.submit(run_bench, row, row["bench"], BUILD / row["id"], args.timeout)
+                for row in rows if row["bench"] in good}
+        for row in rows:
+            if row["id"] in jobs:
+                results[row["id"]] = jobs[row["id"]].result()
+            result, seconds = results[row["id"]]
+            waived = " (waived)" if row["waiver"].strip() else ""
+            print(f"{row['id']:>4} {row['unit']:<14} {row['file'] + ':' + row['line']:<34} {result:<11} {seconds:>5} s{waived}")
+
+    with (BUILD / "results.csv").open("w", newline="") as handle:
+        writer = csv.writer(handle, lineterminator="\n")
+        writer.writerow(["id", "unit", "file", "line", "kind", "bench", "result", "seconds", "waiver"])
+        for row in rows:
+            writer.writerow([row[key] for key in ("id", "unit", "file", "line", "kind", "bench")]
+                            + list(results[row["id"]]) + [row["waiver"]])
+
+    counts = {}
+    for result, _ in results.values():
+        counts[result] = counts.get(result, 0) + 1
+    summary = [f"{counts.pop(name, 0)} {name}" for name in ("killed", "survived", "no build")]
+    print(", ".join(summary + [f"{count} {name}" for name, count in sorted(counts.items())]))
+    failures = [row["id"] for row in rows if results[row["id"]][0] != "killed" and not row["waiver"].strip()]
+    return 1 if failures else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
