@@ -1,0 +1,102 @@
+// Per-AP power and per-antenna flag counts over written input beats
+module ngp_ingest_stats
+  import ngp_pkg::*;
+#(
+    localparam int PWR_SAMPLES_W = 17
+) (
+    input  logic                                    i_clk,
+    input  logic                                    i_rst_n,
+    input  logic                                    i_wr_valid,
+    input  logic [      NUM_ANT-1:0]                i_wr_flag,
+    input  logic [       AXIS_W-1:0]                i_wr_data,
+    input  logic [PWR_SAMPLES_W-1:0]                i_pwr_samples,
+    output logic [       NUM_AP-1:0][COUNTER_W-1:0] o_power,
+    output logic [      NUM_ANT-1:0][COUNTER_W-1:0] o_flagcnt
+);
+
+  localparam int AP_W = 2 * SAMPLE_W;
+  localparam int SQUARE_W = 2 * SAMPLE_W - 1;
+
+  // Squares
+  logic                             square_valid_r;
+  logic [NUM_ANT-1:0]               square_flag_r;
+  logic [ NUM_AP-1:0][SQUARE_W-1:0] square_i_r;
+  logic [ NUM_AP-1:0][SQUARE_W-1:0] square_q_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      square_valid_r <= 1'b0;
+      square_flag_r  <= '0;
+    end else begin
+      square_valid_r <= i_wr_valid;
+      square_flag_r  <= i_wr_valid ? i_wr_flag : '0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int p = 0; p < NUM_AP; p++) begin
+      logic signed [SAMPLE_W-1:0] value_i;
+      logic signed [SAMPLE_W-1:0] value_q;
+      value_i = i_wr_data[AP_W*p+:SAMPLE_W];
+      value_q = i_wr_data[AP_W*p+SAMPLE_W+:SAMPLE_W];
+      square_i_r[p] <= SQUARE_W'(value_i * value_i);
+      square_q_r[p] <= SQUARE_W'(value_q * value_q);
+    end
+  end
+
+  // Power integration
+  // The sum of 65,536 beats of at most 2 * 128^2 is at most 2^31, so the
+  // 32-bit accumulator never reaches the saturation value of POWER.
+  logic [PWR_SAMPLES_W-1:0]                beats_r;
+  logic [PWR_SAMPLES_W-1:0]                beats_target;
+  logic                                    beats_last;
+  logic [       NUM_AP-1:0][COUNTER_W-1:0] sum_r;
+  logic [       NUM_AP-1:0][COUNTER_W-1:0] sum_nxt;
+
+  always_comb begin
+    beats_target = (i_pwr_samples == '0) ? PWR_SAMPLES_W'(1) : i_pwr_samples;
+    beats_last   = (beats_r + 1'b1) >= beats_target;
+    for (int p = 0; p < NUM_AP; p++) begin
+      sum_nxt[p] = sum_r[p] + COUNTER_W'(square_i_r[p]) + COUNTER_W'(square_q_r[p]);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      beats_r <= '0;
+      sum_r   <= '0;
+      o_power <= '0;
+    end else if (square_valid_r) begin
+      if (beats_last) begin
+        beats_r <= '0;
+        sum_r   <= '0;
+        o_power <= sum_nxt;
+      end else begin
+        beats_r <= beats_r + 1'b1;
+        sum_r   <= sum_nxt;
+      end
+    end
+  end
+
+  // Flag counts
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_flagcnt <= '0;
+    end else begin
+      for (int a = 0; a < NUM_ANT; a++) begin
+        o_flagcnt[a] <= o_flagcnt[a] + COUNTER_W'(square_flag_r[a]);
+      end
+    end
+  end
+
+  // Assertions
+  a_beats_below_target :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    square_valid_r && !beats_last |=> beats_r != '0)
+  else $error("power beat count did not advance");
+
+  a_flags_only_on_beats :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !square_valid_r |-> square_flag_r == '0)
+  else $error("flag count without a written beat");
+
+endmodule
