@@ -1,0 +1,3 @@
+"""Bit-accurate reference model of one Nagpur-BF chip."""
+
+from . import arith, engine, farrow, lane, link, packet, phasor, tail

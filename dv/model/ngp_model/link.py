@@ -1,0 +1,172 @@
+"""Link frame layout, lane words and CRC-32."""
+
+import numpy as np
+
+from .arith import to_signed
+from .frame import BEAMS, ROWS, ELEMENTS, Frame
+
+LANES = 4
+LANE_BITS = 128
+LANE_MASK = (1 << LANE_BITS) - 1
+COLUMN_BYTES = 64
+PAYLOAD_COLUMNS = 48
+DATA_COLUMNS = PAYLOAD_COLUMNS + 2
+
+IDLE_CODE = 0x07
+ALIGN_CODE = 0x78
+IDLE_WORD = IDLE_CODE
+
+
+def _crc_table():
+    table = []
+    for byte in range(256):
+        value = byte
+        for _ in range(8):
+            value = (value >> 1) ^ 0xEDB88320 if value & 1 else value >> 1
+        table.append(value)
+    return table
+
+
+CRC_TABLE = _crc_table()
+
+
+def crc32(data, crc=0):
+    crc ^= 0xFFFFFFFF
+    for byte in bytes(data):
+        crc = CRC_TABLE[(crc ^ byte) & 0xFF] ^ (crc >> 8)
+    return crc ^ 0xFFFFFFFF
+
+
+def column_bytes(column):
+    return int(column).to_bytes(COLUMN_BYTES, "little")
+
+
+# lane words
+
+def align_word(lane, sequence):
+    sequence &= 0xFF
+    return ALIGN_CODE | (lane << 8) | (sequence << 16) | ((~sequence & 0xFF) << 24)
+
+
+def align_column(sequence):
+    """Lane words and control bits of one ALIGN column."""
+    return [align_word(lane, sequence) for lane in range(LANES)], [1] * LANES
+
+
+def idle_column():
+    return [IDLE_WORD] * LANES, [1] * LANES
+
+
+def split_column(column):
+    return [(int(column) >> (LANE_BITS * lane)) & LANE_MASK for lane in range(LANES)]
+
+
+def join_column(words):
+    return sum(int(word) << (LANE_BITS * lane) for lane, word in enumerate(words))
+
+
+def decode_control(word):
+    """Returns ("IDLE",), ("ALIGN", lane, sequence) or None for a control word read as data."""
+    if word == IDLE_WORD:
+        return ("IDLE",)
+    if word & ~0xFFFFFFFF or word & 0xFF != ALIGN_CODE:
+        return None
+    sequence = (word >> 16) & 0xFF
+    if (word >> 24) & 0xFF != (~sequence & 0xFF):
+        return None
+    return ("ALIGN", (word >> 8) & 0xFF, sequence)
+
+
+# frame columns
+
+def pack_header(frame):
+    return ((int(frame.tick) & ((1 << 64) - 1))
+            | (int(frame.mode) & 3) << 64
+            | (int(frame.chips) & 0x1F) << 66
+            | int(bool(frame.up_missing)) << 71
+            | int(bool(frame.in_missing)) << 72
+            | (int(frame.position) & 0xF) << 73)
+
+
+def pack_rows(rows, bits, row_bits):
+    """Concatenate rows into one integer, element e holding I then Q of `bits` each."""
+    mask = (1 << bits) - 1
+    rows = np.asarray(rows, dtype=np.int64)
+    out = 0
+    for r in range(rows.shape[0]):
+        row = 0
+        for e in range(ELEMENTS):
+            i_value = int(rows[r, e, 0]) & mask
+            q_value = int(rows[r, e, 1]) & mask
+            row |= (i_value | q_value << bits) << (2 * bits * e)
+        out |= row << (row_bits * r)
+    return out
+
+
+def unpack_rows(value, count, bits, row_bits):
+    mask = (1 << bits) - 1
+    rows = np.zeros((count, ELEMENTS, 2), dtype=np.int64)
+    for r in range(count):
+        row = value >> (row_bits * r)
+        for e in range(ELEMENTS):
+            field = row >> (2 * bits * e)
+            rows[r, e, 0] = to_signed(field & mask, bits)
+            rows[r, e, 1] = to_signed((field >> bits) & mask, bits)
+    return rows
+
+
+def pack_frame(frame):
+    """The 50 data columns of a frame: header, 48 payload columns, trailer."""
+    columns = [pack_header(frame)]
+    for group in range(ROWS // 4):
+        bits = pack_rows(frame.rows[4 * group:4 * group + 4], 24, 384)
+        columns += [(bits >> (512 * c)) & ((1 << 512) - 1) for c in range(3)]
+
+    trailer = 0
+    for beam in range(BEAMS):
+        trailer |= (int(frame.count_sums[beam]) & 0x7FFF) << (15 * beam)
+    data = b"".join(column_bytes(c) for c in columns) + column_bytes(trailer)[:60]
+    trailer |= crc32(data) << 480
+    return columns + [trailer]
+
+
+def unpack_frame(columns):
+    if len(columns) != DATA_COLUMNS:
+        raise ValueError(f"a frame has {DATA_COLUMNS} data columns, got {len(columns)}")
+    header = int(columns[0])
+    trailer = int(columns[-1])
+
+    rows = np.zeros((ROWS, ELEMENTS, 2), dtype=np.int64)
+    for group in range(ROWS // 4):
+        bits = sum(int(columns[1 + 3 * group + c]) << (512 * c) for c in range(3))
+        rows[4 * group:4 * group + 4] = unpack_rows(bits, 4, 24, 384)
+
+    data = b"".join(column_bytes(c) for c in columns[:-1]) + column_bytes(trailer)[:60]
+    crc = (trailer >> 480) & 0xFFFFFFFF
+    return Frame(
+        tick=header & ((1 << 64) - 1),
+        mode=(header >> 64) & 3,
+        chips=(header >> 66) & 0x1F,
+        up_missing=bool((header >> 71) & 1),
+        in_missing=bool((header >> 72) & 1),
+        position=(header >> 73) & 0xF,
+        rows=rows,
+        count_sums=np.array([(trailer >> (15 * b)) & 0x7FFF for b in range(BEAMS)], dtype=np.int64),
+        crc_ok=crc == crc32(data),
+    )
+
+
+def header_valid(columns, position):
+    """Header rule of the receiver for a chip at `position`."""
+    header = int(columns[0])
+    chips = (header >> 66) & 0x1F
+    sender = (header >> 73) & 0xF
+    return header >> 77 == 0 and 1 <= chips <= 15 and sender == position - 1
+
+
+def frame_lane_words(frame, sequence):
+    """The 51 columns of a frame on the lanes as (words, ctrl) pairs, ALIGN first."""
+    out = [align_column(sequence)]
+    for column in pack_frame(frame):
+        out.append((split_column(column), [0] * LANES))
+    return out

@@ -1,0 +1,783 @@
+import math
+import random
+import zlib
+
+import numpy as np
+import pytest
+
+from ngp_model import arith, engine, farrow, lane, link, packet, phasor, tail
+from ngp_model.frame import Frame
+
+
+# rounding and saturation
+
+def test_rnd_ties_go_up():
+    assert arith.rnd(5, 1) == 3
+    assert arith.rnd(-5, 1) == -2
+    assert arith.rnd(3, 2) == 1
+    assert arith.rnd(-6, 2) == -1
+    assert arith.rnd(-7, 2) == -2
+    assert arith.rnd(-123, 0) == -123
+
+
+def test_rnd_array_matches_scalar():
+    values = np.arange(-300, 300, dtype=np.int64)
+    shifts = np.arange(600, dtype=np.int64) % 9
+    expected = [math.floor(v / 2 ** s + 0.5) for v, s in zip(values.tolist(), shifts.tolist())]
+    assert arith.rnd(values, shifts).tolist() == expected
+
+
+def test_sat_and_wrap_edges():
+    assert arith.sat(127, 8) == 127
+    assert arith.sat(128, 8) == 127
+    assert arith.sat(-128, 8) == -128
+    assert arith.sat(-129, 8) == -128
+    assert arith.wrap(128, 8) == -128
+    assert arith.wrap(256, 8) == 0
+    assert arith.wrap(-129, 8) == 127
+    assert arith.to_signed(0xFFFFFF, 24) == -1
+    assert arith.to_signed(0x7FFFFF, 24) == 0x7FFFFF
+    assert arith.to_signed(1 << 63, 64) == -(1 << 63)
+    assert arith.sat(np.array([-600000, 0, 600000]), 20).tolist() == [-524288, 0, 524287]
+    assert arith.wrap(np.array([1 << 23, -(1 << 23) - 1]), 24).tolist() == [-(1 << 23), (1 << 23) - 1]
+
+
+# branch filters and lane
+
+def test_reset_set_interpolates_ramp():
+    taps = [100 - 10 * k for k in range(8)]
+    v_i, v_q = farrow.branch_outputs(farrow.RESET_COEFS, taps, [-t for t in taps])
+    assert v_i == [70 * 256, -10 * 256, 0, 0]
+    assert v_q == [-70 * 256, 10 * 256, 0, 0]
+    for mu, expected in [(0, 70 * 256), (0x8000, 65 * 256), (0x4000, 67.5 * 256)]:
+        y_i, y_q = lane.horner(v_i, v_q, mu)
+        assert y_i == expected
+        assert y_q == -expected
+
+
+def test_reset_set_on_parabola():
+    # taps x(t - kN) = k^2, the cubic interpolant is exact: x(3 + mu) = (3 + mu)^2
+    taps = [k * k for k in range(8)]
+    v_i, _ = farrow.branch_outputs(farrow.RESET_COEFS, taps, taps)
+    for mu in [0, 0x4000, 0x8000, 0xC000]:
+        y, _ = lane.horner(v_i, v_i, mu)
+        assert abs(y / 256 - (3 + mu / 65536) ** 2) < 0.02
+
+
+def test_reset_set_is_rounded_fractions():
+    fractions = [
+        [0, 1, 0, 0],
+        [-1 / 3, -1 / 2, 1, -1 / 6],
+        [1 / 2, -1, 1 / 2, 0],
+        [-1 / 6, 1 / 2, -1 / 2, 1 / 6],
+    ]
+    for r in range(4):
+        assert farrow.RESET_COEFS[r][2:6] == [round(65536 * c) for c in fractions[r]]
+        assert farrow.RESET_COEFS[r][:2] == [0, 0] and farrow.RESET_COEFS[r][6:] == [0, 0]
+
+
+def test_branch_and_horner_extremes():
+    big = [131071] * 8
+    v, w = farrow.branch_outputs([big] * 4, [127] * 8, [-128] * 8)
+    assert v == [520188] * 4
+    assert w == [-524284] * 4
+    assert lane.horner([524287] * 4, [-524288] * 4, 0xFFFF) == (524287, -524288)
+    assert lane.horner([0, 0, 0, 1], [0, 0, 0, -1], 0x8000) == (1, 0)
+
+
+def test_unit_gain_gives_128():
+    v_i, v_q = farrow.branch_outputs(farrow.RESET_COEFS, [0, 0, 0, 1, 0, 0, 0, 0], [0] * 8)
+    y_i, y_q = lane.horner(v_i, v_q, 0)
+    assert lane.apply_weight(y_i, y_q, 65536, 0) == (128, 0)
+    assert lane.apply_weight(y_i, y_q, 0, 65536) == (0, 128)
+
+
+def test_weight_rounding_and_saturation():
+    assert lane.apply_weight(1, 0, 65536, 0) == (1, 0)
+    assert lane.apply_weight(-1, 0, 65536, 0) == (0, 0)
+    assert lane.apply_weight(524287, 524287, 131071, 131071) == (0, 32767)
+
+
+def test_counter_steps():
+    k0, r0 = 3, 0x40000000
+    assert lane.counter(k0, r0, 0, 5) == (3, 0x4000)
+    assert lane.counter(k0, r0, -(1 << 30), 3) == (4, 0)
+    assert lane.counter(k0, r0, 1 << 30, 2) == (2, 0xC000)
+    assert lane.counter(-1, 0, 1, 1) == (-2, 0xFFFF)
+    assert lane.counter(127, 0xFFFFFFFF, -1, 1) == (-128, 0)
+    mb = np.arange(64)
+    k, mu = lane.counter(np.full(64, -2), np.full(64, 123456), np.full(64, -98765432), mb)
+    assert list(zip(k.tolist(), mu.tolist())) == [lane.counter(-2, 123456, -98765432, m) for m in range(64)]
+
+
+def test_contributes():
+    assert lane.contributes(True, 15, False)
+    assert lane.contributes(True, -15, False)
+    assert not lane.contributes(True, 16, False)
+    assert not lane.contributes(True, -16, False)
+    assert not lane.contributes(False, 0, False)
+    assert not lane.contributes(True, 0, True)
+    assert not lane.clamped(False, 40)
+    assert lane.clamped(True, -16)
+
+
+# model engine
+
+def test_engine_example():
+    c0 = int(3.25 * 65536)
+    c1 = 1 << 30
+    tau, delta, phi = engine.state(c0, c1, 0, 0x80000000, 0, 0)
+    assert engine.lane_values(tau, delta, phi) == (3, 0x40000000, -(1 << 22), 0x800000)
+    tau, delta, phi = engine.state(c0, c1, 0, 0x80000000, 0, 1)
+    assert engine.lane_values(tau, delta, phi)[:2] == (3, int(0.3125 * 2 ** 32))
+
+
+def test_engine_saturates_offset():
+    tau, delta, phi = engine.state(200 << 16, 0, 0, 0, 0, 0)
+    assert engine.lane_values(tau, delta, phi)[0] == 127
+    tau, delta, phi = engine.state(-200 << 16, 0, 0, 0, 0, 0)
+    assert engine.lane_values(tau, delta, phi)[0] == -128
+
+
+def test_closed_form_equals_forward_differences():
+    rng = random.Random(7)
+    for _ in range(40):
+        fields = [rng.getrandbits(32) for _ in range(5)]
+        c2, p1 = fields[2], fields[4]
+        state = engine.state(*fields, 0)
+        for k in range(1, 600):
+            state = engine.step(*state, c2, p1)
+            assert state == engine.state(*fields, k)
+        skipped = engine.state(*fields, 1)
+        assert engine.step(*skipped, c2, p1) == engine.state(*fields, 2)
+
+
+def test_engine_arrays_match_scalar():
+    rng = np.random.default_rng(3)
+    fields = [rng.integers(0, 1 << 32, 200, dtype=np.int64) for _ in range(5)]
+    k = rng.integers(0, 5000, 200)
+    tau, delta, phi = engine.state_array(*fields, k)
+    values = engine.lane_values_array(tau, delta, phi)
+    for i in range(200):
+        scalar = engine.state(*(int(f[i]) for f in fields), int(k[i]))
+        assert scalar == (tau[i], delta[i], phi[i])
+        assert engine.lane_values(*scalar) == tuple(int(v[i]) for v in values)
+
+
+# phasor
+
+def test_atan_table():
+    assert phasor.ATAN == [2097152, 1238021, 654136, 332050, 166669, 83416, 41718, 20860,
+                           10430, 5215, 2608, 1304, 652, 326, 163, 81]
+
+
+def cordic_by_rotation(theta):
+    # independent restatement: rotate the complex start vector, pick quadrant by angle
+    x, y = 159188, 0
+    z = theta % (1 << 22)
+    for i in range(16):
+        d = 1 if z >= 0 else -1
+        x, y = x - d * (y // 2 ** i), y + d * (x // 2 ** i)
+        z -= d * phasor.ATAN[i]
+    quadrant = theta // (1 << 22)
+    c, s = x, y
+    for _ in range(quadrant):
+        c, s = -s, c
+
+    def q18(v):
+        return max(-(1 << 17), min((1 << 17) - 1, math.floor(v / 4 + 0.5)))
+
+    return q18(c), q18(s)
+
+
+def test_cordic_exact_and_accurate():
+    rng = random.Random(11)
+    thetas = [0, 1 << 22, 1 << 23, 3 << 22, (1 << 24) - 1] + [rng.getrandbits(24) for _ in range(3000)]
+    array_cos, array_sin = phasor.cordic(np.array(thetas))
+    worst = 0.0
+    for n, theta in enumerate(thetas):
+        c, s = phasor.cordic(theta)
+        assert (c, s) == cordic_by_rotation(theta)
+        assert (c, s) == (array_cos[n], array_sin[n])
+        angle = 2 * math.pi * theta / 2 ** 24
+        worst = max(worst, abs(c - 65536 * math.cos(angle)), abs(s - 65536 * math.sin(angle)))
+    assert worst < 4
+    print(f"CORDIC worst error {worst:.2f} LSB of 2^-16")
+    assert phasor.cordic(0)[1] in (-1, 0, 1)
+    assert abs(phasor.cordic(0)[0] - 65536) <= 2
+
+
+def test_weight_unit_gain():
+    assert phasor.weight(65536, 0, 16384, 0) == (65536, 0)
+    assert phasor.weight(0, 65536, 16384, 0) == (0, 65536)
+    assert phasor.weight(65536, 0, 0, -16384) == (0, -65536)
+    assert phasor.weight(65536, 65536, 32767, -32768) == (131071, -4)
+    assert phasor.weight(1, 0, 8192, 0) == (1, 0)
+    assert phasor.weight(-1, 0, 8192, 0) == (0, 0)
+
+
+# tail
+
+def test_tail_quantize():
+    assert tail.quantize(128, 1, 7) == (1, False)
+    assert tail.quantize(-64, 1, 7) == (0, False)
+    assert tail.quantize(-192, 1, 7) == (-1, False)
+    assert tail.quantize(127, 1, 0) == (127, False)
+    assert tail.quantize(128, 1, 0) == (127, True)
+    assert tail.quantize(-128, 1, 0) == (-128, False)
+    assert tail.quantize((1 << 23) - 1, 255, 31) == (1, False)
+    assert tail.quantize((1 << 23) - 1, 65535, 31) == (127, True)
+    assert tail.quantize(-(1 << 23), 65535, 0) == (-128, True)
+    assert tail.quantize(0xFFFF80, 1, 0) == (-128, False)
+    assert tail.split_scale(tail.RESET_SCALE) == (1, 7)
+
+
+# link and packet
+
+def test_crc_matches_zlib():
+    rng = random.Random(5)
+    for length in [0, 1, 2, 7, 64, 1000]:
+        data = bytes(rng.getrandbits(8) for _ in range(length))
+        assert link.crc32(data) == zlib.crc32(data)
+    assert link.crc32(b"123456789") == 0xCBF43926
+
+
+def test_control_words():
+    assert link.align_word(2, 5) == 0xFA050278
+    assert link.decode_control(0xFA050278) == ("ALIGN", 2, 5)
+    assert link.decode_control(0x07) == ("IDLE",)
+    assert link.decode_control(0xFB050278) is None
+    assert link.decode_control(0x07 | 1 << 100) is None
+    assert link.join_column(link.split_column(12345 << 300)) == 12345 << 300
+
+
+def random_frame(rng, bits=24):
+    low, high = -(1 << (bits - 1)), 1 << (bits - 1)
+    return Frame(
+        tick=int(rng.integers(0, 1 << 40)) * 64, mode=int(rng.integers(0, 4)),
+        chips=int(rng.integers(1, 16)), up_missing=bool(rng.integers(2)),
+        in_missing=bool(rng.integers(2)), position=int(rng.integers(0, 16)),
+        rows=rng.integers(low, high, (64, 8, 2)), samples=rng.integers(-128, 128, (64, 8, 2)),
+        count_sums=rng.integers(0, 1 << 15, 32))
+
+
+def test_frame_layout():
+    rng = np.random.default_rng(1)
+    frame = random_frame(rng)
+    columns = link.pack_frame(frame)
+    assert len(columns) == 50
+    header = columns[0]
+    assert header & ((1 << 64) - 1) == frame.tick
+    assert (header >> 64) & 3 == frame.mode
+    assert (header >> 66) & 31 == frame.chips
+    assert (header >> 73) & 15 == frame.position
+    assert header >> 77 == 0
+
+    # row 5 is row 1 of group 1, element 3 Q sits at 384 + 48*3 + 24 of that group
+    group = columns[4] | columns[5] << 512 | columns[6] << 1024
+    assert arith.to_signed((group >> (384 + 144 + 24)) & 0xFFFFFF, 24) == frame.rows[5, 3, 1]
+    assert (columns[-1] >> (15 * 31)) & 0x7FFF == frame.count_sums[31]
+
+    data = b"".join(c.to_bytes(64, "little") for c in columns[:-1]) + columns[-1].to_bytes(64, "little")[:60]
+    assert (columns[-1] >> 480) == zlib.crc32(data)
+
+    back = link.unpack_frame(columns)
+    assert back.crc_ok
+    frame.samples = None
+    assert back.same_content(frame)
+    assert link.header_valid(columns, frame.position + 1) == (frame.chips <= 15)
+    columns[10] ^= 1 << 77
+    assert not link.unpack_frame(columns).crc_ok
+
+
+def test_packet_layout():
+    rng = np.random.default_rng(2)
+    frame = random_frame(rng)
+    beats = packet.build_packet(frame)
+    assert len(beats) == 18
+    assert beats[0] & 0xFFFFFFFFFF == 0x014E475042
+    assert (beats[0] >> 128) & ((1 << 64) - 1) == frame.tick
+    assert (beats[0] >> 48) & 31 == frame.chips
+    assert (beats[1] >> 16 * 7) & 0xFFFF == frame.count_sums[7]
+    assert arith.to_signed((beats[2 + 3] >> (128 * 2 + 16 * 5 + 8)) & 0xFF, 8) == frame.samples[14, 5, 1]
+    back = packet.parse_packet(beats)
+    assert back.magic == packet.MAGIC and back.version == 1 and back.reserved_zero
+    frame.rows = None
+    assert back.same_content(frame)
+
+
+# whole chip
+
+from ngp_model import reference
+from ngp_model.chip import (Beat, ChipModel, ROLE_HEAD, ROLE_MIDDLE, ROLE_TAIL,
+                            samples_from_tdata, tdata_from_samples)
+from ngp_model.tables import Bank
+
+
+def random_bank(rng, offset=(-2, 6), drift=1 << 26):
+    return Bank(c0=rng.integers(offset[0] << 16, offset[1] << 16, (16, 32)),
+                c1=rng.integers(-drift, drift, (16, 32)),
+                c2=rng.integers(-1 << 20, 1 << 20, (16, 32)),
+                p0=rng.integers(0, 1 << 32, (16, 32)),
+                p1=rng.integers(-1 << 24, 1 << 24, (16, 32)),
+                gains=rng.integers(-20000, 20000, (32, 2)))
+
+
+def timely_beats(rng, stamps, lead=4, flag_rate=0.0):
+    beats = {}
+    for stamp in stamps:
+        flags = sum(1 << a for a in range(16) if rng.random() < flag_rate)
+        beats[stamp] = Beat(tb=stamp - lead, samples=rng.integers(-128, 128, (32, 2)),
+                            ts=stamp, flags=flags, last=True)
+    return beats
+
+
+class ScalarChip:
+    """Tick-by-tick restatement of the datapath, reading samples by stamp from a dictionary."""
+
+    def __init__(self, beats, segments, switches):
+        self.beats = beats
+        self.segments = segments      # (start, mode, coarse, coefs) in time order
+        self.switches = switches      # (landing block, bank) in time order
+
+    def segment(self, tick):
+        index = max(i for i, s in enumerate(self.segments) if s[0] <= tick)
+        return index, self.segments[index]
+
+    def tap(self, read_tick, antenna, start, n, coarse):
+        if read_tick < start:
+            return None
+        beat = self.beats.get(read_tick - n * coarse[antenna])
+        if read_tick - n * coarse[antenna] < start or beat is None:
+            return None
+        return beat
+
+    def lane(self, tick, antenna, slot):
+        index, (start, mode, coarse, coefs) = self.segment(tick)
+        n = 1 << mode
+        context = tick % n
+        sample = tick - context
+        block = start + (sample - start) // (64 * n) * 64 * n
+        mb = (sample - block) // n
+        landed = [s for s in self.switches if s[0] <= block]
+        previous_n = 1 << self.segments[index - 1][1] if index else n
+        if not landed or (block == start and index and context >= previous_n):
+            return None
+        landing, bank = landed[-1]
+        k_block = (block - max(landing, start)) // (64 * n)
+        beam = 4 * context + slot
+        fields = [int(getattr(bank, f)[antenna, beam]) for f in ("c0", "c1", "c2", "p0", "p1")]
+        k0, r0, w, theta = engine.lane_values(*engine.state(*fields, k_block))
+        k, mu = lane.counter(k0, r0, w, mb)
+        if not -15 <= k <= 15:
+            return "clamp", k, mu
+        entry = sample - (16 + k) * n
+        taps = [self.tap(entry - kk * n, antenna, start, n, coarse) for kk in range(8)]
+        if any(t is None or (t.flags >> antenna) & 1 for t in taps):
+            return "flagged", k, mu
+        cos, sin = phasor.cordic(theta)
+        out = []
+        for pol in range(2):
+            p = 2 * antenna + pol
+            v_i, v_q = farrow.branch_outputs(coefs, [int(t.samples[p, 0]) for t in taps],
+                                             [int(t.samples[p, 1]) for t in taps])
+            y_i, y_q = lane.horner(v_i, v_q, mu)
+            w_re, w_im = phasor.weight(cos, sin, int(bank.gains[p, 0]), int(bank.gains[p, 1]))
+            out.append(lane.apply_weight(y_i, y_q, w_re, w_im))
+        return "sum", k, mu, out
+
+    def row(self, tick):
+        sums = np.zeros((8, 2), dtype=np.int64)
+        counts = [0] * 4
+        clamps = 0
+        for slot in range(4):
+            for antenna in range(16):
+                result = self.lane(tick, antenna, slot)
+                if result is None:
+                    continue
+                if result[0] == "clamp":
+                    clamps += 1
+                elif result[0] == "sum":
+                    counts[slot] += 1
+                    for pol in range(2):
+                        sums[2 * slot + pol] += result[3][pol]
+        return arith.wrap(sums, 24), counts, clamps
+
+
+def model_rows(chip):
+    rows = np.concatenate([f.rows for f in chip.local_frames])
+    return lambda tick: rows[tick - chip.t_start]
+
+
+def test_tdata_round_trip():
+    rng = np.random.default_rng(4)
+    samples = rng.integers(-128, 128, (32, 2))
+    tdata = tdata_from_samples(samples)
+    assert (tdata >> 16 * 5) & 0xFF == samples[5, 0] & 0xFF
+    assert (tdata >> (16 * 5 + 8)) & 0xFF == samples[5, 1] & 0xFF
+    assert np.array_equal(samples_from_tdata(tdata), samples)
+
+
+def test_impulse_gives_fixed_delay():
+    for mode in range(4):
+        n = 1 << mode
+        chip = ChipModel(mode=mode, coarse=[3] * 16)
+        t_start = chip.enable(1000)
+        chip.arm_switch(1000, 0, Bank())
+        stamps = range(t_start, t_start + 2048, n)
+        beats = {s: Beat(tb=s - 2, samples=np.zeros((32, 2), dtype=np.int64), ts=s, last=True) for s in stamps}
+        impulse = t_start + 200 * n
+        beats[impulse].samples[4, 0] = 50
+        chip.add_beats(list(beats.values()))
+        chip.run(t_start + 2048)
+        rows = model_rows(chip)
+        expected_tick = impulse + (19 + 3) * n
+        for context in range(n):
+            assert rows(expected_tick + context)[0::2, 0].tolist() == [50 * 128] * 4
+            assert rows(expected_tick + context)[1::2].sum() == 0
+        nonzero = [t for t in range(t_start, t_start + 2048) if rows(t).any()]
+        assert nonzero == list(range(expected_tick, expected_tick + n))
+
+
+def test_half_sample_delay_is_lagrange_midpoint():
+    chip = ChipModel(mode=0)
+    t_start = chip.enable(0)
+    chip.arm_switch(0, 0, Bank(c0=1 << 15))
+    beats = {s: Beat(tb=s, samples=np.zeros((32, 2), dtype=np.int64), ts=s, last=True)
+             for s in range(t_start, t_start + 512)}
+    beats[t_start + 100].samples[0, 0] = 64
+    chip.add_beats(list(beats.values()))
+    chip.run(t_start + 512)
+    rows = model_rows(chip)
+    response = [int(rows(t_start + 100 + 19 + shift)[0, 0]) for shift in range(-2, 4)]
+    assert response == [0, -512, 4608, 4608, -512, 0]
+
+
+def scenario(mode_before, mode_after, seed, ticks=4096, flag_rate=0.02, gaps=20):
+    rng = np.random.default_rng(seed)
+    coarse_before = rng.integers(0, 4, 16)
+    coarse_after = rng.integers(0, 4, 16)
+    coefs_after = reference.quantize_coefs(reference.design_farrow_cubic(0.7))
+    chip = ChipModel(mode=mode_before, coarse=coarse_before)
+    t_start = chip.enable(5000)
+    epoch = t_start + 1536
+    assert chip.arm_epoch(5200, epoch, mode=mode_after, coarse=coarse_after, coefs=coefs_after)
+    banks = [random_bank(rng), random_bank(rng)]
+    chip.arm_switch(5000, 0, banks[0])
+    second = epoch + 64 * (1 << mode_after) * 3 + 5
+    chip.arm_switch(epoch, second, banks[1])
+    n_before, n_after = 1 << mode_before, 1 << mode_after
+    stamps = list(range(t_start - 256, epoch, n_before)) + list(range(epoch, t_start + ticks, n_after))
+    beats = timely_beats(rng, stamps, flag_rate=flag_rate)
+    for stamp in rng.choice(stamps, gaps, replace=False):
+        del beats[int(stamp)]
+    chip.add_beats(sorted(beats.values(), key=lambda b: b.tb))
+    chip.run(t_start + ticks)
+
+    # the first arm is late for tick 0 and lands on the first block it can reach
+    block = 64 * n_before
+    first = -(-(5000 + block + 64) // block) * block
+    landing = second + (-second) % (64 * n_after)
+    assert [(s.landing, s.late) for s in chip.switches] == [(first, True), (landing, False)]
+    scalar = ScalarChip(beats, [(t_start, mode_before, coarse_before, farrow.RESET_COEFS),
+                                (epoch, mode_after, coarse_after, coefs_after.tolist())],
+                        [(first, banks[0]), (landing, banks[1])])
+    return chip, scalar, rng, epoch, landing
+
+
+@pytest.mark.parametrize("modes", [(0, 3), (2, 1), (1, 1), (3, 0)])
+def test_rows_match_scalar_restatement(modes):
+    chip, scalar, rng, epoch, landing = scenario(*modes, seed=sum(modes) + 10 * modes[0])
+    rows = model_rows(chip)
+    n_after = 1 << modes[1]
+    ticks = list(rng.integers(chip.t_start, chip.t_start + 4096, 40))
+    ticks += list(range(epoch - 4, epoch + 4)) + list(range(epoch + 64 * n_after - 2, epoch + 64 * n_after + 2))
+    ticks += [landing - 1, landing, landing + 1]
+    checked = 0
+    for tick in ticks:
+        sums, counts, clamps = scalar.row(int(tick))
+        assert np.array_equal(rows(int(tick)), sums), tick
+        assert chip.tick_counts[int(tick) - chip.t_start].tolist() == counts
+        assert chip.tick_clamps[int(tick) - chip.t_start] == clamps
+        checked += sum(counts)
+    assert checked > 500
+
+
+def test_count_sums_and_missing_flags():
+    chip, scalar, rng, epoch, landing = scenario(1, 2, seed=3, ticks=2048, flag_rate=0.0, gaps=3)
+    for frame in chip.local_frames:
+        n = 1 << frame.mode
+        expected = np.zeros(32, dtype=np.int64)
+        for tick in range(frame.tick, frame.tick + 64):
+            expected[4 * (tick % n):4 * (tick % n) + 4] += chip.tick_counts[tick - chip.t_start]
+        assert np.array_equal(frame.count_sums, expected)
+    frame = chip.local_frames[-2]
+    for tick in range(frame.tick, frame.tick + 64):
+        assert chip.tick_counts[tick - chip.t_start].tolist() == scalar.row(tick)[1]
+    assert frame.count_sums[:16].sum() > 0 and frame.count_sums[16:].sum() == 0
+
+    underrun = 0
+    for frame in chip.local_frames:
+        index, (start, mode, coarse, _) = scalar.segment(frame.tick)
+        n = 1 << mode
+        missing = 0
+        for tick in range(frame.tick, frame.tick + 64, n):
+            for a in range(16):
+                stamp = tick - n * coarse[a]
+                missing += stamp < start or stamp not in scalar.beats
+        assert frame.in_missing == (missing > 0)
+        underrun += missing
+    assert chip.counters["CNT_UNDERRUN"] == underrun
+    assert underrun > 3
+
+
+def test_first_block_after_raising_mode():
+    chip, scalar, rng, epoch, landing = scenario(0, 3, seed=8, ticks=2048 + 512)
+    first_block = [f for f in chip.local_frames if epoch <= f.tick < epoch + 512]
+    # only context 0 (beams 0 to 3) was evaluated for the first mode 3 block
+    assert len(first_block) == 8
+    assert sum(f.count_sums[4:].sum() for f in first_block) == 0
+    assert first_block[-1].count_sums[:4].sum() > 0
+    later = next(f for f in chip.local_frames if f.tick == epoch + 512)
+    assert (later.count_sums > 0).sum() > 16
+    assert not chip.probe(3, 2, epoch + 5)["valid"]
+    assert chip.probe(3, 2, epoch + 8)["valid"]
+
+
+def test_input_checks_and_counters():
+    chip = ChipModel(mode=2, pwr_samples=4)
+    zero = np.zeros((32, 2), dtype=np.int64)
+
+    def beat(tb, ts=0, last=True, flags=0, value=0):
+        data = zero.copy()
+        data[3] = (value, -value)
+        return Beat(tb=tb, samples=data, ts=ts, flags=flags, last=last)
+
+    chip.add_beat(beat(900, ts=1000))                          # before enable, discarded
+    t_start = chip.enable(1000)
+    assert t_start == 2048
+    epoch = 4096
+    assert not chip.arm_epoch(2000, 4000, mode=1)              # not a multiple of 512
+    assert not chip.arm_epoch(2100, 4096)                      # less than 2048 ahead
+    assert chip.arm_epoch(2000, epoch, mode=1)
+    assert not chip.arm_epoch(2001, 8192)                      # epoch pending
+
+    chip.add_beats([beat(1001, ts=1202, last=False), beat(1002, last=False), beat(1003)])  # bad ts, 3 beats
+    chip.add_beat(beat(1100, ts=1096))                         # late
+    chip.add_beat(beat(1101, ts=1101 + 1027))                  # early by the old stride
+    chip.add_beat(beat(1102, ts=2120, flags=0x8001, value=3))  # written
+
+    # old stride 4: stamps 4088 and 4092 are written, 4096 and 4100 straddle the epoch
+    chip.add_beats([beat(3100 + i, ts=4088, last=i == 3, value=1, flags=1) for i in range(4)])
+    # new stride 2: stamps 4098 and 4100 are written
+    chip.add_beats([beat(3700, ts=4098, last=False, value=1), beat(3701, value=1)])
+    chip.add_beat(beat(3800, ts=4099))                         # odd stamp in mode 1
+    chip.run(t_start + 64)
+
+    assert chip.counters["CNT_IN_TS"] == 3 + 2 + 1
+    assert chip.counters["CNT_IN_LATE"] == 1
+    assert chip.counters["CNT_IN_EARLY"] == 1
+    assert chip.flagcnt[0] == 3 and chip.flagcnt[15] == 1 and chip.flagcnt[1:15].sum() == 0
+    # one full group of four written beats: 9 + 9 on AP 3 for the first, 1 + 1 for each other
+    assert chip.power[3] == 18 + 2 + 2 + 2
+    assert chip.irq_status >= {"IN_TS", "IN_LATE", "IN_EARLY"}
+
+
+def test_switch_landing_and_late_switch():
+    chip = ChipModel(mode=1)
+    t_start = chip.enable(0)
+    bank = Bank()
+    chip.arm_switch(1000, 1500, bank)          # B0 = 1536, needs TB <= 1536 - 128 - 64
+    chip.arm_switch(1100, 3000, bank)          # refused, first one still pending
+    chip.arm_switch(1500, 3000, bank)          # B0 = 3072 reachable
+    chip.run(t_start + 64)
+    first, refused, third = chip.switches
+    assert (first.accepted, first.landing, first.late) == (True, 1536, False)
+    assert not refused.accepted
+    assert (third.accepted, third.landing, third.late) == (True, 3072, False)
+
+    chip = ChipModel(mode=1)
+    chip.enable(0)
+    chip.arm_switch(1400, 1500, bank)          # too late for 1536, lands at 1664
+    chip.run(1536 + 64)
+    assert chip.switches[0].landing == 1664 and chip.switches[0].late
+    assert "SWITCH_LATE" in chip.irq_status
+    assert chip.local_frames[0].count_sums.sum() == 0
+
+
+def test_clamp_counter_and_probe():
+    c0 = np.zeros((16, 32), dtype=np.int64)
+    c0[5] = 20 << 16
+    c0[6] = (-3 << 16) + 0x1234
+    chip = ChipModel(mode=1)
+    t_start = chip.enable(0)
+    chip.arm_switch(0, 0, Bank(c0=c0, p0=0x40000000))
+    chip.run(t_start + 256)
+    assert chip.counters["CNT_CLAMP"] == 256 * 4
+    assert "CLAMP" in chip.irq_status
+    captured = chip.probe(5, 1, t_start + 77)
+    assert (captured["valid"], captured["clamped"], captured["offset"], captured["context"]) == (True, True, 20, 1)
+    captured = chip.probe(6, 3, t_start + 100)
+    assert (captured["offset"], captured["mu"], captured["clamped"]) == (-3, 0x1234, False)
+    cos, sin = phasor.cordic(0x400000)
+    assert captured["wx"] == phasor.weight(cos, sin, 16384, 0)
+    assert abs(captured["wx"][0]) <= 2 and abs(captured["wx"][1] - 65536) <= 2
+
+
+def test_tail_scaling_and_packets():
+    rng = np.random.default_rng(12)
+    scales = [(int(m) | int(r) << 16) for m, r in zip(rng.integers(0, 1 << 16, 64), rng.integers(0, 32, 64))]
+    scales[0] = 1 << 16 | 200
+    chip = ChipModel(mode=3, tail_scales=scales)
+    t_start = chip.enable(0)
+    chip.arm_switch(0, 0, random_bank(rng))
+    chip.add_beats(timely_beats(rng, range(t_start, t_start + 1024, 8)).values())
+    chip.run(t_start + 1024)
+    frame = chip.frames[-1]
+    saturated = np.zeros(64, dtype=np.int64)
+    for f in chip.frames:
+        for r in range(64):
+            for e in range(8):
+                index = 2 * (4 * ((f.tick + r) % 8) + e // 2) + e % 2
+                m, shift = scales[index] & 0xFFFF, scales[index] >> 16
+                outs = [tail.quantize(int(f.rows[r, e, iq]), m, shift) for iq in range(2)]
+                assert [o[0] for o in outs] == f.samples[r, e].tolist()
+                saturated[index] += outs[0][1] or outs[1][1]
+    assert np.array_equal(chip.sat_cnt, saturated)
+    assert saturated.sum() > 0
+    assert chip.counters["CNT_PKT_SENT"] == len(chip.frames) == 16
+    back = packet.parse_packet(chip.packets[-1])
+    assert back.tick == frame.tick and back.mode == 3 and back.chips == 1
+    assert np.array_equal(back.samples, frame.samples)
+    assert np.array_equal(back.count_sums, frame.count_sums)
+
+
+def chain_chip(role, position, seed, ticks):
+    rng = np.random.default_rng(seed)
+    chip = ChipModel(role=role, position=position, mode=1, coarse=rng.integers(0, 3, 16))
+    t_start = chip.enable(700)
+    chip.arm_switch(700, 0, random_bank(rng))
+    chip.add_beats(timely_beats(rng, range(t_start - 64, t_start + ticks, 2), flag_rate=0.01).values())
+    return chip
+
+
+def test_chain_equals_sum_of_chips():
+    ticks = 1024
+    chips = [chain_chip(role, p, 30 + p, ticks) for p, role in enumerate([ROLE_HEAD, ROLE_MIDDLE, ROLE_TAIL])]
+    chips[0].run(chips[0].t_start + ticks)
+    for frame in chips[0].frames:
+        chips[1].add_upstream(link.unpack_frame(chips[0].link_frames[len(chips[1].upstream)]))
+    chips[1].run(chips[1].t_start + ticks)
+    for columns in chips[1].link_frames:
+        received = link.unpack_frame(columns)
+        assert received.crc_ok and link.header_valid(columns, 2)
+        chips[2].add_upstream(received)
+    chips[2].run(chips[2].t_start + ticks)
+
+    alone = []
+    for p in range(3):
+        single = chain_chip(0, 0, 30 + p, ticks)
+        single.run(single.t_start + ticks)
+        alone.append(single.frames)
+    for n, frame in enumerate(chips[2].frames):
+        assert np.array_equal(frame.rows, arith.wrap(sum(a[n].rows for a in alone), 24))
+        assert np.array_equal(frame.count_sums, sum(a[n].count_sums for a in alone))
+        assert frame.chips == 3 and not frame.up_missing
+        assert frame.in_missing == any(a[n].in_missing for a in alone)
+    assert chips[2].counters["CNT_UP_MATCH"] == len(chips[2].frames) == 16
+    assert chips[2].counters["CNT_UP_MISSING"] == 0
+    assert len(chips[2].packets) == 16 and not chips[1].packets
+
+
+def test_aligner_rules():
+    chip = ChipModel(role=ROLE_TAIL, position=1, mode=0)
+    t_start = chip.enable(0)
+    f = [t_start + 64 * i for i in range(8)]
+
+    def upstream(tick, mode=0):
+        return Frame(tick=tick, mode=mode, chips=1, rows=np.ones((64, 8, 2), dtype=np.int64),
+                     count_sums=np.ones(32, dtype=np.int64))
+
+    early = chip.readout_tb(f[0]) - 100
+    chip.add_upstream(upstream(f[0] - 64), early)          # stale at f0
+    chip.add_upstream(upstream(f[0]), early)                # match f0
+    chip.add_upstream(upstream(f[1], mode=2), early)        # mode mismatch at f1
+    chip.add_upstream(upstream(f[3] + 1024), early)         # far future, discarded at f2
+    chip.add_upstream(upstream(f[3]), early)                # kept at f2, matched at f3
+    chip.add_upstream(upstream(f[4]), chip.readout_tb(f[4]))  # committed at the readout, missed
+    chip.run(f[6])
+    flags = [frame.up_missing for frame in chip.frames]
+    assert flags == [False, True, True, False, True, True]
+    assert [frame.chips for frame in chip.frames] == [2, 1, 1, 2, 1, 1]
+    assert chip.counters["CNT_UP_STALE"] == 3
+    assert chip.counters["CNT_UP_MODE"] == 1
+    assert chip.counters["CNT_UP_MATCH"] == 2
+    assert chip.counters["CNT_UP_MISSING"] == 4
+    assert chip.frames[0].rows[0, 0, 0] == 1 and chip.frames[0].count_sums[0] == 1
+
+
+def test_tail_without_upstream():
+    chip = ChipModel(role=ROLE_TAIL, position=3, mode=2)
+    t_start = chip.enable(0)
+    chip.run(t_start + 640)
+    assert chip.counters["CNT_UP_MISSING"] == 10
+    assert all(frame.up_missing and frame.chips == 1 for frame in chip.frames)
+    assert "UP_MISSING" in chip.irq_status
+
+
+def test_twenty_thousand_ticks_in_mode_0():
+    import time
+
+    rng = np.random.default_rng(99)
+    chip = ChipModel(mode=0, coarse=rng.integers(0, 8, 16))
+    t_start = chip.enable(0)
+    chip.arm_switch(0, 0, random_bank(rng))
+    chip.add_beats(timely_beats(rng, range(t_start - 64, t_start + 20000)).values())
+    begin = time.time()
+    chip.run(t_start + 20000)
+    elapsed = time.time() - begin
+    print(f"20000 ticks in mode 0: {elapsed:.1f} s")
+    assert elapsed < 30
+    assert len(chip.frames) == 312
+
+
+# accuracy against float64
+
+BAND = 0.8
+
+
+def test_designed_set_fits_coefficient_format():
+    designed = reference.design_farrow_cubic(BAND)
+    quantized = reference.quantize_coefs(designed)
+    assert np.abs(designed).max() < 2
+    assert np.abs(quantized - designed * 65536).max() <= 0.5
+    assert reference.response_error_db(designed, BAND) < -30
+    # the reset set is the cubic Lagrange interpolator, far worse at this band
+    assert reference.response_error_db(np.array(farrow.RESET_COEFS) / 65536, BAND) > -20
+
+
+def test_reference_delay_matches_farrow_on_low_band():
+    x = reference.multitone(0.2, 1024, seed=3)
+    delayed = reference.fractional_delay(x, 3.25)
+    farrowed = reference.farrow_float(np.array(farrow.RESET_COEFS) / 65536, x, 0.25)
+    assert np.mean(np.abs(delayed - farrowed) ** 2) / np.mean(np.abs(delayed) ** 2) < 1e-3
+    assert np.allclose(reference.fractional_delay(x, 5), np.roll(x, 5))
+
+
+def test_fractional_delay_error_fixed_vs_float():
+    quantized = reference.quantize_coefs(reference.design_farrow_cubic(BAND))
+    floating = reference.fd_error_db(quantized, BAND, fixed=False)
+    fixed = reference.fd_error_db(quantized, BAND, fixed=True)
+    print(f"fractional-delay error over 0.8 of Nyquist: float64 {floating:.2f} dB, fixed point {fixed:.2f} dB")
+    assert floating < -30
+    assert abs(fixed - floating) < 1.0
+
+
+def test_beam_snr_fixed_vs_float():
+    quantized = reference.quantize_coefs(reference.design_farrow_cubic(BAND))
+    figures = reference.beam_snr(quantized, BAND)
+    print("beam SNR: fixed {fixed:.3f} dB, float64 same set {float:.3f} dB, ideal delay {ideal:.3f} dB, "
+          "fixed against float64 beam {fixed_vs_float_error_db:.1f} dB".format(**figures))
+    assert abs(figures["fixed"] - figures["float"]) < 0.1
+    assert figures["fixed_vs_float_error_db"] < -60
+    assert figures["fixed"] > 10
