@@ -752,6 +752,18 @@ the readout or later is not seen by that readout.
      - kept, ``f`` goes out local-only with the upstream-missing flag
      - ``CNT_UP_MISSING``
 
+Committed frames form a queue in commit order, and only its head is examined.
+In every cycle other than a readout start, a head stamped earlier than the next
+readout's frame, or later than it by more than 384 ticks, is discarded and
+counted, one per cycle, so the discards of the table above are made ahead of
+the readout. A matched frame's slot is freed at the end of its readout. A slot
+is allocated at a frame's first column, and a frame that finds no free slot is
+dropped whole (``CNT_UP_FULL``) and its verdict ignored. A verdict commits only
+the frame with its sequence number. A core reset frees every slot. The
+reasons for these rules, and the model checks behind them, are in the
+aligner protocol document (Reduction aligner matching protocol, section Rules
+for the specification).
+
 When frames are added, each row's sums are added modulo ``2^24``, the count sums
 are added, the flags are ORed and the number of chips summed is the upstream's
 plus one. A local-only frame has chips summed 1. The far-future rule stops a
