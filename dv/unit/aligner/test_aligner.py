@@ -1,0 +1,594 @@
+"""Unit tests of the reduction aligner: hold, upstream matching, resets."""
+
+import cocotb
+from cocotb.triggers import FallingEdge
+
+from aligner_bench import (
+    ALIGN_LAT,
+    READOUT_LAG,
+    ROLE_HEAD,
+    ROLE_MIDDLE,
+    ROLE_SINGLE,
+    ROLE_TAIL,
+    AlignerBench,
+    read,
+    start_clock,
+)
+
+TIMEOUT_US = 4000
+FIRST_TICK = 0x0000_1234_5678_9000
+
+
+async def started(dut, role=ROLE_MIDDLE, position=1, seed=1, clock=True):
+    if clock:
+        await start_clock(dut)
+    else:
+        await FallingEdge(dut.i_clk)
+    bench = AlignerBench(dut, role, position, seed)
+    await bench.start()
+    return bench
+
+
+def begin(bench, tick=FIRST_TICK + 17, mode=0):
+    """Start the local stream and return its start tick, the way control picks it: the
+    third 512-tick boundary after the stream starts."""
+    start = (tick // 512 + 3) * 512
+    bench.start_stream(tick, mode=mode, run_from=start)
+    return start
+
+
+async def run_frames(bench, start, count):
+    """Run until the frame after start + 64 * (count - 1) has left the aligner."""
+    last = start + 64 * count
+    await bench.run_until(bench.cycle_of(last) + bench.hold + ALIGN_LAT + 2)
+
+
+def matched(frame):
+    """A frame with an upstream frame added has more than one chip."""
+    return int(frame.chips > 1)
+
+
+def check_all(bench):
+    """Model comparison of every emitted frame in the current segment."""
+    frames, counters = bench.check_against_model()
+    bench.check_counters(counters, frames)
+    bench.check_readouts()
+    return frames, counters
+
+
+# Hold
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_hold_positions(dut):
+    """The hold is exactly 256 cycles per position in the middle and tail roles and
+    none in the head and single roles. Local-only frames carry upstream missing
+    in the middle and tail roles only."""
+    cases = [(ROLE_SINGLE, 0), (ROLE_HEAD, 0), (ROLE_MIDDLE, 1), (ROLE_MIDDLE, 2),
+             (ROLE_TAIL, 15)]
+    for role, position in cases:
+        bench = await started(dut, role, position, seed=position + 10 * role,
+                              clock=(role, position) == cases[0])
+        start = begin(bench)
+        await run_frames(bench, start, 3)
+        compared = bench.check_hold()
+        assert compared >= 3 * 64, f"only {compared} rows compared"
+        frames, counters = check_all(bench)
+        assert len(frames) == 3
+        expected_missing = 3 if role in (ROLE_MIDDLE, ROLE_TAIL) else 0
+        assert counters["CNT_UP_MISSING"] == expected_missing
+        dut._log.info("role %d position %d: hold %d + %d, %d rows compared", role, position,
+                      bench.hold, ALIGN_LAT, compared)
+
+
+# Matching outcomes
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_match(dut):
+    """Upstream frames stamped with the local frame and of the same mode are added:
+    rows modulo 2^24, count sums, flags ORed, chips plus one."""
+    bench = await started(dut, ROLE_MIDDLE, 1, seed=2)
+    start = begin(bench)
+    for index in range(4):
+        tick = start + 64 * index
+        bench.send(bench.make_frame(tick), bench.readout_cycle(tick) - 120, gaps=0.2)
+    await run_frames(bench, start, 4)
+    bench.check_hold()
+    frames, counters = check_all(bench)
+    assert counters["CNT_UP_MATCH"] == 4 and counters["CNT_UP_MISSING"] == 0
+
+
+async def mixed_run(dut, seed, position, local_mode, frames, clock=True):
+    """Random upstream outcomes on every frame, checked against the model."""
+    bench = await started(dut, ROLE_MIDDLE, position, seed=seed, clock=clock)
+    bench.expect_protocol(False)
+    rng = bench.rng
+    start = begin(bench, mode=local_mode)
+    wrong = []
+    kinds = ["match"] * 6 + ["none", "bad", "wrong_seq", "mode", "stale", "far", "future",
+                             "misaligned", "huge", "zero"]
+    chosen = []
+    for index in range(frames):
+        tick = start + 64 * index
+        kind = rng.choice(kinds)
+        chosen.append(kind)
+        begin_cycle = bench.readout_cycle(tick) - 51 - rng.randint(2, 40)
+        other_mode = (local_mode + rng.randint(1, 3)) % 4
+        stamps = {
+            "match": tick,
+            "bad": tick,
+            "wrong_seq": tick,
+            "mode": tick,
+            "stale": tick - 64 * rng.randint(1, 4),
+            "far": tick + 384 + 64 * rng.randint(1, 4),
+            "future": tick + 64 * rng.randint(1, 6),
+            "misaligned": tick + rng.randint(1, 63),
+            "huge": tick + (1 << 40),
+            "zero": 0,
+        }
+        if kind == "none":
+            continue
+        frame = bench.make_frame(stamps[kind], mode=other_mode if kind == "mode" else local_mode)
+        seq = rng.randrange(256)
+        item = bench.send(frame, begin_cycle, seq=seq, verdict=kind != "bad",
+                          verdict_seq=(seq + 1) % 256 if kind == "wrong_seq" else seq,
+                          gaps=0.05)
+        if kind == "wrong_seq":
+            wrong.append(item)
+    await run_frames(bench, start, frames)
+    assert bench.unexpected == [item.commit_cycle for item in wrong]
+    bench.check_hold()
+    expected, counters = check_all(bench)
+    assert len(expected) == frames
+    dut._log.info("kinds %s, counters %s", dict((k, chosen.count(k)) for k in set(chosen)),
+                  dict(counters))
+    return counters
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_random_outcomes(dut):
+    """Random mixes of matching, missing, stale, far-future, mode-mismatched, bad and
+    wrongly sequenced upstream frames, in two local modes."""
+    totals = await mixed_run(dut, seed=5, position=1, local_mode=0, frames=40)
+    assert totals["CNT_UP_MATCH"] > 5 and totals["CNT_UP_STALE"] > 3
+    totals = await mixed_run(dut, seed=6, position=3, local_mode=2, frames=24, clock=False)
+    assert totals["CNT_UP_MATCH"] > 3
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_outcomes_directed(dut):
+    """One frame of each outcome in turn: stale, far future, missing, mode mismatch, a
+    future frame kept for later, then a match behind a stale head."""
+    bench = await started(dut, ROLE_TAIL, 1, seed=7)
+    start = begin(bench)
+    f = [start + 64 * index for index in range(8)]
+
+    def before(index, lead=20):
+        return bench.readout_cycle(f[index]) - 51 - lead
+
+    bench.send(bench.make_frame(f[0] - 64), before(0))
+    bench.send(bench.make_frame(f[1] + 448), before(1))
+    # frame 2 has no upstream frame
+    bench.send(bench.make_frame(f[3], mode=2), before(3))
+    bench.send(bench.make_frame(f[5]), before(4))
+    # frame 6: a stale frame ahead of the match in the queue
+    bench.send(bench.make_frame(f[5]), before(6, lead=80))
+    bench.send(bench.make_frame(f[6]), before(6, lead=10))
+    await run_frames(bench, start, 8)
+    expected, counters = check_all(bench)
+    assert [matched(frame) for frame in expected[:7]] == [0, 0, 0, 0, 0, 1, 1]
+    assert counters["CNT_UP_STALE"] == 3 and counters["CNT_UP_MODE"] == 1
+    assert counters["CNT_UP_MATCH"] == 2
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_full_buffer(dut):
+    """Upstream frames that arrive about six frames early fill the buffer. The ones that
+    find it full are dropped whole and the others still match."""
+    bench = await started(dut, ROLE_MIDDLE, 2, seed=8)
+    start = begin(bench)
+    frames = 16
+    for index in range(frames):
+        tick = start + 64 * index
+        # Commit 55 cycles after a readout start, so no slot is freed between a header
+        # and its verdict
+        bench.send_to_commit_at(bench.make_frame(tick), bench.readout_cycle(tick) - 329)
+    await run_frames(bench, start, frames)
+    expected, counters = check_all(bench)
+    assert counters["CNT_UP_FULL"] > 0 and counters["CNT_UP_MATCH"] > frames // 2
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_bad_verdicts(dut):
+    """A bad verdict or one for another sequence number releases the slot. Eight bad
+    frames in a row leak no slot, and a bad frame costs only its own contribution."""
+    bench = await started(dut, ROLE_MIDDLE, 1, seed=9)
+    bench.expect_protocol(False)
+    start = begin(bench)
+    frames = 14
+    wrong = []
+    plan = ["bad"] * 8 + ["good", "wrong_seq", "good", "bad", "good", "good"]
+    for index, kind in enumerate(plan):
+        tick = start + 64 * index
+        seq = (7 * index) % 256
+        item = bench.send(bench.make_frame(tick), bench.readout_cycle(tick) - 60, seq=seq,
+                          verdict=kind != "bad",
+                          verdict_seq=seq ^ 0x80 if kind == "wrong_seq" else seq)
+        if kind == "wrong_seq":
+            wrong.append(item)
+    await run_frames(bench, start, frames)
+    # The verdict for another frame is the only unexpected word
+    assert bench.unexpected == [item.commit_cycle for item in wrong]
+    expected, counters = check_all(bench)
+    assert [matched(frame) for frame in expected] == [
+        int(kind == "good") for kind in plan]
+    assert counters["CNT_UP_FULL"] == 0
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_commit_edges(dut):
+    """A commit in the first cycle of a readout is not seen by it and is stale at the
+    next. A commit in the cycle before is seen, even when it is out of the window."""
+    bench = await started(dut, ROLE_MIDDLE, 1, seed=10)
+    start = begin(bench)
+    f = [start + 64 * index for index in range(7)]
+    r = [bench.readout_cycle(tick) for tick in f]
+    bench.send_to_commit_at(bench.make_frame(f[0]), r[0])
+    bench.send_to_commit_at(bench.make_frame(f[1]), r[1] - 1)
+    bench.send_to_commit_at(bench.make_frame(f[2] - 64), r[2] - 1)
+    bench.send_to_commit_at(bench.make_frame(f[3] + 448), r[3] - 1)
+    bench.send_to_commit_at(bench.make_frame(f[4]), r[4] + 1)
+    bench.send_to_commit_at(bench.make_frame(f[5] + 64), r[5] - 1)
+    await run_frames(bench, start, 7)
+    for item in bench.sent:
+        assert item.commit_cycle is not None
+    expected, counters = check_all(bench)
+    assert [matched(frame) for frame in expected] == [0, 1, 0, 0, 0, 0, 1]
+    assert counters["CNT_UP_STALE"] == 4
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_core_reset(dut):
+    """A core reset in mid-frame on both sides empties every buffer. An upstream header in
+    the first cycle after the reset is taken, and the next stream matches as before."""
+    bench = await started(dut, ROLE_MIDDLE, 1, seed=11)
+    start = begin(bench)
+    for index in range(3):
+        tick = start + 64 * index
+        bench.send(bench.make_frame(tick), bench.readout_cycle(tick) - 70)
+    bench.send(bench.make_frame(start + 192), bench.readout_cycle(start + 192) - 70)
+    # Reset with frame 3's words half sent and a local frame half out
+    await bench.run_until(bench.readout_cycle(start + 192) - 40)
+    cut = bench.cycle
+    bench.upstream.clear()
+    await bench.reset(3)
+    reset_end = bench.cycle
+    assert not any(out.tag.valid for out in bench.outputs if cut < out.cycle <= reset_end + 4)
+    bench.send(bench.make_frame(0x40), bench.cycle)
+    await bench.run_cycles(60)
+    assert read(dut.u_upstream.count_r) == 1, "header in the first cycle after reset not taken"
+    second = begin(bench, tick=FIRST_TICK + 0x10000 + 5)
+    for index in range(3):
+        tick = second + 64 * index
+        bench.send(bench.make_frame(tick), bench.readout_cycle(tick) - 70)
+    await run_frames(bench, second, 3)
+    emitted = bench.check_frame_out()
+    # Frame 2 was leaving when the reset came
+    assert sorted(emitted) == [start, start + 64, second, second + 64, second + 128]
+    frames, counters = bench.check_against_model()
+    assert [matched(frame) for frame in frames] == [1] * 3
+    assert bench.count("o_up_stale") == 1
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_up_flush(dut):
+    """A flush from the crossing FIFO in mid-frame drops the frame being written. The
+    frame after it is written and matched."""
+    bench = await started(dut, ROLE_MIDDLE, 1, seed=12)
+    start = begin(bench)
+    f = [start + 64 * index for index in range(4)]
+    cut = bench.send(bench.make_frame(f[1]), bench.readout_cycle(f[1]) - 100,
+                     columns=lambda words: words[:21])
+    cut.words.pop()
+    bench.send(bench.make_frame(f[2]), bench.readout_cycle(f[2]) - 60)
+    bench.send(bench.make_frame(f[3]), bench.readout_cycle(f[3]) - 60)
+    bench.flush_at.add(bench.readout_cycle(f[1]) - 100 + 22)
+    # A flush with nothing open changes nothing
+    bench.flush_at.add(bench.readout_cycle(f[0]) - 200)
+    await run_frames(bench, start, 4)
+    expected, counters = check_all(bench)
+    assert [matched(frame) for frame in expected] == [0, 0, 1, 1]
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_stop_mid_frame(dut):
+    """When the datapath stops, a frame that has not fully left the aligner is never
+    emitted, nor is any frame of the old run still inside. The next run starts clean."""
+    bench = await started(dut, ROLE_MIDDLE, 1, seed=13)
+    start = begin(bench)
+    for index in range(2):
+        tick = start + 64 * index
+        bench.send(bench.make_frame(tick), bench.readout_cycle(tick) - 60)
+    # Stop while frame 2 leaves, with frames 3 to 6 in the skew buffer
+    stop = bench.cycle_of(start + 128 + 30) + bench.hold + ALIGN_LAT
+    await bench.run_until(stop)
+    dut.i_running.value = 0
+    await bench.step()
+    dut.i_running.value = 1
+    # Rows tagged before the stop are still on their way in
+    await bench.run_cycles(90)
+    bench.run = False
+    restart = (bench.tick // 512 + 3) * 512
+    bench.run_from = restart
+    bench.run = True
+    await bench.run_cycles(200)
+    for index in range(2):
+        tick = restart + 64 * index
+        bench.send(bench.make_frame(tick), bench.readout_cycle(tick) - 60)
+    await run_frames(bench, restart, 2)
+    emitted = sorted(bench.check_frame_out())
+    assert emitted == [start, start + 64, restart, restart + 64], emitted
+    late = [out.cycle for out in bench.outputs
+            if out.tag.run and stop < out.cycle < bench.cycle_of(restart)]
+    assert not late, (f"run rows after the stop at {late[:4]}, stop {stop}, restart input "
+                      f"{bench.cycle_of(restart)}, ticks {[bench.output_at(c).tag.tick - start for c in late[:2]]}")
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_stale_status(dut):
+    """The stale status is set while at least 8 of the last 16 readouts discarded a
+    stale frame."""
+    bench = await started(dut, ROLE_MIDDLE, 1, seed=14)
+    start = begin(bench)
+    frames = 30
+    stale_readouts = set(range(2, 14))
+    for index in range(frames):
+        tick = start + 64 * index
+        if index in stale_readouts:
+            bench.send(bench.make_frame(tick - 64), bench.readout_cycle(tick) - 70)
+    await run_frames(bench, start, frames)
+    history = []
+    for index in range(frames):
+        history.append(index in stale_readouts)
+        want = int(sum(history[-16:]) >= 8)
+        cycle = bench.readout_cycle(start + 64 * index) + 2
+        got = bench.stale_status[cycle - bench.outputs[0].cycle]
+        assert got == want, f"after readout {index}: status {got}, expected {want}"
+    expected, counters = check_all(bench)
+    assert counters["CNT_UP_STALE"] == len(stale_readouts)
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_window_edges(dut):
+    """Stamps on both edges of the window: one tick early is stale, one tick beyond 384
+    ahead is discarded, and exactly 384 ahead is kept and matched six frames later."""
+    bench = await started(dut, ROLE_MIDDLE, 1, seed=15)
+    start = begin(bench)
+    f = [start + 64 * index for index in range(9)]
+    bench.send_to_commit_at(bench.make_frame(f[0] - 1), bench.readout_cycle(f[0]) - 70)
+    bench.send_to_commit_at(bench.make_frame(f[1] + 385), bench.readout_cycle(f[1]) - 10)
+    bench.send_to_commit_at(bench.make_frame(f[2] + 384), bench.readout_cycle(f[2]) - 5)
+    await run_frames(bench, start, 9)
+    expected, counters = check_all(bench)
+    assert [matched(frame) for frame in expected] == [0] * 8 + [1]
+    assert counters["CNT_UP_STALE"] == 2
+
+
+# Cases from the matching protocol document. Stamps in the names are in frames.
+
+
+def frames_from(start, count):
+    return [start + 64 * index for index in range(count)]
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_case_wrong_mode_ahead(dut):
+    """Frame f in another mode, then f, before readout f: f goes out local-only, one
+    mode mismatch, and the second frame is discarded as stale afterwards."""
+    bench = await started(dut, ROLE_MIDDLE, 1, seed=21)
+    f = frames_from(begin(bench), 4)
+    r = bench.readout_cycle(f[2])
+    bench.send_to_commit_at(bench.make_frame(f[2], mode=1), r - 53)
+    bench.send_to_commit_at(bench.make_frame(f[2]), r - 2)
+    await run_frames(bench, f[0], 4)
+    expected, counters = check_all(bench)
+    assert [matched(frame) for frame in expected] == [0, 0, 0, 0]
+    assert counters["CNT_UP_MODE"] == 1 and counters["CNT_UP_STALE"] == 1
+    assert bench.event_cycles["o_up_stale"][0] > r
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_case_out_of_order(dut):
+    """f + 1 and then f before readout f: f goes out local-only, f + 1 is added at its
+    own readout, and f is discarded once it reaches the head."""
+    bench = await started(dut, ROLE_MIDDLE, 1, seed=22)
+    f = frames_from(begin(bench), 5)
+    r = bench.readout_cycle(f[2])
+    bench.send_to_commit_at(bench.make_frame(f[3]), r - 53)
+    bench.send_to_commit_at(bench.make_frame(f[2]), r - 2)
+    await run_frames(bench, f[0], 5)
+    expected, counters = check_all(bench)
+    assert [matched(frame) for frame in expected] == [0, 0, 0, 1, 0]
+    assert counters["CNT_UP_STALE"] == 1
+    assert bench.event_cycles["o_up_stale"][0] > bench.readout_cycle(f[3])
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_case_far_and_stale_ahead(dut):
+    """f + 7, f - 1 and f before readout f: the first two are discarded before the
+    readout and f is added."""
+    bench = await started(dut, ROLE_MIDDLE, 1, seed=23)
+    f = frames_from(begin(bench), 4)
+    before = bench.readout_cycle(f[1])
+    bench.send_to_commit_at(bench.make_frame(f[2] + 7 * 64), before - 52)
+    bench.send_to_commit_at(bench.make_frame(f[1]), before + 1)
+    bench.send_to_commit_at(bench.make_frame(f[2]), before + 53)
+    await run_frames(bench, f[0], 4)
+    expected, counters = check_all(bench)
+    assert [matched(frame) for frame in expected] == [0, 0, 1, 0]
+    stale = bench.event_cycles["o_up_stale"]
+    assert len(stale) == 2 and stale[-1] <= bench.readout_cycle(f[2])
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_case_slot_held_through_readout(dut):
+    """Frames f to f + 5 fill all six slots and the next one starts during readout f.
+    It is dropped as full and every row of f carries the sum with frame f."""
+    bench = await started(dut, ROLE_MIDDLE, 1, seed=24)
+    f = frames_from(begin(bench), 14)
+    target = 7
+    r = bench.readout_cycle(f[target])
+    for index in range(6):
+        bench.send_to_commit_at(bench.make_frame(f[target + index]), r - 2 - 51 * (5 - index))
+    late = bench.send(bench.make_frame(f[target + 6]), r + 5)
+    await run_frames(bench, f[0], 14)
+    assert late.commit_cycle is not None
+    assert bench.event_cycles["o_up_full"] == [r + 6]
+    expected, counters = check_all(bench)
+    assert [matched(frame) for frame in expected] == [0] * 7 + [1] * 6 + [0]
+    assert counters["CNT_UP_FULL"] == 1
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_case_purge_backlog(dut):
+    """f - 1 and, a frame later, f both before readout f: the first is discarded and f
+    is added."""
+    bench = await started(dut, ROLE_MIDDLE, 1, seed=25)
+    f = frames_from(begin(bench), 4)
+    before = bench.readout_cycle(f[1])
+    bench.send_to_commit_at(bench.make_frame(f[1]), before + 2)
+    bench.send_to_commit_at(bench.make_frame(f[2]), before + 53)
+    await run_frames(bench, f[0], 4)
+    expected, counters = check_all(bench)
+    assert [matched(frame) for frame in expected] == [0, 0, 1, 0]
+    assert counters["CNT_UP_STALE"] == 1
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_case_last_cycle_before_readout(dut):
+    """A commit to an empty queue in the last cycle before readout f is seen: f is added,
+    f - 1 is discarded with f going out local-only, and so is a frame beyond the
+    window. A commit in the readout start cycle is not seen and is stale later."""
+    bench = await started(dut, ROLE_MIDDLE, 1, seed=26)
+    f = frames_from(begin(bench), 7)
+    r = [bench.readout_cycle(tick) for tick in f]
+    bench.send_to_commit_at(bench.make_frame(f[1]), r[1] - 1)
+    bench.send_to_commit_at(bench.make_frame(f[2] - 64), r[2] - 1)
+    bench.send_to_commit_at(bench.make_frame(f[3] + 7 * 64), r[3] - 1)
+    bench.send_to_commit_at(bench.make_frame(f[4]), r[4])
+    await run_frames(bench, f[0], 7)
+    expected, counters = check_all(bench)
+    assert [matched(frame) for frame in expected] == [0, 1, 0, 0, 0, 0, 0]
+    assert counters["CNT_UP_STALE"] == 3
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_case_far_future(dut):
+    """f + 1000, then f, f + 1 and f + 2: the far frame is discarded before readout f and
+    the other three are added."""
+    bench = await started(dut, ROLE_MIDDLE, 1, seed=27)
+    f = frames_from(begin(bench), 6)
+    r = bench.readout_cycle(f[2])
+    bench.send_to_commit_at(bench.make_frame(f[2] + 1000 * 64), r - 104)
+    bench.send_to_commit_at(bench.make_frame(f[2]), r - 53)
+    bench.send_to_commit_at(bench.make_frame(f[3]), r - 2)
+    bench.send(bench.make_frame(f[4]), r + 10)
+    await run_frames(bench, f[0], 6)
+    expected, counters = check_all(bench)
+    assert [matched(frame) for frame in expected] == [0, 0, 1, 1, 1, 0]
+    assert bench.event_cycles["o_up_stale"][0] < r
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_case_window_edge(dut):
+    """f + 7 and then f + 6 before readout f: the first is discarded and the second added
+    at readout f + 6. A second f + 7 committed while readout f runs is inside the window
+    of the next readout, stays, and is added at readout f + 7."""
+    bench = await started(dut, ROLE_MIDDLE, 1, seed=28)
+    f = frames_from(begin(bench), 11)
+    r = bench.readout_cycle(f[2])
+    bench.send_to_commit_at(bench.make_frame(f[2] + 7 * 64), r - 53)
+    bench.send_to_commit_at(bench.make_frame(f[2] + 6 * 64), r - 2)
+    bench.send_to_commit_at(bench.make_frame(f[2] + 7 * 64), r + 52)
+    await run_frames(bench, f[0], 11)
+    expected, counters = check_all(bench)
+    assert [matched(frame) for frame in expected] == [0] * 8 + [1, 1, 0]
+    assert counters["CNT_UP_STALE"] == 1
+
+
+async def reset_case(dut, seed, cut):
+    """Frame a is cut by a core reset as the given function of its words says, then
+    frame b is sent and must commit and be added."""
+    bench = await started(dut, ROLE_MIDDLE, 1, seed=seed)
+    f = frames_from(begin(bench), 2)
+    item = bench.send(bench.make_frame(f[0]), bench.readout_cycle(f[0]) - 150)
+    words = len(item.words)
+    await bench.run_until(item.start + cut(words))
+    bench.upstream.clear()
+    await bench.reset(3)
+    assert bench.outputs and read(dut.u_upstream.count_r) == 0
+    for slot in range(6):
+        assert read(dut.u_upstream.slot_state_r[slot]) == 0, f"slot {slot} not free"
+    second = frames_from(begin(bench, tick=FIRST_TICK + 0x40000), 2)
+    bench.send(bench.make_frame(second[1]), bench.readout_cycle(second[1]) - 80)
+    await run_frames(bench, second[0], 2)
+    expected, counters = bench.check_against_model()
+    assert [matched(frame) for frame in expected] == [0, 1]
+    assert counters["CNT_UP_MATCH"] == 1 and bench.count("o_up_match") == 1
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_case_core_reset_header_in_fifo(dut):
+    """A core reset after frame a's header and before its trailer: every slot is free
+    after it and frame b commits normally."""
+    await reset_case(dut, 29, lambda words: 3)
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_case_core_reset_verdict_in_fifo(dut):
+    """A core reset with frame a written up to its trailer and its verdict still in the
+    FIFO: a is not committed and b commits normally."""
+    await reset_case(dut, 30, lambda words: words - 1)
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_case_core_reset_during_writing(dut):
+    """A core reset in the middle of frame a's payload: a never commits and b commits
+    normally."""
+    await reset_case(dut, 31, lambda words: words // 2)
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_case_alignment_losses(dut):
+    """Seven frames cut short by alignment loss, each closed by the receiver's release
+    verdict, leave every slot free, and the next frames commit and are added."""
+    bench = await started(dut, ROLE_MIDDLE, 1, seed=32)
+    f = frames_from(begin(bench), 12)
+    for index in range(7):
+        keep = bench.rng.randint(1, 49)
+        bench.send(bench.make_frame(f[index]), bench.readout_cycle(f[index]) - 60,
+                   verdict=False, columns=lambda words, keep=keep: words[:keep])
+    for index in range(7, 12):
+        bench.send(bench.make_frame(f[index]), bench.readout_cycle(f[index]) - 60)
+    await run_frames(bench, f[0], 12)
+    expected, counters = check_all(bench)
+    assert [matched(frame) for frame in expected] == [0] * 7 + [1] * 5
+    assert counters["CNT_UP_FULL"] == 0
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_case_header_during_reset(dut):
+    """A whole upstream frame offered while the core is held in reset is not taken, and
+    the first frame after the reset commits normally."""
+    bench = await started(dut, ROLE_MIDDLE, 1, seed=33)
+    lost = bench.send(bench.make_frame(0x1000), bench.cycle + 1)
+    await bench.hold_reset(60)
+    assert lost.done
+    for slot in range(6):
+        assert read(dut.u_upstream.slot_state_r[slot]) == 0, f"slot {slot} not free"
+    f = frames_from(begin(bench), 2)
+    bench.send(bench.make_frame(f[1]), bench.readout_cycle(f[1]) - 80)
+    await run_frames(bench, f[0], 2)
+    expected, counters = check_all(bench)
+    assert [matched(frame) for frame in expected] == [0, 1]

@@ -1,0 +1,390 @@
+"""Unit tests of the tail: quantization, beam packets, backpressure and drops."""
+
+import random
+import re
+from collections import Counter
+from pathlib import Path
+
+import cocotb
+import numpy as np
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, Timer
+
+from ngp_model import link, packet, tail
+from ngp_model.frame import BEAMS, ROWS, Frame
+
+ROOT = Path(__file__).resolve().parents[3]
+CORE_PERIOD_PS = 2780
+TIMEOUT_US = 4000
+TICK_MASK = (1 << 64) - 1
+FIRST_TICK = 0x0000_0ABC_DEF0_0000
+SCALES = 64
+
+
+def package_constant(name):
+    text = (ROOT / "rtl" / "ngp_pkg.sv").read_text()
+    match = re.search(rf"localparam int {name} = (\d+);", text)
+    assert match, f"{name} not found in the package"
+    return int(match.group(1))
+
+
+TAIL_LAT = package_constant("TAIL_LAT")
+
+
+def read(signal):
+    try:
+        return int(signal.value)
+    except ValueError as error:
+        raise AssertionError(f"{signal._name} is {signal.value}") from error
+
+
+def pack_tag(valid, run, tick, mode=0, staged=0):
+    return (valid << 69) | (run << 68) | (staged << 66) | (mode << 64) | (tick & TICK_MASK)
+
+
+def pack_frame_info(frame):
+    value = 0
+    for beam, count in enumerate(frame.count_sums):
+        value |= (int(count) & 0x7FFF) << (15 * beam)
+    return (value | (frame.chips << 480) | (int(frame.up_missing) << 485)
+            | (int(frame.in_missing) << 486))
+
+
+def pack_scales(words):
+    value = 0
+    for index, word in enumerate(words):
+        value |= (word & 0x1FFFFF) << (21 * index)
+    return value
+
+
+def random_scales(rng):
+    """Scale words with the multiplier and shift extremes mixed in."""
+    words = []
+    for _ in range(SCALES):
+        mult = rng.choice([0, 1, 0xFFFF, 0x8000, rng.randrange(1 << 16), rng.randrange(1 << 16)])
+        shift = rng.choice([0, 1, 31, 7, 16, rng.randrange(32)])
+        words.append(mult | shift << 16)
+    return words
+
+
+class TailBench:
+    def __init__(self, dut, seed, mode=0, position=5):
+        self.dut = dut
+        self.rng = random.Random(seed)
+        self.np_rng = np.random.default_rng(seed)
+        self.mode = mode
+        self.position = position
+        self.cycle = 0
+        self.limit = 20000
+        self.active = random_scales(self.rng)
+        self.shadow = random_scales(self.rng)
+        self.staged_from = None
+        self.tready = 1.0
+        self.enable = 1
+        self.frames = []
+        self.beats = []
+        self.packets = []
+        self.first_beat_cycles = []
+        self.row_zero_cycles = {}
+        self.events = Counter()
+        self.epoch_cycles = []
+        self.stream = None
+
+    async def start(self):
+        dut = self.dut
+        dut.i_rst_n.value = 0
+        dut.i_enable_out.value = 0
+        dut.i_position.value = self.position
+        dut.i_row_tag.value = 0
+        dut.i_row.value = 0
+        dut.i_frame.value = 0
+        dut.i_scale_active.value = pack_scales(self.active)
+        dut.i_scale_shadow.value = pack_scales(self.shadow)
+        dut.i_epoch_pending.value = 0
+        dut.i_epoch_tick.value = 0
+        dut.i_out_tready.value = 0
+        await Timer(1, unit="ns")
+        Clock(dut.i_clk, CORE_PERIOD_PS, unit="ps").start()
+        await self.reset(4)
+
+    async def reset(self, cycles):
+        self.dut.i_rst_n.value = 0
+        self.beats = []
+        for _ in range(cycles):
+            await FallingEdge(self.dut.i_clk)
+            self.cycle += 1
+            assert read(self.dut.o_out_tvalid) == 0, "o_out_tvalid high in reset"
+        self.dut.i_rst_n.value = 1
+
+    def make_frame(self, tick, extremes=False):
+        if extremes:
+            choices = np.array([-(1 << 23), (1 << 23) - 1, 0, -1, 1, 1 << 20, -(1 << 20)])
+            rows = self.np_rng.choice(choices, size=(ROWS, 8, 2))
+        else:
+            rows = self.np_rng.integers(-(1 << 23), 1 << 23, size=(ROWS, 8, 2))
+            scale = self.np_rng.integers(0, 24, size=(ROWS, 8, 1))
+            rows = rows >> scale
+        return Frame(tick=tick, mode=self.mode, chips=self.rng.randint(1, 16),
+                     up_missing=self.rng.random() < 0.5, in_missing=self.rng.random() < 0.5,
+                     position=self.position, rows=rows,
+                     count_sums=self.np_rng.integers(0, 1 << 15, size=BEAMS))
+
+    def schedule(self, frames, gap=0, extremes=False, first=FIRST_TICK):
+        """Frames back to back from tick first, with gap idle frames between them."""
+        stream = []
+        for index in range(frames):
+            tick = first + 64 * (1 + gap) * index
+            frame = self.make_frame(tick, extremes)
+            self.frames.append(frame)
+            stream.append(frame)
+        self.stream = iter(self.rows_of(stream, gap))
+
+    @staticmethod
+    def rows_of(frames, gap):
+        for frame in frames:
+            for index in range(ROWS):
+                yield frame, index
+            for index in range(64 * gap):
+                yield None, frame.tick + 64 + index
+
+    def drive(self):
+        dut = self.dut
+        item = next(self.stream, None) if self.stream else None
+        if item is None or item[0] is None:
+            tick = item[1] if item else 0
+            dut.i_row_tag.value = pack_tag(int(item is not None), 0, tick, self.mode)
+            dut.i_frame.value = 0
+            return
+        frame, index = item
+        tick = frame.tick + index
+        staged = int(self.staged_from is not None and tick >= self.staged_from)
+        dut.i_row_tag.value = pack_tag(1, 1, tick, self.mode, staged)
+        dut.i_row.value = link.pack_rows(frame.rows[index][None], 24, 384)
+        dut.i_frame.value = pack_frame_info(frame) if index == 63 else self.rng.getrandbits(487)
+        if index == 0:
+            self.row_zero_cycles[frame.tick] = self.cycle
+
+    def sample(self, ready):
+        """Outputs of this cycle, with the ready that is driven in it."""
+        dut = self.dut
+        for name in ("o_pkt_drop", "o_pkt_sent", "o_epoch_passed"):
+            if read(getattr(dut, name)):
+                self.events[name] += 1
+                if name == "o_epoch_passed":
+                    self.epoch_cycles.append(self.cycle)
+        if read(dut.o_out_tvalid):
+            if not self.beats:
+                self.first_beat_cycles.append(self.cycle)
+            if ready:
+                self.beats.append(read(dut.o_out_tdata))
+                if read(dut.o_out_tlast):
+                    self.packets.append(self.beats)
+                    self.beats = []
+
+    async def step(self):
+        await FallingEdge(self.dut.i_clk)
+        self.cycle += 1
+        assert self.cycle < self.limit, f"watchdog: cycle {self.cycle}"
+        ready = int(self.rng.random() < self.tready)
+        self.dut.i_out_tready.value = ready
+        self.sample(ready)
+        self.drive()
+        self.dut.i_enable_out.value = self.enable
+
+    async def run_cycles(self, cycles):
+        for _ in range(cycles):
+            await self.step()
+
+    # Expected values from the model
+
+    def scale_words(self, tick):
+        staged = self.staged_from is not None and tick >= self.staged_from
+        return self.shadow if staged else self.active
+
+    def expected_packet(self, frame):
+        n = 1 << self.mode
+        samples = np.zeros((ROWS, 8, 2), dtype=np.int64)
+        saturations = Counter()
+        for index in range(ROWS):
+            tick = frame.tick + index
+            words = self.scale_words(tick)
+            for element in range(8):
+                beam = 4 * (tick % n) + element // 2
+                scale = 2 * beam + element % 2
+                mult, shift = tail.split_scale(words[scale])
+                clipped = False
+                for part in range(2):
+                    value, saturated = tail.quantize(int(frame.rows[index, element, part]), mult,
+                                                     shift)
+                    samples[index, element, part] = value
+                    clipped |= saturated
+                saturations[scale] += int(clipped)
+        out = Frame(tick=frame.tick, mode=frame.mode, chips=frame.chips,
+                    up_missing=frame.up_missing, in_missing=frame.in_missing,
+                    position=self.position, count_sums=frame.count_sums, samples=samples)
+        return packet.build_packet(out), saturations
+
+    def check_packets(self, frames):
+        """The received packets are exactly the packets of the given frames, in order,
+        and the saturation counters add up over all frames that went through."""
+        assert len(self.packets) == len(frames), (
+            f"{len(self.packets)} packets, expected {len(frames)}")
+        for frame, beats in zip(frames, self.packets):
+            want, _ = self.expected_packet(frame)
+            if len(beats) != len(want):
+                where = [want.index(beat) if beat in want else None for beat in beats]
+                raise AssertionError(f"frame {frame.tick:#x}: {len(beats)} beats {where}")
+            for index, (got, expected) in enumerate(zip(beats, want)):
+                if got != expected:
+                    parsed = packet.parse_packet(beats)
+                    raise AssertionError(
+                        f"frame {frame.tick:#x} beat {index} differs; parsed tick "
+                        f"{parsed.tick:#x} mode {parsed.mode} chips {parsed.chips}")
+
+    def check_saturation(self, frames):
+        total = Counter()
+        for frame in frames:
+            total.update(self.expected_packet(frame)[1])
+        value = read(self.dut.o_sat_cnt)
+        got = [(value >> (32 * index)) & 0xFFFFFFFF for index in range(SCALES)]
+        want = [total[index] for index in range(SCALES)]
+        assert got == want, f"saturation counters {got[:8]}..., expected {want[:8]}..."
+        return sum(want)
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_quantize_packets(dut):
+    """Every sample against the model's quantization in each mode, with random and
+    extreme sums and scales, shadow scales from a staged tick on, packet layout against
+    the model's packet builder, and the saturation counters."""
+    bench = None
+    for mode in range(4):
+        bench = TailBench(dut, seed=20 + mode, mode=mode)
+        if mode == 0:
+            await bench.start()
+        else:
+            dut.i_scale_active.value = pack_scales(bench.active)
+            dut.i_scale_shadow.value = pack_scales(bench.shadow)
+            await bench.reset(3)
+        bench.staged_from = FIRST_TICK + 64 * 2 + 17
+        bench.schedule(4, extremes=mode % 2 == 1)
+        await bench.run_cycles(4 * 64 + TAIL_LAT + 40)
+        bench.check_packets(bench.frames)
+        saturated = bench.check_saturation(bench.frames)
+        assert saturated > 0, "no saturation exercised"
+        assert bench.events["o_pkt_sent"] == 4 and bench.events["o_pkt_drop"] == 0
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_latency(dut):
+    """With the MAC ready and the FIFO empty, the first beat of a packet is presented
+    TAIL_LAT cycles after the frame's first row entered."""
+    bench = TailBench(dut, seed=30)
+    await bench.start()
+    bench.schedule(3, gap=1)
+    await bench.run_cycles(6 * 64 + TAIL_LAT + 40)
+    bench.check_packets(bench.frames)
+    for frame, cycle in zip(bench.frames, bench.first_beat_cycles):
+        latency = cycle - bench.row_zero_cycles[frame.tick]
+        assert latency == TAIL_LAT, f"frame {frame.tick:#x}: latency {latency}"
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_backpressure(dut):
+    """A MAC that is ready half the time still takes every packet whole and in order."""
+    bench = TailBench(dut, seed=31, mode=1)
+    await bench.start()
+    bench.tready = 0.5
+    bench.schedule(10, gap=1)
+    await bench.run_cycles(20 * 64 + 400)
+    bench.check_packets(bench.frames)
+    assert bench.events["o_pkt_drop"] == 0 and bench.events["o_pkt_sent"] == 10
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_whole_packet_drop(dut):
+    """With the MAC stalled, packets that do not fit when their first row arrives are
+    dropped whole and counted. The FIFO holds at least four, and they come out whole
+    once the MAC is ready again."""
+    bench = TailBench(dut, seed=32, mode=2)
+    await bench.start()
+    bench.tready = 0.0
+    frames = 9
+    bench.schedule(frames)
+    await bench.run_cycles(frames * 64 + TAIL_LAT + 20)
+    dropped = bench.events["o_pkt_drop"]
+    kept = frames - dropped
+    assert kept >= 4, f"only {kept} packets kept"
+    assert dropped > 0
+    bench.tready = 1.0
+    await bench.run_cycles(kept * 18 + 40)
+    bench.check_packets(bench.frames[:kept])
+    assert bench.events["o_pkt_sent"] == kept
+    # The saturation counters cover every frame, sent or dropped
+    bench.check_saturation(bench.frames)
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_cut_frames(dut):
+    """A frame cut by the output being disabled, or with a row missing, is never sent,
+    and the frames after it are."""
+    bench = TailBench(dut, seed=33)
+    await bench.start()
+    bench.schedule(4)
+    await bench.run_cycles(64 + 20)
+    bench.enable = 0
+    await bench.step()
+    bench.enable = 1
+    await bench.run_cycles(3 * 64 + TAIL_LAT + 40)
+    bench.check_packets([bench.frames[0], bench.frames[2], bench.frames[3]])
+    assert bench.events["o_pkt_drop"] == 0
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_reset_mid_packet(dut):
+    """A core reset while a packet goes out ends it at once. The first frame after the
+    reset goes out whole."""
+    bench = TailBench(dut, seed=34)
+    await bench.start()
+    bench.tready = 0.3
+    bench.schedule(2)
+    await bench.run_cycles(64 + TAIL_LAT + 6)
+    assert bench.beats, "no packet in progress"
+    await bench.reset(3)
+    before = len(bench.packets)
+    bench.tready = 1.0
+    bench.frames = []
+    bench.schedule(2, first=FIRST_TICK + 0x1000)
+    await bench.run_cycles(2 * 64 + TAIL_LAT + 40)
+    bench.packets = bench.packets[before:]
+    bench.check_packets(bench.frames)
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_epoch_passed(dut):
+    """The epoch is reported once, when the row tagged with it has passed the scaling
+    stage, also when the output is disabled and when the stream jumps over the tick."""
+    bench = TailBench(dut, seed=35)
+    await bench.start()
+    bench.enable = 0
+    epoch = FIRST_TICK + 100
+    dut.i_epoch_tick.value = epoch
+    dut.i_epoch_pending.value = 1
+    bench.schedule(3)
+    await bench.run_cycles(3)
+    entered = bench.row_zero_cycles[FIRST_TICK] + 100
+    await bench.run_cycles(150)
+    assert len(bench.epoch_cycles) == 1, f"epoch pulses at {bench.epoch_cycles}"
+    delay = bench.epoch_cycles[0] - entered
+    assert 1 <= delay <= 3, f"epoch passed {delay} cycles after its row entered"
+    dut.i_epoch_pending.value = 0
+    await bench.run_cycles(3)
+    # Jump over the epoch tick
+    epoch = FIRST_TICK + 0x10000 + 3
+    dut.i_epoch_tick.value = epoch
+    await bench.step()
+    dut.i_epoch_pending.value = 1
+    bench.schedule(1, first=FIRST_TICK + 0x10040)
+    await bench.run_cycles(80)
+    assert len(bench.epoch_cycles) == 2
+    assert bench.epoch_cycles[1] - bench.row_zero_cycles[FIRST_TICK + 0x10040] in (1, 2, 3)

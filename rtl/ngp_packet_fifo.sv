@@ -1,0 +1,174 @@
+// Output FIFO of whole beam packets. Each packet has a fixed slot of 18
+// beats in the RAM, so a packet is given room when it opens and written in
+// any beat order. Packets become readable in order when they close, and a
+// slot is free again once its last beat has been read into the skid buffer.
+module ngp_packet_fifo
+  import ngp_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Write side
+    input  logic                                i_open,
+    input  logic                                i_abandon,
+    input  logic                                i_close,
+    output logic                                o_room,
+    output logic [$clog2(OUT_FIFO_PACKETS)-1:0] o_free_slot,
+    input  logic                                i_write,
+    input  logic [$clog2(OUT_FIFO_PACKETS)-1:0] i_write_slot,
+    input  logic [       $clog2(PKT_BEATS)-1:0] i_write_beat,
+    input  logic [                  AXIS_W-1:0] i_write_data,
+
+    // Beam packet stream
+    output logic              o_out_tvalid,
+    input  logic              i_out_tready,
+    output logic [AXIS_W-1:0] o_out_tdata,
+    output logic              o_out_tlast
+);
+
+  localparam int SLOTS = OUT_FIFO_PACKETS;
+  localparam int SLOT_W = $clog2(SLOTS);
+  localparam int SLOT_COUNT_W = $clog2(SLOTS + 1);
+  localparam int BEAT_W = $clog2(PKT_BEATS);
+  localparam int DEPTH = SLOTS * PKT_BEATS;
+  localparam int ADDR_W = $clog2(DEPTH);
+  localparam int SKID_DEPTH = 4;
+  localparam int SKID_COUNT_W = $clog2(SKID_DEPTH + 1);
+
+  typedef logic [SLOT_W-1:0] slot_t;
+  typedef logic [ADDR_W-1:0] addr_t;
+
+  function automatic addr_t beat_addr(slot_t slot, logic [BEAT_W-1:0] beat);
+    return addr_t'(slot) * addr_t'(PKT_BEATS) + addr_t'(beat);
+  endfunction
+
+  slot_t                    head_r;
+  slot_t                    tail_r;
+  logic  [SLOT_COUNT_W-1:0] used_r;
+  logic  [SLOT_COUNT_W-1:0] closed_r;
+  logic  [      BEAT_W-1:0] read_beat_r;
+  logic                     read;
+  logic                     read_last;
+  logic                     allocate;
+  logic                     in_flight_r;
+  logic                     in_flight_last_r;
+  logic  [      AXIS_W-1:0] ram_rdata;
+  logic                     skid_ready;
+  logic  [SKID_COUNT_W-1:0] skid_count;
+
+  // Slot accounting
+  assign allocate = i_open && o_room;
+  assign o_room = used_r != SLOT_COUNT_W'(SLOTS);
+  assign o_free_slot = tail_r;
+
+  // We read ahead only as far as the skid buffer can take what is in flight
+  assign read = closed_r != '0 && 32'(skid_count) + 32'(in_flight_r) < SKID_DEPTH;
+  assign read_last = read && read_beat_r == BEAT_W'(PKT_BEATS - 1);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      head_r <= '0;
+      tail_r <= '0;
+      used_r <= '0;
+      closed_r <= '0;
+      read_beat_r <= '0;
+      in_flight_r <= 1'b0;
+      in_flight_last_r <= 1'b0;
+    end else begin
+      if (allocate) begin
+        tail_r <= tail_r + 1'b1;
+      end else if (i_abandon) begin
+        tail_r <= tail_r - 1'b1;
+      end
+
+      case ({
+        allocate, i_abandon || read_last
+      })
+        2'b10:   used_r <= used_r + 1'b1;
+        2'b01:   used_r <= used_r - 1'b1;
+        default: ;
+      endcase
+
+      case ({
+        i_close, read_last
+      })
+        2'b10:   closed_r <= closed_r + 1'b1;
+        2'b01:   closed_r <= closed_r - 1'b1;
+        default: ;
+      endcase
+
+      if (read) begin
+        read_beat_r <= read_last ? '0 : read_beat_r + 1'b1;
+      end
+      if (read_last) begin
+        head_r <= head_r + 1'b1;
+      end
+      in_flight_r <= read;
+      in_flight_last_r <= read_last;
+    end
+  end
+
+  ngp_ram_1r1w #(
+      .DEPTH(DEPTH),
+      .WIDTH(AXIS_W)
+  ) u_beats (
+      .i_clk  (i_clk),
+      .i_we   (i_write && i_rst_n),
+      .i_waddr(beat_addr(i_write_slot, i_write_beat)),
+      .i_wdata(i_write_data),
+      .i_re   (read && i_rst_n),
+      .i_raddr(beat_addr(head_r, read_beat_r)),
+      .o_rdata(ram_rdata)
+  );
+
+  // Skid buffer in front of the MAC
+  ngp_fifo #(
+      .WIDTH(AXIS_W + 1),
+      .DEPTH(SKID_DEPTH)
+  ) u_skid (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_wr_valid(in_flight_r),
+      .o_wr_ready(skid_ready),
+      .i_wr_data ({in_flight_last_r, ram_rdata}),
+      .o_rd_valid(o_out_tvalid),
+      .i_rd_ready(i_out_tready),
+      .o_rd_data ({o_out_tlast, o_out_tdata}),
+      .o_count   (skid_count)
+  );
+
+  // Assertions
+`ifndef SYNTHESIS
+  a_used_bounded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) used_r <= SLOT_COUNT_W'(SLOTS));
+
+  a_closed_within_used :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) closed_r <= used_r);
+
+  a_abandon_open_packet :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_abandon |-> used_r > closed_r && !i_open && !i_close);
+
+  a_close_open_packet :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_close |-> used_r > closed_r);
+
+  a_skid_never_overflows :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) in_flight_r |-> skid_ready);
+
+  a_write_not_read_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_write && closed_r != '0 |-> i_write_slot != head_r);
+
+  a_tvalid_low_in_reset :
+  assert property (@(posedge i_clk) !i_rst_n |=> !o_out_tvalid);
+
+  a_out_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_out_tvalid && !i_out_tready |=> o_out_tvalid && $stable(
+      o_out_tdata
+  ) && $stable(
+      o_out_tlast
+  ));
+`endif
+
+endmodule

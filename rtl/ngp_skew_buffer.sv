@@ -1,0 +1,269 @@
+// Skew buffer: local rows wait here for the hold of the chain position.
+//
+// Every row is read back exactly i_hold + SKEW_LAT cycles after it came in,
+// so the buffer is a delay line over a single-port RAM with double-width
+// words, written in odd cycles and read in even ones. We do not store the
+// tick but rebuild it from the input tick, and trust it only when the input
+// ran without a gap for the whole delay. Frame fields come with the last row
+// and wait in a small RAM of their own, indexed by frame.
+module ngp_skew_buffer
+  import ngp_pkg::*;
+(
+    input  logic                                          i_clk,
+    input  logic                                          i_rst_n,
+    input  logic [$clog2(SKEW_ROWS)-1:0]                  i_hold,
+    input  logic                                          i_running,
+    input  tag_t                                          i_tag,
+    input  row_t                                          i_row,
+    input  logic                                          i_input_missing,
+    input  logic [         NUM_BEAM-1:0][COUNT_SUM_W-1:0] i_count_sum,
+    output tag_t                                          o_tag,
+    output row_t                                          o_row,
+    output logic                                          o_input_missing,
+    output logic [         NUM_BEAM-1:0][COUNT_SUM_W-1:0] o_count_sum
+);
+
+  localparam int HOLD_W = $clog2(SKEW_ROWS);
+  localparam int PAIR_W = HOLD_W - 1;
+  localparam int SIDE_W = 6;
+  localparam int ENTRY_W = ROW_W + SIDE_W;
+  localparam int FRAME_SLOTS = SKEW_ROWS / FRAME_TICKS;
+  localparam int FRAME_SLOT_W = $clog2(FRAME_SLOTS);
+  localparam int FRAME_FIELDS_W = NUM_BEAM * COUNT_SUM_W + 1;
+  localparam int RUN_LEN_W = HOLD_W + 1;
+  localparam int FLUSH_W = HOLD_W + 1;
+
+  // Rows of the old run can still arrive for SCHED_LEAD plus the beamformer
+  // latency after a stop, and the next start tick is at least 1024 ticks
+  // away. We flush for the hold plus 512 cycles, which covers the first and
+  // ends well before the second.
+  localparam int FLUSH_MARGIN = 512;
+
+  // Cycles from i_row to o_row on top of the hold
+  localparam int SKEW_LAT = 5;
+
+  typedef struct packed {
+    logic valid;
+    logic run;
+    logic restart;
+    logic staged;
+    logic [MODE_W-1:0] mode;
+  } side_t;
+
+  typedef struct packed {
+    side_t side;
+    row_t  row;
+  } entry_t;
+
+  // Input stage
+  entry_t                      in_r;
+  entry_t                      even_r;
+  logic   [        HOLD_W-1:0] row_index_r;
+  logic                        write_slot;
+  logic   [        PAIR_W-1:0] read_pair;
+
+  // Tick rebuild
+  logic                        prev_valid_r;
+  logic   [        TICK_W-1:0] prev_tick_next_r;
+  logic                        in_continues;
+  logic   [     RUN_LEN_W-1:0] run_len_r;
+  logic   [     RUN_LEN_W-1:0] run_len_nxt;
+  logic                        tick_ok;
+  logic   [        TICK_W-1:0] out_tick;
+  logic   [        HOLD_W-1:0] hold_r;
+  logic                        hold_change;
+
+  // Flush after a stop or a new hold
+  logic                        running_r;
+  logic   [       FLUSH_W-1:0] flush_r;
+  logic                        flushing;
+
+  // RAM
+  logic   [     2*ENTRY_W-1:0] ram_wdata;
+  logic   [     2*ENTRY_W-1:0] ram_rdata;
+  entry_t                      ram_even;
+  entry_t                      ram_odd;
+  entry_t                      out_entry;
+
+  // Frame fields
+  logic                        frame_write;
+  logic                        frame_read;
+  logic   [  FRAME_SLOT_W-1:0] frame_read_slot;
+  logic   [FRAME_FIELDS_W-1:0] frame_rdata;
+
+  // Output
+  tag_t                        tag_r;
+  row_t                        row_r;
+
+  // Hold register
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      hold_r <= '0;
+    end else begin
+      hold_r <= i_hold;
+    end
+  end
+
+  assign hold_change = i_hold != hold_r;
+
+  // Input stage and row index
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      row_index_r <= '0;
+    end else begin
+      row_index_r <= row_index_r + 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    in_r.row <= i_row;
+    in_r.side.valid <= i_tag.valid;
+    in_r.side.run <= i_tag.run;
+    in_r.side.restart <= i_tag.restart;
+    in_r.side.staged <= i_tag.staged;
+    in_r.side.mode <= i_tag.mode;
+    if (!row_index_r[0]) begin
+      even_r <= in_r;
+    end
+  end
+
+  // Pairs are written in odd cycles and read in even ones. The read fetches
+  // the pair whose even row leaves in the next cycle, i_hold + 3 rows back.
+  assign write_slot = row_index_r[0];
+  assign read_pair  = row_index_r[HOLD_W-1:1] - hold_r[HOLD_W-1:1] - 1'b1;
+  assign ram_wdata  = {in_r, even_r};
+
+  ngp_ram_1rw #(
+      .DEPTH(SKEW_ROWS / 2),
+      .WIDTH(2 * ENTRY_W)
+  ) u_rows (
+      .i_clk  (i_clk),
+      .i_en   (1'b1),
+      .i_we   (write_slot),
+      .i_addr (write_slot ? row_index_r[HOLD_W-1:1] : read_pair),
+      .i_wdata(ram_wdata),
+      .o_rdata(ram_rdata)
+  );
+
+  assign {ram_odd, ram_even} = ram_rdata;
+  assign out_entry = row_index_r[0] ? ram_even : ram_odd;
+
+  // Tick rebuild. A row leaving now entered i_hold + SKEW_LAT - 1 cycles
+  // before the row entering now, and every input row in between must have
+  // been valid and one tick after the one before it.
+  assign in_continues = i_tag.valid && prev_valid_r && i_tag.tick == prev_tick_next_r;
+  assign tick_ok = in_continues && run_len_r >= RUN_LEN_W'(hold_r) + RUN_LEN_W'(SKEW_LAT - 1);
+  assign out_tick = i_tag.tick - TICK_W'(hold_r) - TICK_W'(SKEW_LAT - 1);
+
+  always_comb begin
+    if (!i_tag.valid || hold_change) begin
+      run_len_nxt = '0;
+    end else if (!in_continues) begin
+      run_len_nxt = RUN_LEN_W'(1);
+    end else if (run_len_r == '1) begin
+      run_len_nxt = run_len_r;
+    end else begin
+      run_len_nxt = run_len_r + 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      prev_valid_r <= 1'b0;
+      run_len_r <= '0;
+    end else begin
+      prev_valid_r <= i_tag.valid;
+      run_len_r <= run_len_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    prev_tick_next_r <= i_tag.tick + 1'b1;
+  end
+
+  // Flush
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      running_r <= 1'b0;
+      flush_r   <= FLUSH_W'(FLUSH_MARGIN);
+    end else begin
+      running_r <= i_running;
+      if ((running_r && !i_running) || hold_change) begin
+        flush_r <= FLUSH_W'(i_hold) + FLUSH_W'(FLUSH_MARGIN);
+      end else if (flush_r != '0) begin
+        flush_r <= flush_r - 1'b1;
+      end
+    end
+  end
+
+  assign flushing = flush_r != '0 || (running_r && !i_running);
+
+  // Output stage
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tag_r <= '0;
+    end else begin
+      tag_r.valid <= tick_ok && out_entry.side.valid;
+      tag_r.run <= tick_ok && out_entry.side.valid && out_entry.side.run && !flushing;
+      tag_r.restart <= out_entry.side.restart;
+      tag_r.staged <= out_entry.side.staged;
+      tag_r.mode <= out_entry.side.mode;
+      tag_r.tick <= out_tick;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    row_r <= out_entry.row;
+  end
+
+  assign o_tag = tag_r;
+  assign o_row = row_r;
+
+  // Frame fields, written with the last row of a frame and read as that row
+  // moves into the output stage
+  assign frame_write = i_tag.valid && i_tag.tick[5:0] == 6'd63;
+  assign frame_read = tick_ok && out_tick[5:0] == 6'd63;
+  assign frame_read_slot = out_tick[HOLD_W-1:6];
+
+  ngp_ram_1r1w #(
+      .DEPTH(FRAME_SLOTS),
+      .WIDTH(FRAME_FIELDS_W)
+  ) u_frames (
+      .i_clk  (i_clk),
+      .i_we   (frame_write),
+      .i_waddr(i_tag.tick[HOLD_W-1:6]),
+      .i_wdata({i_input_missing, i_count_sum}),
+      .i_re   (frame_read),
+      .i_raddr(frame_read_slot),
+      .o_rdata(frame_rdata)
+  );
+
+  assign {o_input_missing, o_count_sum} = frame_rdata;
+
+  // Assertions
+`ifndef SYNTHESIS
+  a_hold_fits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      int'(i_hold) + SKEW_LAT + 2 * FRAME_TICKS <= SKEW_ROWS);
+
+  a_slots_alternate :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) |-> row_index_r[0] != $past(
+      row_index_r[0]
+  ));
+
+  a_out_ticks_continue :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_tag.valid && $past(
+      o_tag.valid
+  ) && $stable(
+      hold_r
+  ) |-> o_tag.tick == $past(
+      o_tag.tick
+  ) + 1'b1);
+
+  a_no_run_while_flushing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(flushing) |-> !o_tag.run);
+`endif
+
+endmodule
