@@ -1,0 +1,639 @@
+"""Unit tests of the RAM, FIFO and synchronizer wrappers."""
+
+import random
+from collections import deque
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly
+
+CORE_PERIOD_PS = 2780
+LINK_PERIOD_PS = 2560
+TIMEOUT_US = 400
+
+
+class Ports:
+    """Ports of one unit in the testbench top, named i_<unit>_x and o_<unit>_x."""
+
+    def __init__(self, dut, unit):
+        self._dut = dut
+        self._unit = unit
+
+    def __getattr__(self, port):
+        direction, rest = port.split("_", 1)
+        return getattr(self._dut, f"{direction}_{self._unit}_{rest}")
+
+
+def read(signal):
+    """Integer value of a signal. A bit that is not 0 or 1 fails the test."""
+    try:
+        return int(signal.value)
+    except ValueError as error:
+        raise AssertionError(f"{signal._name} is {signal.value}") from error
+
+
+def idle_inputs(dut):
+    """Drive every data and control input low, so that no unit sees an unknown."""
+    for handle in dut:
+        name = handle._name
+        if name.startswith("i_") and not name.endswith("_clk") and name != "i_clk":
+            handle.value = 0
+
+
+async def start_core(dut, reset_cycles=3):
+    idle_inputs(dut)
+    Clock(dut.i_clk, CORE_PERIOD_PS, unit="ps").start()
+    dut.i_rst_n.value = 0
+    await ClockCycles(dut.i_clk, reset_cycles, rising=False)
+    dut.i_rst_n.value = 1
+
+
+# Synchronizer
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_sync(dut):
+    """Reset value, latency of three stages, and a word one cycle late under jitter."""
+    stages = 3
+    reset_value = 0b101
+    jitter = "ngp_sync_jitter" in cocotb.plusargs
+    rng = random.Random(11)
+
+    idle_inputs(dut)
+    Clock(dut.i_clk, CORE_PERIOD_PS, unit="ps").start()
+
+    # Each entry is what the first stage may take at one edge
+    taken = []
+    inputs = []
+    level = 0b010
+    for cycle in range(300):
+        await FallingEdge(dut.i_clk)
+        in_reset = cycle < 4 or 150 <= cycle < 153
+        if cycle % rng.randint(1, 6) == 0:
+            level = rng.getrandbits(3)
+        dut.i_rst_n.value = 0 if in_reset else 1
+        dut.i_sync_async.value = level
+        previous = inputs[-1] if inputs else level
+        inputs.append(level)
+        if in_reset:
+            taken.append((reset_value, reset_value))
+        else:
+            taken.append((level, previous if jitter else level))
+        await ReadOnly()
+
+        output = read(dut.o_sync_sync)
+        if 1 <= cycle < 4 or 151 <= cycle < 153:
+            assert output == reset_value, f"cycle {cycle}: {output:03b} in reset"
+        elif cycle >= 4 + stages:
+            # The output shows what the first stage took stages edges ago
+            now, late = taken[-1 - stages]
+            assert output in (now, late), f"cycle {cycle}: {output:03b}, expected {now:03b}"
+
+
+# Synchronous FIFO
+
+
+class FifoBench:
+    """Drives one FIFO a cycle at a time and checks it against a queue."""
+
+    def __init__(self, dut, unit, depth, width, latency, seed):
+        self.dut = dut
+        self.port = Ports(dut, unit)
+        self.depth = depth
+        self.width = width
+        self.latency = latency
+        self.rng = random.Random(seed)
+        self.model = deque()
+        self.cycle = 0
+        self.reset_edges = 0
+        self.after_reset = False
+        self.pushes = 0
+        self.pops = 0
+
+    async def step(self, wr_valid, rd_ready, reset=False):
+        port = self.port
+        await FallingEdge(self.dut.i_clk)
+        data = self.rng.getrandbits(self.width)
+        self.dut.i_rst_n.value = 0 if reset else 1
+        port.i_wr_valid.value = int(wr_valid)
+        port.i_wr_data.value = data
+        port.i_rd_ready.value = int(rd_ready)
+        await ReadOnly()
+        self.cycle += 1
+
+        wr_ready = read(port.o_wr_ready)
+        rd_valid = read(port.o_rd_valid)
+        count = read(port.o_count)
+
+        if reset:
+            self.model.clear()
+            if self.reset_edges:
+                assert (wr_ready, rd_valid, count) == (0, 0, 0), (
+                    f"ready {wr_ready}, valid {rd_valid}, count {count} in reset"
+                )
+            self.reset_edges += 1
+            self.after_reset = True
+            return
+        self.reset_edges = 0
+
+        assert count == len(self.model), f"count {count}, model holds {len(self.model)}"
+        if self.after_reset:
+            assert not wr_ready, "ready in the first cycle after reset"
+            self.after_reset = False
+        else:
+            assert wr_ready == (len(self.model) < self.depth), (
+                f"ready {wr_ready} with {len(self.model)} of {self.depth}"
+            )
+
+        # The head shows after the write latency and then falls through
+        head_due = bool(self.model) and self.model[0][1] <= self.cycle - self.latency
+        assert rd_valid == head_due, f"valid {rd_valid}, head due {head_due}"
+        if rd_valid:
+            rd_data = read(port.o_rd_data)
+            assert rd_data == self.model[0][0], (
+                f"head {rd_data:#x}, expected {self.model[0][0]:#x}"
+            )
+            if rd_ready:
+                self.model.popleft()
+                self.pops += 1
+        if wr_valid and wr_ready:
+            self.model.append((data, self.cycle))
+            self.pushes += 1
+
+    async def traffic(self, cycles, p_valid, p_ready):
+        for _ in range(cycles):
+            await self.step(self.rng.random() < p_valid, self.rng.random() < p_ready)
+
+    async def drain(self):
+        while self.model:
+            await self.step(False, True)
+        for _ in range(4):
+            await self.step(False, True)
+
+
+async def run_fifo(dut, unit, depth, width, latency, seed):
+    await start_core(dut)
+    bench = FifoBench(dut, unit, depth, width, latency, seed)
+    for _ in range(3):
+        await bench.step(False, False, reset=True)
+
+    # Random traffic around half full, filling and emptying
+    await bench.traffic(300, 0.5, 0.5)
+    await bench.traffic(200, 0.9, 0.3)
+    await bench.traffic(200, 0.3, 0.9)
+
+    # Full: the writer is held off with exactly DEPTH entries
+    for _ in range(depth + 20):
+        await bench.step(True, False)
+    assert len(bench.model) == depth, f"full at {len(bench.model)} of {depth}"
+    await bench.drain()
+
+    # One entry every cycle with both sides always ready
+    before = bench.pops
+    for _ in range(300):
+        await bench.step(True, True)
+    assert bench.pops - before >= 300 - latency - 1, (
+        f"{bench.pops - before} reads in 300 cycles"
+    )
+
+    # Reset under traffic, then an access in the first cycle after it
+    await bench.traffic(50, 0.8, 0.4)
+    for _ in range(4):
+        await bench.step(True, True, reset=True)
+    await bench.step(True, True)
+    await bench.traffic(300, 0.6, 0.6)
+    await bench.drain()
+    dut._log.info(f"{unit}: {bench.pushes} writes, {bench.pops} reads")
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_fifo_flops(dut):
+    """Five-entry flop FIFO against a queue."""
+    await run_fifo(dut, "fifo_small", depth=5, width=16, latency=1, seed=21)
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_fifo_ram(dut):
+    """64 x 512 FIFO in register-file tiles against a queue."""
+    await run_fifo(dut, "fifo_ram", depth=64, width=512, latency=2, seed=22)
+
+
+# RAMs
+
+
+def pick_address(rng, depth, edges):
+    if rng.random() < 0.4:
+        return rng.choice(edges)
+    return rng.randrange(depth)
+
+
+def tile_edges(depth, tile_depth):
+    edges = {0, depth - 1}
+    for boundary in range(tile_depth, depth, tile_depth):
+        edges.update((boundary - 1, boundary))
+    return sorted(edges)
+
+
+async def run_ram_1rw(dut, unit, depth, width, tile_depth, seed, cycles=1500):
+    port = Ports(dut, unit)
+    rng = random.Random(seed)
+    edges = tile_edges(depth, tile_depth)
+    await start_core(dut)
+
+    # Every word gets a known value first
+    memory = {}
+    expected = None
+    read_word = None
+    for step in range(depth + cycles):
+        await FallingEdge(dut.i_clk)
+        if step < depth:
+            enable, write, addr = True, True, step
+        else:
+            enable = rng.random() < 0.8
+            write = rng.random() < 0.4
+            addr = pick_address(rng, depth, edges)
+        wdata = rng.getrandbits(width)
+        port.i_en.value = int(enable)
+        port.i_we.value = int(write)
+        port.i_addr.value = addr
+        port.i_wdata.value = wdata
+        await ReadOnly()
+
+        # A read shows the cycle after and holds through writes and idle cycles
+        if read_word is not None:
+            expected = read_word
+            read_word = None
+        if expected is not None:
+            rdata = read(port.o_rdata)
+            assert rdata == expected, f"step {step}: read {rdata:#x}, expected {expected:#x}"
+        if enable and write:
+            memory[addr] = wdata
+        elif enable:
+            read_word = memory[addr]
+
+
+async def run_ram_1r1w(dut, unit, depth, width, tile_depth, seed, cycles=1500):
+    port = Ports(dut, unit)
+    rng = random.Random(seed)
+    edges = tile_edges(depth, tile_depth)
+    await start_core(dut)
+
+    memory = {}
+    expected = None
+    read_word = None
+    collisions = 0
+    for step in range(depth + cycles):
+        await FallingEdge(dut.i_clk)
+        if step < depth:
+            write, waddr, read_enable = True, step, False
+        else:
+            write = rng.random() < 0.5
+            waddr = pick_address(rng, depth, edges)
+            read_enable = rng.random() < 0.6
+        if step >= depth and write and rng.random() < 0.25:
+            raddr = waddr
+        else:
+            raddr = pick_address(rng, depth, edges)
+        wdata = rng.getrandbits(width)
+        port.i_we.value = int(write)
+        port.i_waddr.value = waddr
+        port.i_wdata.value = wdata
+        port.i_re.value = int(read_enable)
+        port.i_raddr.value = raddr
+        await ReadOnly()
+
+        if read_word is not None:
+            expected = read_word
+            read_word = None
+        if expected is not None:
+            rdata = read(port.o_rdata)
+            assert rdata == expected, f"step {step}: read {rdata:#x}, expected {expected:#x}"
+
+        # A read of the word written in the same cycle gets the old word
+        if read_enable:
+            read_word = memory[raddr]
+            collisions += int(write and raddr == waddr)
+        if write:
+            memory[waddr] = wdata
+    assert collisions > 20, f"only {collisions} same-word read and write cycles"
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_ram_1rw_stacked(dut):
+    """512 x 32 single-port RAM in two stacked tiles."""
+    await run_ram_1rw(dut, "ram_stack", depth=512, width=32, tile_depth=256, seed=31)
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_ram_1rw_tiles(dut):
+    """600 x 36 single-port RAM, two tiles wide with a part-filled last row."""
+    await run_ram_1rw(dut, "ram_tiles", depth=600, width=36, tile_depth=64, seed=32)
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_ram_1rw_flops(dut):
+    """64 x 16 single-port RAM in flops."""
+    await run_ram_1rw(dut, "ram_flops", depth=64, width=16, tile_depth=64, seed=33)
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_ram_1r1w_tiles(dut):
+    """160 x 40 1R1W RAM in five stacked tiles."""
+    await run_ram_1r1w(dut, "rf_tiles", depth=160, width=40, tile_depth=32, seed=41)
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_ram_1r1w_flops(dut):
+    """48 x 24 1R1W RAM in flops."""
+    await run_ram_1r1w(dut, "rf_flops", depth=48, width=24, tile_depth=48, seed=42)
+
+
+# Asynchronous FIFO
+
+
+class CdcBench:
+    """Writer and reader of one asynchronous FIFO, each on its own clock.
+
+    Every accepted word is queued with the count of write resets before it.
+    The reader must see exactly the queue head. A read side flush drops the
+    words from before the last write reset. A read reset drops the whole
+    queue, and so does the write side flush that follows it, for the words
+    taken while the reset was on its way. A flush is allowed only after a
+    reset of the other side, and each reset allows one. Words from before a
+    write reset may be read in order until the read side flushes, and may be
+    skipped, but never shown after a later word.
+    """
+
+    def __init__(self, dut, unit, width, capacity, seed):
+        self.dut = dut
+        self.port = Ports(dut, unit)
+        self.width = width
+        self.capacity = capacity
+        self.rng = random.Random(seed)
+        self.queue = deque()
+        self.sequence = 0
+        self.wr_epoch = 0
+        self.p_valid = 0.5
+        self.p_ready = 0.5
+        self.wr_reset_cycles = 0
+        self.rd_reset_cycles = 0
+        self.wr_in_reset = False
+        self.rd_in_reset = False
+        self.wr_flush_allowed = False
+        self.rd_flush_allowed = False
+        self.wr_flushes = 0
+        self.rd_flushes = 0
+        self.wr_flushed_for_reset = False
+        self.rd_flushed_for_reset = False
+        self.writes = 0
+        self.reads = 0
+        self.blocked_cycles = 0
+        self.first_cycle_checks = 0
+
+    def reset_write(self, cycles):
+        self.wr_reset_cycles = max(self.wr_reset_cycles, cycles)
+
+    def reset_read(self, cycles):
+        self.rd_reset_cycles = max(self.rd_reset_cycles, cycles)
+
+    def next_data(self):
+        return (self.rng.getrandbits(self.width - 16) << 16) | (self.sequence & 0xFFFF)
+
+    async def writer(self):
+        port = self.port
+        clk = self.dut.i_wr_clk
+        reset_edges = 0
+        first_cycle = False
+        while True:
+            await FallingEdge(clk)
+            if self.wr_reset_cycles:
+                if not self.wr_in_reset:
+                    self.wr_in_reset = True
+                    self.wr_epoch += 1
+                    self.rd_flush_allowed = True
+                    self.rd_flushed_for_reset = False
+                    reset_edges = 0
+                self.wr_reset_cycles -= 1
+            elif self.wr_in_reset:
+                self.wr_in_reset = False
+                first_cycle = True
+            valid = first_cycle or self.rng.random() < self.p_valid
+            data = self.next_data()
+            port.i_wr_rst_n.value = int(not self.wr_in_reset)
+            port.i_wr_valid.value = int(valid)
+            port.i_wr_data.value = data
+            await ReadOnly()
+
+            ready = read(port.o_wr_ready)
+            flush = read(port.o_wr_flush)
+            if self.wr_in_reset:
+                if reset_edges:
+                    assert not ready and not flush, "write side active in its own reset"
+                reset_edges += 1
+                continue
+            if first_cycle:
+                assert not ready, "write accepted in the first cycle after its reset"
+                self.first_cycle_checks += 1
+                first_cycle = False
+
+            if flush:
+                assert self.wr_flush_allowed, "write side flush without a read reset"
+                self.wr_flush_allowed = False
+                self.wr_flushes += 1
+                self.wr_flushed_for_reset = True
+                self.queue.clear()
+
+            self.blocked_cycles = 0 if ready else self.blocked_cycles + 1
+            if valid and ready:
+                assert not (self.rd_in_reset and self.wr_flushed_for_reset), (
+                    "write accepted while the read side is in reset"
+                )
+                self.queue.append((data, self.wr_epoch))
+                self.sequence += 1
+                self.writes += 1
+
+    async def reader(self):
+        port = self.port
+        clk = self.dut.i_rd_clk
+        reset_edges = 0
+        first_cycle = False
+        while True:
+            await FallingEdge(clk)
+            if self.rd_reset_cycles:
+                if not self.rd_in_reset:
+                    self.rd_in_reset = True
+                    self.wr_flush_allowed = True
+                    self.wr_flushed_for_reset = False
+                    self.queue.clear()
+                    reset_edges = 0
+                self.rd_reset_cycles -= 1
+            elif self.rd_in_reset:
+                self.rd_in_reset = False
+                first_cycle = True
+            ready = first_cycle or self.rng.random() < self.p_ready
+            port.i_rd_rst_n.value = int(not self.rd_in_reset)
+            port.i_rd_ready.value = int(ready)
+            await ReadOnly()
+
+            valid = read(port.o_rd_valid)
+            flush = read(port.o_rd_flush)
+            if self.rd_in_reset:
+                if reset_edges:
+                    assert not valid and not flush, "read side active in its own reset"
+                reset_edges += 1
+                continue
+            if first_cycle:
+                assert not valid, "read offered in the first cycle after its reset"
+                self.first_cycle_checks += 1
+                first_cycle = False
+
+            if flush:
+                assert self.rd_flush_allowed, "read side flush without a write reset"
+                self.rd_flush_allowed = False
+                self.rd_flushes += 1
+                self.rd_flushed_for_reset = True
+                self.queue = deque(entry for entry in self.queue if entry[1] == self.wr_epoch)
+
+            if valid:
+                data = read(port.o_rd_data)
+                # A write reset that meets the read side while it is not running gives no
+                # flush, and the words from before it are never shown
+                while self.queue and data != self.queue[0][0] and self.queue[0][1] != self.wr_epoch:
+                    self.queue.popleft()
+                assert self.queue, f"read side offers {data:#x} with nothing written"
+                assert data == self.queue[0][0], (
+                    f"read side offers {data:#x}, expected {self.queue[0][0]:#x}"
+                )
+                if ready:
+                    assert not (self.wr_in_reset and self.rd_flushed_for_reset), (
+                        "read taken while the write side is in reset"
+                    )
+                    self.queue.popleft()
+                    self.reads += 1
+
+
+async def run_cdc(dut, unit, width, capacity, seed):
+    bench = CdcBench(dut, unit, width, capacity, seed)
+    rng = random.Random(seed + 1000)
+    idle_inputs(dut)
+    port = bench.port
+    port.i_wr_rst_n.value = 0
+    port.i_rd_rst_n.value = 0
+    wr_clock = Clock(dut.i_wr_clk, LINK_PERIOD_PS, unit="ps")
+    rd_clock = Clock(dut.i_rd_clk, CORE_PERIOD_PS, unit="ps")
+    wr_clock.start()
+    rd_clock.start()
+    rd_clk = dut.i_rd_clk
+
+    async def settle():
+        await ClockCycles(rd_clk, 300)
+        bench.wr_flush_allowed = False
+        bench.rd_flush_allowed = False
+
+    # Power-up: both sides reset, the read side longer
+    bench.reset_write(5)
+    bench.reset_read(9)
+    cocotb.start_soon(bench.writer())
+    cocotb.start_soon(bench.reader())
+    await settle()
+
+    async def reset_alone(side, cycles):
+        before = (bench.wr_flushes, bench.rd_flushes)
+        if side == "write":
+            bench.reset_write(cycles)
+            expected = (0, 1)
+        else:
+            bench.reset_read(cycles)
+            expected = (1, 0)
+        await ClockCycles(rd_clk, cycles + 250)
+        flushes = (bench.wr_flushes - before[0], bench.rd_flushes - before[1])
+        assert flushes == expected, (
+            f"{side} reset gave {flushes[0]} write and {flushes[1]} read flushes"
+        )
+
+    # Each side reset alone in mid-traffic, short and long, filling and
+    # draining, and once with the reader holding off through the whole reset
+    cases = ((3, 0.8, 0.5), (1, 0.7, 0.7), (40, 0.9, 0.2), (2, 0.3, 0.9), (4, 0.9, 0.0))
+    for cycles, p_valid, p_ready in cases:
+        bench.p_valid, bench.p_ready = p_valid, p_ready
+        await ClockCycles(rd_clk, rng.randint(40, 90))
+        await reset_alone("write", cycles)
+        await ClockCycles(rd_clk, rng.randint(40, 90))
+        await reset_alone("read", cycles)
+    first_cycle_checks = bench.first_cycle_checks
+    assert first_cycle_checks == 2 + 2 * len(cases), f"{first_cycle_checks} first-cycle checks"
+
+    # A second reset of the same side at every point of the first one's
+    # handshake, where an acknowledge left over from the first could be
+    # taken for the answer to the second
+    bench.p_valid, bench.p_ready = 0.7, 0.7
+    for side in ("write", "read"):
+        for gap in range(0, 24, 2):
+            if side == "write":
+                bench.reset_write(2)
+                await ClockCycles(dut.i_wr_clk, 2 + gap)
+                bench.reset_write(1)
+            else:
+                bench.reset_read(2)
+                await ClockCycles(rd_clk, 2 + gap)
+                bench.reset_read(1)
+            await ClockCycles(rd_clk, 60)
+    await settle()
+
+    # Resets of either or both sides at random points, overlapping at times
+    for _ in range(80):
+        bench.p_valid, bench.p_ready = rng.choice((0.3, 0.6, 0.9)), rng.choice((0.2, 0.6, 1.0))
+        await ClockCycles(rd_clk, rng.randint(1, 60))
+        side = rng.choice(("write", "read", "both"))
+        if side in ("write", "both"):
+            bench.reset_write(rng.randint(1, 30))
+        if side == "both":
+            await ClockCycles(rd_clk, rng.randint(0, 20))
+        if side in ("read", "both"):
+            bench.reset_read(rng.randint(1, 30))
+    await settle()
+    reads_after_resets = bench.reads
+
+    # Full: the writer is held off with exactly the capacity queued
+    bench.p_valid, bench.p_ready = 1.0, 0.0
+    while bench.blocked_cycles < 40:
+        await ClockCycles(rd_clk, 10)
+    assert len(bench.queue) == capacity, f"full at {len(bench.queue)} of {capacity}"
+
+    # Full rate both ways: the slower clock moves a word every cycle
+    bench.p_valid, bench.p_ready = 1.0, 1.0
+    for wr_period, rd_period in ((LINK_PERIOD_PS, CORE_PERIOD_PS), (CORE_PERIOD_PS, LINK_PERIOD_PS)):
+        wr_clock.stop()
+        rd_clock.stop()
+        wr_clock = Clock(dut.i_wr_clk, wr_period, unit="ps")
+        rd_clock = Clock(dut.i_rd_clk, rd_period, unit="ps")
+        wr_clock.start()
+        rd_clock.start()
+        await ClockCycles(rd_clk, capacity + 100)
+        slow_clk = rd_clk if rd_period > wr_period else dut.i_wr_clk
+        words = bench.reads if slow_clk is rd_clk else bench.writes
+        await ClockCycles(slow_clk, 1000)
+        words = (bench.reads if slow_clk is rd_clk else bench.writes) - words
+        assert words >= 990, f"{words} words in 1000 cycles of the slower clock"
+
+    # Drain: everything written after the resets comes out
+    bench.p_valid, bench.p_ready = 0.0, 1.0
+    await ClockCycles(rd_clk, capacity + 100)
+    assert not bench.queue, f"{len(bench.queue)} words never came out"
+    assert bench.reads > reads_after_resets > 1000, f"{bench.reads} reads"
+    dut._log.info(
+        f"{unit}: {bench.writes} writes, {bench.reads} reads, "
+        f"{bench.wr_flushes} write and {bench.rd_flushes} read flushes"
+    )
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_cdc_flops(dut):
+    """16 x 32 asynchronous FIFO in flops: traffic, resets, full and rate."""
+    await run_cdc(dut, "cdc_small", width=32, capacity=16, seed=51)
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_cdc_ram(dut):
+    """256 x 40 asynchronous FIFO in register-file tiles, with the head word outside."""
+    await run_cdc(dut, "cdc_ram", width=40, capacity=257, seed=52)

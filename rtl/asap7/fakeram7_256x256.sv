@@ -1,0 +1,24 @@
+// Simulation model of the ASAP7 fakeram7_256x256 macro
+
+module fakeram7_256x256 (
+    output logic [255:0] rd_out,
+    input logic [7:0] addr_in,
+    input logic we_in,
+    input logic [255:0] wd_in,
+    input logic clk,
+    input logic ce_in
+);
+
+  ngp_asap7_sram_model #(
+      .DEPTH(256),
+      .WIDTH(256)
+  ) u_model (
+      .i_clk   (clk),
+      .i_enable(ce_in),
+      .i_write (we_in),
+      .i_addr  (addr_in),
+      .i_wdata (wd_in),
+      .o_rdata (rd_out)
+  );
+
+endmodule
