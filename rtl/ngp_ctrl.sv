@@ -312,7 +312,7 @@ module ngp_ctrl
     end
   end
 
-  assign o_regs_bvalid = bvalid_r;
+  assign o_regs_bvalid = bvalid_r && i_rst_n;
   assign o_regs_bresp  = bresp_r;
 
   // Role, position and enable
@@ -699,7 +699,7 @@ module ngp_ctrl
     end
   end
 
-  assign o_regs_rvalid = rvalid_r;
+  assign o_regs_rvalid = rvalid_r && i_rst_n;
   assign o_regs_rresp = rresp_r;
   assign o_regs_rdata = rdata_r;
 
