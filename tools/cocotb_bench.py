@@ -105,6 +105,7 @@ def run_verilator(args, build, sources, modules):
             "--assert", "--timing", "-Wno-fatal",
             "--x-assign", "unique", "--x-initial", "unique",
             "-f", str(sources), *args.compile_options,
+            *(["--no-public-flat-rw", "--public-depth", "1"] if args.ports_only else []),
         ],
         timescale=("1ns", "1ps"),
         log_file=build / "build.log",
@@ -136,10 +137,15 @@ def run(args):
     build = Path(args.dir).resolve()
     build.mkdir(parents=True, exist_ok=True)
     sources = write_sources(args, build)
+    # --ports-only: the tests touch the toplevel's ports alone, so Verilator
+    # need not make every signal visible, which costs a large design most of
+    # its build time
+    args.ports_only = "--ports-only" in args.options
+    args.options = [o for o in args.options if o != "--ports-only"]
     args.compile_options = [o for o in args.options if o.startswith(("-G", "-D"))]
     args.plusargs = [o for o in args.options if o.startswith("+")]
     if len(args.compile_options) + len(args.plusargs) != len(args.options):
-        sys.exit(f"bench options must be -G, -D or plusargs: {args.options}")
+        sys.exit(f"bench options must be -G, -D, --ports-only or plusargs: {args.options}")
     modules = test_modules(args)
     if args.sim == "verilator":
         return run_verilator(args, build, sources, modules)
