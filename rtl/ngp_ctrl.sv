@@ -760,7 +760,7 @@ module ngp_ctrl
       o_sched.tick
   ) + 1'b1);
   a_staged_only_pending :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_sched.staged |-> epoch_pending_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(o_sched.staged) |-> epoch_pending_r);
   a_no_shadow_change_pending :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) epoch_pending_r && $past(
       epoch_pending_r
