@@ -35,10 +35,18 @@ $(strip $1).options := $(strip $6)
 endef
 bench = $(eval $(call bench_row,$1,$2,$3,$4,$5,$6))
 
-$(call bench, wrappers, ngp_tb_wrappers, dv/tb/ngp_tb_wrappers.sv, dv/unit/wrappers, 600)
+$(call bench, wrappers, ngp_tb_wrappers, dv/tb/ngp_tb_wrappers.sv, dv/unit/wrappers, 600, +ngp_sync_jitter)
 $(call bench, phasor, ngp_phasor, , dv/unit/phasor, 300, -GSIDE_W=16)
 $(call bench, model_engine, ngp_tb_model_engine, dv/tb/ngp_tb_model_engine.sv, dv/unit/model_engine, 600)
 model_engine.dut := ngp_model_engine
+$(call bench, branch_filter, ngp_branch_filter, , dv/unit/branch_filter, 300)
+$(call bench, ingest, ngp_tb_ingest, dv/tb/ngp_tb_ingest.sv, dv/unit/ingest, 600)
+ingest.dut := ngp_ingest
+$(call bench, beam_lane, ngp_tb_beam_lane, dv/tb/ngp_tb_beam_lane.sv, dv/unit/beam_lane, 600)
+$(call bench, aligner, ngp_aligner, , dv/unit/aligner, 600)
+$(call bench, tail, ngp_tail, , dv/unit/tail, 600)
+$(call bench, top, ngp_tb_top, dv/tb/ngp_tb_top.sv, dv/top, 3600, --ports-only)
+top.dut := ngp_top
 
 SIMS := $(SIMULATOR) verilator
 SIM ?= $(SIMS)
@@ -47,7 +55,7 @@ RUNS := $(foreach s,$(SIM),$(foreach b,$(BENCH),$(BUILD)/$s/$b/exit))
 
 .PHONY: ci lint elab test model mutants mutants-ci clean FORCE
 
-ci: lint elab test
+ci: lint elab test mutants-ci
 
 # Lint
 lint:
@@ -95,7 +103,7 @@ $(BUILD)/model/%.ok: $(MODEL_DIR)/%.m
 
 # Mutants: deliberate test bugs from dv/mutants/table.csv, each run on a copy.
 # MUTANT_UNITS lists the units whose own tests pass, which CI runs.
-MUTANT_UNITS :=
+MUTANT_UNITS := wrappers phasor model_engine branch_filter ingest beam_lane aligner tail
 UNITS ?=
 
 mutants:
