@@ -265,7 +265,7 @@ package ngp_pkg;
   localparam int ENGINE_LAT = 28;
   localparam int ALIGN_LAT = 10;
   localparam int TAIL_LAT = 73;
-  localparam int ROW_LAG = LANE_LAG + LANE_LAT + TREE_LAT + 1;
-  localparam int OUT_LATENCY = ROW_LAG + ALIGN_LAT + TAIL_LAT;
+  localparam int OUT_LATENCY = INGEST_READ_LAG + INGEST_LAT + BF_LAT + LANE_LAT + TREE_LAT + 1 +
+      ALIGN_LAT + TAIL_LAT;
 
 endpackage
