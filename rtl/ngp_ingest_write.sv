@@ -42,6 +42,7 @@ module ngp_ingest_write
   localparam int STRIDE_W = $clog2(MAX_STRIDE) + 1;
   localparam int LEAD_SHIFT = $clog2(MAX_LEAD_SAMPLES);
   localparam int GAP_W = 12;
+  localparam int HALF_W = TICK_W / 2;
 
   // Frame tracking at the port
   logic in_frame_r;
@@ -120,8 +121,9 @@ module ngp_ingest_write
   logic [ TICK_W-1:0] s1_epoch_r;
   logic [INDEX_W-1:0] s1_offset_active_r;
   logic [INDEX_W-1:0] s1_offset_shadow_r;
-  logic               s1_epoch_ahead_r;
-  logic [ TICK_W-1:0] s1_epoch_gap_r;
+  logic [   HALF_W:0] s1_epoch_gap_low_r;
+  logic [ HALF_W-1:0] s1_epoch_high_r;
+  logic [ HALF_W-1:0] s1_tb_high_r;
   logic [ MODE_W-1:0] s1_mode_old_r;
 
   always_comb begin
@@ -177,8 +179,9 @@ module ngp_ingest_write
     s1_epoch_r <= s0_epoch_r;
     s1_offset_active_r <= s0_offset_active_r;
     s1_offset_shadow_r <= s0_offset_shadow_r;
-    s1_epoch_ahead_r <= s0_pending_r && s0_tb_r < s0_epoch_r;
-    s1_epoch_gap_r <= s0_epoch_r - s0_tb_r;
+    s1_epoch_gap_low_r <= {1'b0, s0_epoch_r[HALF_W-1:0]} - {1'b0, s0_tb_r[HALF_W-1:0]};
+    s1_epoch_high_r <= s0_epoch_r[TICK_W-1:HALF_W];
+    s1_tb_high_r <= s0_tb_r[TICK_W-1:HALF_W];
     s1_mode_old_r <= s0_mode_active_r;
   end
 
@@ -204,16 +207,23 @@ module ngp_ingest_write
   logic [  GAP_W-1:0] s2_old_entries;
   logic [  GAP_W-1:0] s2_old_entries_r;
   logic               s2_epoch_ahead_r;
+  logic [ HALF_W-1:0] s2_gap_high;
+  logic               s2_gap_far;
+  logic               s2_gap_zero;
 
   // Before a pending epoch the lead counts old-mode entries up to the epoch,
   // rounded up. A gap of 4,096 ticks or more is past any limit, so we saturate.
   always_comb begin
     s2_stamp = s1_first_r ? s1_ts_r : stamp_r + TICK_W'(stride(s1_mode_r));
     s2_early_limit = s1_tb_r + (TICK_W'(stride(s1_mode_r)) << LEAD_SHIFT);
-    if (s1_epoch_gap_r[TICK_W-1:GAP_W] != '0) begin
+    // Gap to the epoch in two halves, the borrow taken one stage apart
+    s2_gap_high = s1_epoch_high_r - s1_tb_high_r - HALF_W'(s1_epoch_gap_low_r[HALF_W]);
+    s2_gap_far = s2_gap_high != '0 || s1_epoch_gap_low_r[HALF_W-1:GAP_W] != '0;
+    s2_gap_zero = s2_gap_high == '0 && s1_epoch_gap_low_r[HALF_W-1:0] == '0;
+    if (s2_gap_far) begin
       s2_old_entries = '1;
     end else begin
-      s2_old_entries = (s1_epoch_gap_r[GAP_W-1:0] + GAP_W'(stride(s1_mode_old_r)) - 1'b1) >>
+      s2_old_entries = (s1_epoch_gap_low_r[GAP_W-1:0] + GAP_W'(stride(s1_mode_old_r)) - 1'b1) >>
           s1_mode_old_r;
     end
   end
@@ -252,7 +262,7 @@ module ngp_ingest_write
     s2_offset_active_r <= s1_offset_active_r;
     s2_offset_shadow_r <= s1_offset_shadow_r;
     s2_old_entries_r <= s2_old_entries;
-    s2_epoch_ahead_r <= s1_epoch_ahead_r;
+    s2_epoch_ahead_r <= s1_pending_r && !s2_gap_high[HALF_W-1] && !s2_gap_zero;
   end
 
   // Stage 3, checks in order and the buffer index
