@@ -16,6 +16,10 @@ TOP := ngp_top
 TOP_FILES := rtl/ngp_top.f
 MACRO_FILES := rtl/ngp_macros_sim.f
 
+SYNTH_SDC := syn/ngp_top.sdc
+SYNTH_UNITS := ngp_ctrl ngp_beamformer ngp_ingest ngp_branch_filter ngp_beam_lane \
+  ngp_adder_tree ngp_model_engine ngp_aligner ngp_tail
+
 include tools/flow.mk
 
 # Benches
@@ -53,7 +57,7 @@ SIM ?= $(SIMS)
 BENCH ?= $(BENCHES)
 RUNS := $(foreach s,$(SIM),$(foreach b,$(BENCH),$(BUILD)/$s/$b/exit))
 
-.PHONY: ci lint elab test model mutants mutants-ci clean FORCE
+.PHONY: ci lint elab test model mutants mutants-ci synth clean FORCE
 
 ci: lint elab test mutants-ci
 
@@ -112,7 +116,11 @@ mutants:
 mutants-ci:
 	$(if $(strip $(MUTANT_UNITS)),$(PYTHON) dv/mutants/run.py --jobs $(JOBS) $(MUTANT_UNITS),@echo "no mutant units yet")
 
-# Later: coverage, formal, synth and pnr
+# Synthesis of the full design, outside CI
+synth: $(BUILD)/synth/$(SYNTH_TOP)/summary.txt
+	@cat $<
+
+# Later: coverage, formal and pnr
 
 clean:
 	rm -rf $(BUILD)
