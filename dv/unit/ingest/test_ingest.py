@@ -195,8 +195,6 @@ class Bench:
         self.events = deque()
         self.tags = deque()
         self.restart_in_force = None
-        self.may_miss = set()
-        self.overload_missing = 0
         self.cycle = 0
         self.reads_checked = 0
         self.reads_present = 0
@@ -412,9 +410,6 @@ class Bench:
             want_flag = ((entry[1] >> a) & 1) if present else 1
             got_word = antenna_word(data, a)
             got_flag = (data >> (512 + a)) & 1
-            if present and stamp in self.may_miss and got_flag and not got_word:
-                self.overload_missing += 1
-                present, want_word, want_flag = False, 0, 1
             assert got_word == want_word and got_flag == want_flag, (
                 f"tick {tick} antenna {a} stamp {stamp} (d={tag['delays'][a]}): "
                 f"word {got_word:#010x} flag {got_flag}, "
@@ -652,21 +647,19 @@ async def test_reset_mid_traffic(dut):
 
 @cocotb.test(timeout_time=4000, timeout_unit="us")
 async def test_overload_never_corrupts(dut):
-    """Single-beat frames that each open a new buffer word, one per cycle in mode 0.
+    """Single-beat frames of every other stamp, one per cycle in mode 0.
 
-    The RAM takes one word every other cycle, so the staging words fill up
-    and some of these beats may read as missing. A read must still never
-    return a wrong sample, and the stream after the burst must be whole."""
+    The stamps step by two, so the burst writes entries of one index parity
+    only. Every beat of the burst must read back, and the stream after it
+    must be whole."""
     bench, t_start = await started(dut, 90, 0, random_delays(random.Random(90), 0, 255))
     bench.stream(t_start - 200, t_start + 99, 100)
     for n in range(150):
         stamp = t_start + 100 + 2 * n
         bench.single_frame(stamp, 1, t_start + n)
-        bench.may_miss.add(stamp)
     bench.stream(t_start + 400, t_start + 1200, 100)
     await bench.run_until_sent(3000)
     await bench.drain(300)
-    cocotb.log.info("overload reads missing: %d", bench.overload_missing)
     assert bench.reads_present > 8000
 
 
@@ -687,3 +680,86 @@ async def test_first_cycle_after_reset(dut):
     await bench.drain(200)
     assert bench.expect.counts["write"] == count
     assert bench.reads_present == ANTENNAS * count
+
+
+def scattered_frames(bench, first, last):
+    """Short frames over stamps first to last, each with its own lead, sent in order of send time.
+
+    Neighbouring stamps can then arrive hundreds of cycles apart, and frames
+    go out of stamp order. Gaps between frames keep mode 0 below one beat per cycle."""
+    rng = bench.rng
+    stride = 1 << bench.chip.mode_at(first)
+    frames = []
+    stamp = first
+    while stamp <= last:
+        count = max(1, min(rng.randint(1, 12), (last - stamp) // stride + 1))
+        send = stamp - stride * rng.randint(8, 240)
+        data = [rng.getrandbits(512) for _ in range(count)]
+        flags = [bench.random_flags(0.1) for _ in range(count)]
+        frames.append(Frame(stamp, [send + k for k in range(count)], data, flags))
+        stamp += stride * (count + rng.randint(0, 6 if stride == 1 else 1))
+    frames.sort(key=lambda frame: frame.beats[0]["send"])
+    bench.frames.extend(frames)
+
+
+def stream_with_extras(bench, first, last):
+    """An in-order stream 100 samples ahead, with an extra frame after about half of its frames.
+
+    The extra frame is sent right after the frame before it and is late, on
+    time over stamps already written, exactly at its last tick in time, early,
+    or has a timestamp that is not a multiple of N."""
+    rng = bench.rng
+    stride = 1 << bench.chip.mode_at(first)
+    bench.stream(first, last, 100, frame_lengths=(1, 16), skip=0.6 if stride == 1 else 0.1)
+    stream = list(bench.frames)
+    bench.frames.clear()
+    kinds = ["late", "on_time", "last_in_time", "early"] + (["bad_ts"] if stride > 1 else [])
+    for frame in stream:
+        bench.frames.append(frame)
+        if rng.random() < 0.5:
+            continue
+        send = frame.beats[-1]["send"] + stride
+        kind = rng.choice(kinds)
+        if kind == "late":
+            ts = send - stride * rng.randint(1, 20)
+        elif kind == "on_time":
+            ts = send + stride * rng.randint(0, 90)
+        elif kind == "last_in_time":
+            ts = send
+        elif kind == "early":
+            ts = send + stride * rng.randint(256, 300)
+        else:
+            ts = send + stride * rng.randint(0, 90) + rng.randint(1, stride - 1)
+        count = rng.randint(1, 3)
+        data = [rng.getrandbits(512) for _ in range(count)]
+        flags = [bench.random_flags(0.1) for _ in range(count)]
+        bench.frames.append(Frame(ts, [send + k for k in range(count)], data, flags))
+
+
+@cocotb.test(timeout_time=8000, timeout_unit="us")
+async def test_scattered_frames_and_rewrites(dut):
+    """Frames out of stamp order, then on-time frames that rewrite written stamps.
+
+    Every read is checked against the samples written so far, so a sample
+    lost to a later write of a neighbouring stamp shows as a mismatch."""
+    for mode in (2, 0, 1, 3):
+        delays = random_delays(random.Random(100 + mode))
+        delays[:4] = [0, 1, 254, 255]
+        bench, t_start = await started(dut, 100 + mode, mode, delays, clock=mode == 2)
+        chip = bench.chip
+        stride = 1 << mode
+
+        scattered_frames(bench, t_start, t_start + 400 * stride)
+        await bench.run_until_sent(2000 * stride)
+        first = chip.tb - chip.tb % stride + 120 * stride
+        stream_with_extras(bench, first, first + 600 * stride)
+        await bench.run_until_sent(4000 * stride)
+        await bench.drain(300 * stride)
+
+        counts = bench.expect.counts
+        rewrites = counts["write"] - len(bench.expect.written)
+        cocotb.log.info("mode %d: %s, %d rewrites, %d reads present", mode, counts, rewrites,
+                        bench.reads_present)
+        assert counts["late"] > 0 and counts["early"] > 0 and rewrites >= 10, counts
+        assert stride == 1 or counts["ts"] > 0, counts
+        assert bench.reads_present > ANTENNAS * 700, bench.reads_present
