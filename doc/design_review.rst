@@ -1,0 +1,168 @@
+Design review
+#############
+
+The architecture was reviewed before design work by reviewers who had only the
+requirements and the plan. They worked concrete cases through it and reported
+faults they could show. A second reading of the plan and the requirements
+added five more cases. Each row gives the failing case, its severity, the fix
+and the test or run that covers it. Where the covering part is not built yet,
+the row says so, and the rule is already in the specification.
+
+First review
+============
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 6 30 30
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR1
+     - The engine was timed from the live timebase while the lanes process a
+       tick about 20 cycles later, so at full rate the results for the next
+       block overwrote the shadows of the first antennas before the lanes had
+       loaded them.
+     - high
+     - Every unit schedules by the tag of its data. The engine runs a fixed
+       number of cycles ahead of the lanes' own tag and the lanes load a
+       shadow before a write in the same cycle lands.
+     - Shadow-order and tick-match assertions in ``ngp_beam_lane``. Top-level
+       ``test_delay_probe`` and ``test_full_rate_bitexact``. Unit
+       ``model_engine`` checks the tick of every load.
+   * - DR2
+     - A mode change that raises ``N`` left the first new block with too few
+       engine cycles, and beams 4 to 31 ran on stale shadows that counted as
+       valid.
+     - high
+     - The engine evaluates as many pairs as the old block has cycles, in
+       context order. A lane clears a shadow's valid bit when it loads it, so
+       an unreached context has no valid table.
+     - Unit ``model_engine`` epoch tests (mode 0 to 3 and 3 to 0). Top-level
+       ``test_mode_change_epoch``.
+   * - DR3
+     - With a corrupted ALIGN word the receiver's search could stop with all
+       heads ALIGN but different numbers, and the link stayed dead.
+     - high
+     - While searching, lanes behind within a window of 128 are popped, an
+       overflowing lane FIFO is flushed and the search continues.
+     - Not built yet. The link receiver comes with the chain work, and the
+       rule is in the specification.
+   * - DR4
+     - "Hold at least 256 per position" allowed holds that overflowed the
+       upstream buffer or made every upstream frame stale, and the head's and
+       middle's holds were measured from different points.
+     - high
+     - ``H = 256 * P`` from the row leaving the adder trees to the row leaving
+       the aligner, six upstream slots, and a status bit for persistently stale
+       upstream frames.
+     - Unit ``aligner`` hold test at several positions. Top-level
+       ``test_tail_role_local_only``. The three-chip chain is not built yet.
+   * - DR5
+     - One contributor count per beam and frame could describe neither a frame
+       with flags nor a chain total.
+     - medium
+     - Each frame carries per beam the sum of the per-sample counts in 15
+       bits, which adds up along the chain.
+     - Top-level ``test_flags_and_missing``.
+   * - DR6
+     - Input for a new mode arrived before the epoch and was stamped with the
+       old ``N``, and the filter history mixed rates.
+     - medium
+     - The stride is taken per input frame from its timestamp against the
+       pending epoch, a straddling frame loses its beats from the epoch on,
+       samples before the epoch read as missing and the history is flagged.
+     - Unit ``ingest`` epoch tests with leads of 0, 64 and 255 samples.
+       Top-level ``test_mode_change_epoch``.
+   * - DR7
+     - A reset of one link domain left a half-written frame on the other side
+       of its crossing FIFO.
+     - medium
+     - The crossing FIFOs empty both sides when either side is reset, and the
+       reader drops the frame it had started.
+     - Unit ``wrappers`` CDC FIFO reset tests. The link units are not built
+       yet.
+   * - DR8
+     - The flop budget was low by about two times.
+     - medium
+     - The plan counts about 290k flops and gives the window read its own
+       pipeline stage.
+     - ``make synth`` reports flops by unit, see the README.
+
+Second review
+=============
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 6 30 30
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - After an epoch that raises ``N``, the pairs skipped in the first new
+       block continued from engine state that had never been set for the new
+       table.
+     - high
+     - A skipped pair starts in the next block from the closed form at
+       ``k = 1``.
+     - Unit ``model_engine`` epoch test from mode 0 to 3 checks every pair of
+       the second block.
+   * - R2
+     - An upstream frame stamped far in the future by a wrong timebase stayed
+       at the head of the upstream buffer until time caught up, and every good
+       frame behind it was dropped.
+     - high
+     - At readout an upstream frame stamped more than 384 ticks after the
+       local frame is discarded and counted.
+     - Unit ``aligner`` far-future test.
+   * - R3
+     - One corrupted ALIGN word also cost the next good frame, because the
+       lane FIFOs overflowed before the receiver could realign.
+     - medium
+     - ALIGN words carry an inverted copy of their sequence number and a word
+       that fails the check is data. Lane FIFOs hold 128 words.
+     - Not built yet. The rule is in the specification.
+   * - R4
+     - Staged settings could be overwritten between the timebase passing an
+       epoch and the tail of a long chain reaching it.
+     - medium
+     - An epoch stays pending until the row tagged with it has left the tail
+       scaling stage. Shadow writes and arms are refused meanwhile.
+     - Top-level ``test_epoch_shadow_refused``. The assertion
+       ``a_no_shadow_change_pending`` in ``ngp_ctrl``.
+   * - R5
+     - New-mode input written at ``(s / N) mod 512`` overwrote old-mode samples
+       not yet read, for epochs that are not multiples of 4,096 ticks.
+     - medium
+     - The buffer index continues across the epoch. The lead of a new-mode
+       beat is counted in buffer entries, so a source whose lead is constant
+       in time is never early at a mode change.
+     - Unit ``ingest`` epoch at tick 3,584 from mode 0 to 3.
+
+Found in verification
+=====================
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 6 30 30
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - V1
+     - The coarse delay buffers held two samples per single-port word with no
+       write mask. An on-time frame that rewrote a stamp, or frames out of
+       stamp order, wrote one half of a word and lost the other half, which
+       then read as missing.
+     - high
+     - Each sample has its own entry in a 1R1W register-file macro, so writes
+       and reads never share a port and no write touches another sample.
+     - Top-level ``test_input_checks``. Unit ``ingest``
+       ``test_scattered_frames_and_rewrites``.
