@@ -1,0 +1,1178 @@
+"""Top-level tests of ngp_top against the chip model."""
+
+import functools
+import zlib
+from dataclasses import dataclass, field
+
+import cocotb
+import numpy as np
+from cocotb.triggers import ReadOnly, SimTimeoutError, with_timeout
+
+from ngp_env import (ANTENNAS, APS, BEAMS, CORE_PERIOD_PS, DECERR, MASK32, OKAY, REGS, SLVERR, Bench, Config, InBeat,
+                     check_stream, irq_bits, irq_names, model_lags, out_latency, random_bank,
+                     random_coefs, random_samples, random_scales, run_model, signed, sparse_flags, stream)
+from ngp_model import farrow, reference
+from ngp_model.chip import ROLE_TAIL
+from ngp_model.tables import Bank
+
+# Input runs this long past the last compared frame, and a frame is awaited at most
+# this long past its end. Neither is a latency check.
+SLACK = 1200
+
+
+def bench_test(cycles):
+    """A cocotb test on its own fixed seed, with a watchdog of cycles core cycles."""
+    def decorate(function):
+        @functools.wraps(function)
+        async def test(dut):
+            bench = Bench(dut, zlib.crc32(function.__name__.encode()))
+            await bench.start()
+            try:
+                await with_timeout(function(bench), cycles * CORE_PERIOD_PS, "ps")
+            except SimTimeoutError:
+                raise AssertionError(f"watchdog: {function.__name__} still running after {cycles} core cycles "
+                                     f"(cycle {bench.cycle}, TB {bench.tb})") from None
+            await bench.quiesce()
+            bench.check_errors()
+            assert not bench.findings, f"{len(bench.findings)} failed checks: " + " | ".join(bench.findings)
+        return cocotb.test(test)
+    return decorate
+
+
+@dataclass
+class Run:
+    config: Config
+    load: int
+    t_start: int
+    switches: list = field(default_factory=list)
+    epochs: list = field(default_factory=list)
+
+    def model(self, bench, end, beats=None):
+        model = run_model(self.config, self.load, self.switches, bench.model_beats() if beats is None else beats,
+                          end, self.epochs)
+        assert model.t_start == self.t_start
+        return model
+
+
+async def bring_up(bench, config, bank, load, switch_tick=None, beams=None):
+    """Configures the chip, enables it, loads the timebase and arms the first table switch."""
+    await bench.configure(config, bank, beams)
+    t_start = await bench.start_timebase(load)
+    assert t_start == 512 * (load // 512 + 3)
+    run = Run(config, load, t_start)
+    if bank is not None:
+        tick = t_start if switch_tick is None else switch_tick
+        _, arm_tb = await bench.arm_switch(tick)
+        assert arm_tb <= tick - 64 * config.n - 64, f"first switch armed at TB {arm_tb}, too late for {tick}"
+        run.switches.append((arm_tb, tick, bank))
+    return run
+
+
+def first_stamp(bench, lead, n, run=None, delay=40):
+    """First input stamp: soon, but not before the history that the first frame of run needs."""
+    first = -(-(bench.tb + delay + lead) // n) * n
+    if run is not None:
+        first = max(first, run.t_start - n * (int(np.max(run.config.coarse)) + 64))
+    return first
+
+
+async def wait_frames(bench, run, last):
+    """Waits for the packet of frame last, then a little more for the counters to settle."""
+    limit = last + 64 + run.config.hold + SLACK
+    while bench.tb < limit and not any(packet.tick >= last for packet in bench.packets):
+        await bench.cycles(32)
+    await bench.cycles(100)
+
+
+async def read_counters(bench, names):
+    return {name: await bench.read(getattr(REGS, name)) for name in names}
+
+
+def check_counters(values, model, names=None):
+    wrong = [f"{name}: read {values[name]}, model {model.counters[name]}"
+             for name in names or values if values[name] != model.counters[name]]
+    assert not wrong, "; ".join(wrong)
+
+
+def check_irq(status, model, extra=(), ignore=()):
+    expected = irq_bits(model.irq_status) | irq_bits(extra)
+    mask = MASK32 & ~irq_bits(ignore)
+    assert status & mask == expected & mask, \
+        f"IRQ_STATUS {status:#x} {irq_names(status)}, model {expected:#x} {irq_names(expected)}"
+
+
+def check_timing(packets, hold):
+    """With the MAC ready and the FIFO empty, frame f starts OUT_LATENCY + H cycles after TB reaches f."""
+    latency = out_latency()
+    for packet in packets:
+        assert packet.first_tb == packet.tick + latency + hold, \
+            f"frame {packet.tick}: first beat presented at TB {packet.first_tb}, expected " \
+            f"{packet.tick + latency + hold} (OUT_LATENCY {latency}, H {hold})"
+
+
+def soft(bench, check, *args, **kwargs):
+    """Runs a check and records its failure, so that the test goes on and reports every mismatch."""
+    try:
+        return check(*args, **kwargs)
+    except AssertionError as error:
+        message = str(error).splitlines()[0]
+        bench.findings.append(message)
+        bench.log.error("%s", message)
+        return None
+
+
+class RandomReady:
+    """TREADY of the MAC, high with probability ready, with stalls of up to stall cycles."""
+
+    def __init__(self, bench, ready, stall=0, stall_rate=0.0):
+        self.random = bench.random
+        self.ready = ready
+        self.stall = stall
+        self.stall_rate = stall_rate
+        self.left = 0
+
+    def __call__(self, cycle, tb):
+        if self.left:
+            self.left -= 1
+            return False
+        if self.stall and self.random.random() < self.stall_rate:
+            self.left = self.random.randint(1, self.stall)
+            return False
+        return self.random.random() < self.ready
+
+
+# registers
+
+def register_table():
+    """Access and reset value of every register, by address."""
+    regs = REGS
+    table = {}
+
+    def add(address, access, reset=0, mask=MASK32):
+        table[address] = (access, reset, mask)
+
+    add(regs.ID, "RO", regs.ID_VALUE)
+    add(regs.VERSION, "RO", regs.VERSION_VALUE)
+    add(regs.CTRL, "RW", 0, regs.CTRL_ENABLE | regs.CTRL_ROLE_MASK | regs.CTRL_POSITION_MASK)
+    add(regs.STATUS, "RO")
+    add(regs.IRQ_STATUS, "W1C")
+    add(regs.IRQ_ENABLE, "RW", 0, regs.IRQ_ALL)
+    for name in ("TB_LOAD_LO", "TB_LOAD_HI", "EPOCH_LO", "EPOCH_HI", "SWITCH_LO", "SWITCH_HI",
+                 "PROBE_TICK_LO", "PROBE_TICK_HI"):
+        add(getattr(regs, name), "RW")
+    add(regs.TB_ARM, "ARM")
+    for name in ("TB_LO", "TB_HI", "MODE_ACTIVE", "PROBE_STATE", "PROBE_MU", "PROBE_WX_I", "PROBE_WX_Q",
+                 "PROBE_WY_I", "PROBE_WY_Q"):
+        add(getattr(regs, name), "RO")
+    for name in ("EPOCH_ARM", "SWITCH_ARM", "PROBE_ARM"):
+        add(getattr(regs, name), "WO")
+    add(regs.MODE, "RW", 0, 0x3)
+    add(regs.PWR_SAMPLES, "RW", regs.PWR_SAMPLES_RESET, 0x1FFFF)
+    add(regs.PROBE_SEL, "RW", 0, regs.PROBE_SEL_ANTENNA_MASK | regs.PROBE_SEL_SLOT_MASK)
+    for name, value in regs.values.items():
+        if name.startswith("CNT_"):
+            add(value, "RO")
+    for p in range(regs.NUM_AP):
+        add(regs.POWER(p), "RO")
+    for a in range(regs.NUM_ANT):
+        add(regs.FLAGCNT(a), "RO")
+        add(regs.COARSE_DELAY(a), "RW", 0, 0xFF)
+    for i, value in enumerate(np.asarray(farrow.RESET_COEFS).ravel()):
+        add(regs.FARROW(i), "FARROW", int(value) & MASK32)
+    for i in range(regs.NUM_SCALE):
+        add(regs.TAIL_SCALE(i), "RW", regs.TAIL_SCALE_RESET, regs.TAIL_SCALE_MULT_MASK | regs.TAIL_SCALE_SHIFT_MASK)
+        add(regs.SAT_CNT(i), "RO")
+    return table
+
+
+async def check_reset_values(bench, table, addresses=None):
+    for address in addresses or sorted(table):
+        access, reset, _ = table[address]
+        await bench.expect(address, 0 if access == "WO" else reset, f"{REGS.name_of(address)} after reset")
+
+
+@bench_test(cycles=60000)
+async def test_registers(bench):
+    regs = REGS
+    rng = bench.rng
+    table = register_table()
+    await check_reset_values(bench, table)
+
+    # unmapped addresses
+    unmapped = [a for a in range(0, 0x800, 4) if a not in table]
+    unmapped += [int(a) for a in rng.choice(np.arange(0x800, 0x10000, 4), 16, replace=False)]
+    for address in unmapped:
+        await bench.read(address, resp=SLVERR)
+    for address in rng.choice(unmapped, 24, replace=False):
+        await bench.write(int(address), int(rng.integers(0, 1 << 32)), resp=SLVERR)
+
+    # read-only registers refuse writes, arrays sampled
+    arrays = {a for name, count in (("POWER", regs.NUM_AP), ("FLAGCNT", regs.NUM_ANT), ("SAT_CNT", regs.NUM_SCALE),
+                                    ("COARSE_DELAY", regs.NUM_ANT), ("FARROW", regs.NUM_COEF),
+                                    ("TAIL_SCALE", regs.NUM_SCALE))
+              for a in regs.array_addresses(name, count)[1:-1]}
+    sampled = {a for a in arrays if rng.random() < 0.25}
+    for address, (access, reset, _) in sorted(table.items()):
+        if access == "RO" and (address not in arrays or address in sampled):
+            await bench.write(address, int(rng.integers(0, 1 << 32)), resp=SLVERR)
+            await bench.expect(address, reset, f"{regs.name_of(address)} after a refused write")
+
+    # read-write registers keep their fields, reserved bits read zero
+    for address, (access, _, mask) in sorted(table.items()):
+        values = (MASK32, 0, int(rng.integers(0, 1 << 32)), int(rng.integers(0, 1 << 32)))
+        if address in arrays:
+            values = (MASK32, int(rng.integers(0, 1 << 32))) if address in sampled else (int(rng.integers(0, 1 << 32)),)
+        if address == regs.PWR_SAMPLES:
+            values = (65536, 1, int(rng.integers(2, 65536)))
+        for value in values:
+            if access == "RW":
+                if address == regs.CTRL:
+                    value &= ~regs.CTRL_ENABLE
+                await bench.write(address, value)
+                await bench.expect(address, value & mask)
+            elif access == "FARROW":
+                await bench.write(address, value)
+                await bench.expect(address, signed(value & 0x3FFFF, 18) & MASK32)
+        if address == regs.MODE:
+            await bench.expect(regs.MODE_ACTIVE, value & 3, "MODE_ACTIVE with the timebase stopped")
+    for address, (access, _, _) in table.items():
+        if access == "WO":
+            await bench.expect(address, 0)
+
+    # timebase arm
+    await bench.write(regs.TB_ARM, regs.ARM)
+    await bench.expect(regs.TB_ARM, 1)
+    status = await bench.read(regs.STATUS)
+    assert status & regs.STATUS_TB_ARMED, f"STATUS {status:#x}: TB_ARMED clear after TB_ARM"
+    await bench.write(regs.TB_ARM, 0)
+    await bench.expect(regs.TB_ARM, 0)
+    status = await bench.read(regs.STATUS)
+    assert not status & regs.STATUS_TB_ARMED, f"STATUS {status:#x}: TB_ARMED set after disarming"
+
+    # no epoch without a running timebase
+    await bench.write64(regs.EPOCH_LO, regs.EPOCH_HI, 1 << 20)
+    await bench.write(regs.EPOCH_ARM, regs.ARM, resp=SLVERR)
+    status = await bench.read(regs.STATUS)
+    assert not status & regs.STATUS_EPOCH_PENDING, f"STATUS {status:#x}: epoch pending after a refused arm"
+
+    # probe arm
+    await bench.write(regs.PROBE_ARM, regs.ARM)
+    state = await bench.read(regs.PROBE_STATE)
+    assert state & regs.PROBE_STATE_ARMED and not state & regs.PROBE_STATE_DONE, \
+        f"PROBE_STATE {state:#x} after PROBE_ARM, expected armed and not done"
+
+    # role and position only while disabled
+    await bench.write(regs.CTRL, 0)
+    await bench.write(regs.CTRL, regs.CTRL_ENABLE)
+    for value in (regs.CTRL_ENABLE | 3 << regs.CTRL_ROLE_SHIFT, regs.CTRL_ENABLE | 5 << regs.CTRL_POSITION_SHIFT,
+                  2 << regs.CTRL_ROLE_SHIFT):
+        await bench.write(regs.CTRL, value, resp=SLVERR)
+        await bench.expect(regs.CTRL, regs.CTRL_ENABLE, "CTRL after a refused role or position change")
+    await bench.write(regs.CTRL, 0)
+    await bench.write(regs.CTRL, 3 << regs.CTRL_ROLE_SHIFT | 5 << regs.CTRL_POSITION_SHIFT)
+    await bench.expect(regs.CTRL, 3 << regs.CTRL_ROLE_SHIFT | 5 << regs.CTRL_POSITION_SHIFT)
+
+    # a core reset restores every register
+    await bench.reset_core()
+    await check_reset_values(bench, table)
+
+    # running: timebase read across a carry into TB_HI
+    config = Config(irq_enable=regs.IRQ_IN_LATE)
+    await bench.configure(config)
+    load = (1 << 33) - 700 + int(rng.integers(0, 64))
+    t_start = await bench.start_timebase(load)
+    for _ in range(2):
+        value, first, last = await bench.read_timebase()
+        assert first <= value <= last, f"TB read {value:#x}, expected between {first:#x} and {last:#x}"
+        await bench.until_tb(1 << 33)
+
+    # staged register while running without an epoch
+    await bench.write(regs.MODE, 2)
+    await bench.expect(regs.MODE, 2)
+    await bench.expect(regs.MODE_ACTIVE, 0, "MODE_ACTIVE after a shadow write while running")
+    await bench.write(regs.MODE, 0)
+    await bench.until_tb(t_start + 100)
+    status = await bench.read(regs.STATUS)
+    wanted = regs.STATUS_TB_RUNNING | regs.STATUS_RUNNING
+    assert status & wanted == wanted, f"STATUS {status:#x}: expected TB_RUNNING and RUNNING after T_START"
+
+    # a late beat sets IN_LATE
+    present = bench.tb + 30
+    bench.send([InBeat(present - 5, present, random_samples(rng, 1)[0], present - 5)])
+    await bench.input_done()
+    await bench.cycles(20)
+    model = Run(config, load, t_start).model(bench, t_start + 64)
+    assert model.counters["CNT_IN_LATE"] == 1
+    soft(bench, check_counters, await read_counters(bench, ["CNT_IN_LATE", "CNT_IN_EARLY", "CNT_IN_TS"]), model)
+    soft(bench, check_irq, await bench.check_irq_line(), model)
+
+    # W1C
+    await bench.write(regs.CNT_IN_LATE, 0, resp=SLVERR)
+    await bench.expect(regs.CNT_IN_LATE, 1, "CNT_IN_LATE after a refused write")
+    await bench.write(regs.IRQ_STATUS, 0)
+    await bench.expect(regs.IRQ_STATUS, regs.IRQ_IN_LATE, "IRQ_STATUS after writing 0")
+    await bench.write(regs.IRQ_STATUS, regs.IRQ_ALL & ~regs.IRQ_IN_LATE)
+    await bench.expect(regs.IRQ_STATUS, regs.IRQ_IN_LATE, "IRQ_STATUS after writing 1 to the other bits")
+    await bench.write(regs.IRQ_STATUS, regs.IRQ_IN_LATE)
+    await bench.expect(regs.IRQ_STATUS, 0, "IRQ_STATUS after writing 1 to IN_LATE")
+    assert await bench.check_irq_line() == 0
+    await bench.expect(regs.CNT_IN_LATE, 1, "CNT_IN_LATE after clearing IN_LATE")
+
+
+# full-rate traffic
+
+@bench_test(cycles=45000)
+async def test_full_rate_bitexact(bench):
+    rng = bench.rng
+    coarse = rng.integers(0, 48, ANTENNAS)
+    coarse[rng.choice(ANTENNAS, 2, replace=False)] = rng.integers(200, 256, 2)
+    config = Config(mode=0, coarse=coarse, coefs=random_coefs(rng), scales=random_scales(rng))
+    bank = random_bank(rng)
+    load = int(rng.integers(1 << 32, 1 << 40))
+    run = await bring_up(bench, config, bank, load)
+
+    lead = int(rng.integers(1, 256))
+    last = run.t_start + 64 * 313
+    stamps = np.arange(first_stamp(bench, lead, 1, run), last + 64 + SLACK + lead)
+    bench.send(stream(rng, stamps, 1, lead, random_samples(rng, stamps.size),
+                      sparse_flags(rng, stamps.size, 0.003), (1, 200)))
+    await wait_frames(bench, run, last)
+    counters = await read_counters(bench, ["CNT_IN_LATE", "CNT_IN_EARLY", "CNT_IN_TS", "CNT_UNDERRUN", "CNT_CLAMP"])
+
+    model = run.model(bench, last + 64)
+    assert model.counters["CNT_CLAMP"] == 0, "stimulus: offsets beyond 15 samples"
+    packets = bench.take_packets()
+    soft(bench, check_stream, packets, model, run.t_start, last)
+    soft(bench, check_timing, packets, 0)
+    soft(bench, check_counters, counters, model)
+
+    await bench.stop_datapath()
+    sent, drop, frames = (await read_counters(bench, ["CNT_PKT_SENT", "CNT_PKT_DROP", "CNT_FRAMES"])).values()
+    received = len(packets) + len(bench.take_packets())
+    assert drop == 0, f"CNT_PKT_DROP {drop} with the MAC always ready"
+    assert sent == received, f"CNT_PKT_SENT {sent}, {received} packets received"
+    assert frames == sent, f"CNT_FRAMES {frames}, CNT_PKT_SENT {sent}"
+
+
+@bench_test(cycles=30000)
+async def test_flags_and_missing(bench):
+    rng = bench.rng
+    config = Config(mode=1, coarse=rng.integers(0, 32, ANTENNAS), coefs=random_coefs(rng),
+                    scales=random_scales(rng), pwr_samples=500)
+    bank = random_bank(rng, c0_samples=8)
+    load = int(rng.integers(0, 1 << 48))
+    run = await bring_up(bench, config, bank, load)
+    n = config.n
+
+    lead = int(rng.integers(20, 400)) & ~1
+    quiet = run.t_start + 2500
+    last = run.t_start + 64 * 56
+    stamps = np.arange(first_stamp(bench, lead, n, run), last + 64 + SLACK + lead, n)
+    keep = np.ones(stamps.size, dtype=bool)
+    early = np.flatnonzero((stamps > run.t_start - 200) & (stamps < quiet))
+    keep[rng.choice(early, 24, replace=False)] = False
+    for start in rng.choice(early[:-64], 6, replace=False):
+        keep[start:start + int(rng.integers(2, 40))] = False
+    flags = np.zeros(stamps.size, dtype=np.int64)
+    single = rng.choice(early, 40, replace=False)
+    flags[single] = 1 << rng.integers(0, ANTENNAS, single.size)
+    flags[rng.choice(early, 6, replace=False)] = rng.integers(1, 1 << 16, 6)
+    stamps, flags = stamps[keep], flags[keep]
+    bench.send(stream(rng, stamps, n, lead, random_samples(rng, stamps.size), flags, (1, 48)))
+
+    # missing samples and flag counts, once the last gap has been read
+    await bench.until_tb(quiet + 600)
+    counters = await read_counters(bench, ["CNT_UNDERRUN", "CNT_IN_LATE", "CNT_IN_EARLY", "CNT_IN_TS"])
+    flagcnt = [await bench.read(REGS.FLAGCNT(a)) for a in range(ANTENNAS)]
+
+    # power, read in the middle of an integration
+    period = config.pwr_samples
+    while len(bench.accepted) % period != period // 8:
+        await bench.cycles(1)
+    written = len(bench.accepted)
+    power = [await bench.read(REGS.POWER(p)) for p in range(APS)]
+    assert len(bench.accepted) - written < period // 2, "power reads spanned an integration"
+    power_model = run.model(bench, run.t_start + 64, bench.model_beats()[:written])
+
+    await wait_frames(bench, run, last)
+    model = run.model(bench, last + 64)
+    assert model.counters["CNT_UNDERRUN"] > 0
+    soft(bench, check_stream, bench.take_packets(), model, run.t_start, last)
+    soft(bench, check_counters, counters, model)
+    for a in range(ANTENNAS):
+        assert flagcnt[a] == model.flagcnt[a], f"FLAGCNT[{a}]: read {flagcnt[a]}, model {model.flagcnt[a]}"
+    for p in range(APS):
+        assert power[p] == power_model.power[p], f"POWER[{p}]: read {power[p]}, model {power_model.power[p]}"
+
+
+def bad_frames(rng, tb, n, lead_limit, kind):
+    """One frame of one to three beats presented from TB tb, classified by the model."""
+    if kind == "late":
+        ts = ((tb - 1) // n) * n - n * int(rng.integers(0, 3))
+    elif kind == "on time":
+        ts = -(-tb // n) * n
+    elif kind == "early":
+        ts = -(-(tb + lead_limit) // n) * n + n * int(rng.integers(0, 3))
+    elif kind == "last in time":
+        ts = ((tb + lead_limit - 1) // n) * n
+    else:
+        ts = -(-(tb + 100) // n) * n + int(rng.integers(1, n))
+    length = int(rng.integers(1, n))
+    return [InBeat(ts + k * n, tb + k, random_samples(rng, 1)[0], ts, int(rng.integers(0, 1 << 16)) * (k == 0),
+                   last=k == length - 1, first=k == 0, junk=int(rng.integers(0, 1 << 62))) for k in range(length)]
+
+
+@bench_test(cycles=30000)
+async def test_input_checks(bench):
+    rng = bench.rng
+    config = Config(mode=2, coarse=rng.integers(0, 16, ANTENNAS), coefs=random_coefs(rng), scales=random_scales(rng),
+                    irq_enable=REGS.IRQ_IN_LATE | REGS.IRQ_IN_EARLY | REGS.IRQ_IN_TS)
+    bank = random_bank(rng, c0_samples=8)
+    load = int(rng.integers(0, 1 << 40))
+    run = await bring_up(bench, config, bank, load)
+    n = config.n
+
+    lead = int(rng.integers(100, 900))
+    last = run.t_start + 64 * 60
+    stamps = np.arange(first_stamp(bench, lead, n, run), last + 64 + SLACK + lead, n)
+    good = stream(rng, stamps, n, lead, random_samples(rng, stamps.size), None, (1, 12))
+    ends = [i for i, beat in enumerate(good) if beat.last and run.t_start - 500 < beat.tb < last - 500]
+    chosen = set(int(i) for i in rng.choice(ends, 40, replace=False))
+    kinds = ["late", "on time", "early", "last in time", "bad ts"]
+    beats = []
+    for index, beat in enumerate(good):
+        beats.append(beat)
+        if index in chosen:
+            beats += bad_frames(rng, beat.tb + 1, n, 256 * n, kinds[len(beats) % len(kinds)])
+    bench.send(beats)
+
+    await wait_frames(bench, run, last)
+    counters = await read_counters(bench, ["CNT_IN_LATE", "CNT_IN_EARLY", "CNT_IN_TS", "CNT_UNDERRUN"])
+    status = await bench.check_irq_line()
+    model = run.model(bench, last + 64)
+    for name in ("CNT_IN_LATE", "CNT_IN_EARLY", "CNT_IN_TS"):
+        assert model.counters[name] > 0, f"stimulus: no beat counted in {name}"
+    soft(bench, check_counters, counters, model)
+    soft(bench, check_irq, status, model)
+    soft(bench, check_stream, bench.take_packets(), model, run.t_start, last)
+
+
+@bench_test(cycles=25000)
+async def test_mac_backpressure(bench):
+    rng = bench.rng
+    config = Config(mode=1, coarse=rng.integers(0, 40, ANTENNAS), coefs=random_coefs(rng), scales=random_scales(rng))
+    bank = random_bank(rng)
+    load = int(rng.integers(0, 1 << 40))
+    run = await bring_up(bench, config, bank, load)
+    bench.ready_policy = RandomReady(bench, 0.5, stall=100, stall_rate=0.002)
+
+    lead = int(rng.integers(0, 500)) & ~1
+    last = run.t_start + 64 * 40
+    stamps = np.arange(first_stamp(bench, lead, 2, run), last + 64 + SLACK + 400 + lead, 2)
+    bench.send(stream(rng, stamps, 2, lead, random_samples(rng, stamps.size), sparse_flags(rng, stamps.size, 0.002)))
+    await wait_frames(bench, run, last)
+    await bench.cycles(400)
+    model = run.model(bench, last + 64)
+    soft(bench, check_stream, bench.take_packets(), model, run.t_start, last)
+    drop = await bench.read(REGS.CNT_PKT_DROP)
+    status = await bench.read(REGS.IRQ_STATUS)
+    assert drop == 0, f"CNT_PKT_DROP {drop} under random backpressure"
+    soft(bench, check_irq, status, model)
+
+
+@bench_test(cycles=25000)
+async def test_long_stall_drop(bench):
+    rng = bench.rng
+    config = Config(mode=0, coarse=rng.integers(0, 40, ANTENNAS), coefs=random_coefs(rng), scales=random_scales(rng),
+                    irq_enable=REGS.IRQ_PKT_DROP)
+    bank = random_bank(rng)
+    load = int(rng.integers(0, 1 << 40))
+    run = await bring_up(bench, config, bank, load)
+    stall_from, stall_to = run.t_start + 512, run.t_start + 512 + 768
+    bench.ready_policy = lambda cycle, tb: tb is None or not stall_from <= tb < stall_to
+
+    lead = int(rng.integers(0, 256))
+    last = run.t_start + 64 * 32
+    stamps = np.arange(first_stamp(bench, lead, 1, run), last + 64 + SLACK + lead)
+    bench.send(stream(rng, stamps, 1, lead, random_samples(rng, stamps.size), None, (1, 300)))
+    await wait_frames(bench, run, last)
+    status = await bench.check_irq_line()
+    await bench.stop_datapath()
+    packets = bench.take_packets()
+    sent, drop, frames = (await read_counters(bench, ["CNT_PKT_SENT", "CNT_PKT_DROP", "CNT_FRAMES"])).values()
+
+    # The model does not know when the FIFO overflows, so we check each packet that
+    # came out against the model packet of its frame, and the counters against each other.
+    model = run.model(bench, max(packet.tick for packet in packets) + 64)
+    soft(bench, check_stream, packets, model, run.t_start, last, drops=True)
+    ticks = [packet.tick for packet in packets]
+    skipped = [f for f in range(run.t_start, ticks[-1], 64) if f not in set(ticks)]
+    assert skipped, f"no packet dropped in a stall of {stall_to - stall_from} cycles"
+    assert all(stall_from - 64 * 8 < f < stall_to for f in skipped), \
+        f"frames {skipped} dropped, expected drops only in the stall from TB {stall_from} to {stall_to}"
+    assert ticks[0] == run.t_start and ticks[-1] >= last, f"frames {ticks[0]} to {ticks[-1]} received"
+    assert sent == len(packets), f"CNT_PKT_SENT {sent}, {len(packets)} packets received"
+    assert drop == len(skipped), f"CNT_PKT_DROP {drop}, {len(skipped)} frames missing from the stream"
+    assert sent + drop == frames, f"CNT_PKT_SENT {sent} + CNT_PKT_DROP {drop} != CNT_FRAMES {frames}"
+    soft(bench, check_irq, status, model, extra=["PKT_DROP"])
+
+
+@bench_test(cycles=30000)
+async def test_core_reset_mid_traffic(bench):
+    rng = bench.rng
+    config = Config(mode=0, coarse=rng.integers(0, 40, ANTENNAS), coefs=random_coefs(rng), scales=random_scales(rng))
+    bank = random_bank(rng)
+    load = int(rng.integers(0, 1 << 40))
+    run = await bring_up(bench, config, bank, load)
+    lead = int(rng.integers(0, 256))
+    stamps = np.arange(first_stamp(bench, lead, 1, run), run.t_start + 2500)
+    bench.send(stream(rng, stamps, 1, lead, random_samples(rng, stamps.size), None, (1, 100)))
+
+    # reset while a packet is on the stream
+    await bench.until_tb(run.t_start + 64 * 12)
+    while not 3 <= len(bench.partial) <= 12:
+        await bench.cycles(1)
+    reset_tb = bench.tb
+    seen = {}
+
+    async def sample(cycle):
+        await ReadOnly()
+        dut = bench.dut
+        seen[cycle] = (str(dut.s_axil_arvalid.value), str(dut.s_axil_arready.value), str(dut.in_tready.value))
+
+    def watch(cycle):
+        if cycle == bench.release_cycle:
+            cocotb.start_soon(sample(cycle))
+
+    read = {}
+
+    def first_cycle():
+        read["task"] = cocotb.start_soon(bench.axil.read(REGS.ID, 4))
+        beat = InBeat(0, None, random_samples(rng, 1)[0], 0, cycle=bench.cycle + 1)
+        bench.send([beat])
+
+    bench.watch.append(watch)
+    await bench.reset_core(count=10, before_release=first_cycle)
+    response = await read["task"]
+    release = bench.release_cycle
+    assert int(response.resp) == OKAY and int.from_bytes(response.data, "little") == REGS.ID_VALUE, \
+        f"ID read in the first cycle after reset: {response}"
+    assert seen[release] == ("1", "1", "1"), \
+        f"first cycle after reset: (arvalid, arready, in_tready) = {seen[release]}, expected all 1"
+    assert bench.accepted_raw[-1][0] == release, "input beat of the first cycle after reset not accepted"
+    bench.watch.remove(watch)
+    assert bench.cut_packets == 1, f"{bench.cut_packets} packets cut by the reset, expected 1"
+
+    before = bench.take_packets()
+    last = before[-1].tick
+    assert last >= run.t_start + 64 * 8, f"frames up to {last} out before the reset at TB {reset_tb}"
+    model = run.model(bench, last + 64, [b for b in bench.model_beats() if b.tb < reset_tb])
+    soft(bench, check_stream, before, model, run.t_start, last)
+
+    # everything back at reset, the beat of the first cycle discarded
+    table = register_table()
+    await check_reset_values(bench, table, [REGS.CTRL, REGS.STATUS, REGS.IRQ_STATUS, REGS.MODE_ACTIVE,
+                                            REGS.CNT_IN_LATE, REGS.CNT_IN_EARLY, REGS.CNT_IN_TS, REGS.CNT_FRAMES,
+                                            REGS.COARSE_DELAY(0), REGS.FARROW(11), REGS.TAIL_SCALE(3)])
+
+    # restart
+    bench.clear_accepted()
+    config = Config(mode=1, coarse=rng.integers(0, 40, ANTENNAS), coefs=random_coefs(rng), scales=random_scales(rng))
+    bank = random_bank(rng)
+    load = int(rng.integers(0, 1 << 40))
+    run = await bring_up(bench, config, bank, load)
+    lead = int(rng.integers(0, 256)) & ~1
+    last = run.t_start + 64 * 24
+    stamps = np.arange(first_stamp(bench, lead, 2, run), last + 64 + SLACK + lead, 2)
+    bench.send(stream(rng, stamps, 2, lead, random_samples(rng, stamps.size), None, (1, 100)))
+    await wait_frames(bench, run, last)
+    soft(bench, check_stream, bench.take_packets(), run.model(bench, last + 64), run.t_start, last)
+
+
+# probe
+
+def probe_fields(state, mu, wx_i, wx_q, wy_i, wy_q):
+    regs = REGS
+    return {"offset": signed(state & regs.PROBE_STATE_OFFSET_MASK, 8),
+            "valid": bool(state & regs.PROBE_STATE_VALID),
+            "clamped": bool(state & regs.PROBE_STATE_CLAMPED),
+            "context": (state & regs.PROBE_STATE_CTX_MASK) >> regs.PROBE_STATE_CTX_SHIFT,
+            "mu": mu & 0xFFFF,
+            "wx": (signed(wx_i, 32), signed(wx_q, 32)),
+            "wy": (signed(wy_i, 32), signed(wy_q, 32))}
+
+
+async def read_probe(bench):
+    regs = REGS
+    values = [await bench.read(a) for a in (regs.PROBE_STATE, regs.PROBE_MU, regs.PROBE_WX_I, regs.PROBE_WX_Q,
+                                            regs.PROBE_WY_I, regs.PROBE_WY_Q)]
+    return values[0], probe_fields(*values)
+
+
+@bench_test(cycles=40000)
+async def test_delay_probe(bench):
+    rng = bench.rng
+    regs = REGS
+    config = Config(mode=2)
+    shape = (ANTENNAS, BEAMS)
+    rate = rng.choice([-1, 1], shape) * rng.integers(3 << 29, (1 << 31) - 1, shape)
+    c0 = rng.integers(-14 * 65536, 14 * 65536, shape)
+    c0[:, 12:16] = rng.choice([-1, 1], (ANTENNAS, 4)) * rng.integers(16 * 65536, 22 * 65536, (ANTENNAS, 4))
+    rate[:, 12:16] //= 64
+    bank = Bank(c0=c0, c1=rate, c2=rng.integers(-(1 << 20), 1 << 20, shape), p0=rng.integers(0, 1 << 32, shape),
+                p1=rng.integers(-(1 << 31), 1 << 31, shape), gains=rng.integers(-30000, 30000, (APS, 2)))
+    load = (1 << 32) - 3000 + int(rng.integers(0, 512))
+    await bench.configure(config, bank)
+    t_start = await bench.start_timebase(load)
+    switch_tick = t_start + 3 * 64 * config.n
+    _, arm_tb = await bench.arm_switch(switch_tick)
+    run = Run(config, load, t_start, [(arm_tb, switch_tick, bank)])
+
+    # a pair probed again and again, random ones and beams 12 to 15, whose offsets are beyond 15 samples
+    steady = (int(rng.integers(0, ANTENNAS)), int(rng.integers(0, 4)))
+    probes = []
+    tick = t_start + 40
+    for index in range(18):
+        antenna, slot = steady if index % 3 == 0 else (int(rng.integers(0, ANTENNAS)), int(rng.integers(0, 4)))
+        await bench.write(regs.PROBE_SEL, antenna << regs.PROBE_SEL_ANTENNA_SHIFT | slot << regs.PROBE_SEL_SLOT_SHIFT)
+        await bench.write64(regs.PROBE_TICK_LO, regs.PROBE_TICK_HI, tick)
+        await bench.write(regs.PROBE_ARM, regs.ARM)
+        state = await bench.read(regs.PROBE_STATE)
+        assert state & regs.PROBE_STATE_ARMED and not state & regs.PROBE_STATE_DONE, \
+            f"probe {index}: PROBE_STATE {state:#x} after the arm for tick {tick}, TB {bench.tb}"
+        await bench.until_tb(max(tick, bench.tb) + 120)
+        state, fields = await read_probe(bench)
+        assert state & regs.PROBE_STATE_DONE and not state & regs.PROBE_STATE_ARMED, \
+            f"probe {index}: PROBE_STATE {state:#x} at TB {bench.tb} for tick {tick}, expected done"
+        probes.append((index, antenna, slot, tick, fields))
+        tick = bench.tb + int(rng.integers(60, 300))
+        if index % 3 == 0:
+            tick += 3 - tick % config.n
+
+    # a tick already passed keeps the probe armed and the last capture
+    await bench.write64(regs.PROBE_TICK_LO, regs.PROBE_TICK_HI, bench.tb - 50)
+    await bench.write(regs.PROBE_ARM, regs.ARM)
+    await bench.cycles(200)
+    state, fields = await read_probe(bench)
+    assert state & regs.PROBE_STATE_ARMED and not state & regs.PROBE_STATE_DONE, \
+        f"PROBE_STATE {state:#x} for a tick already passed, expected armed"
+    assert fields == probes[-1][4], f"probe registers changed without a capture: {fields} after {probes[-1][4]}"
+
+    model = run.model(bench, bench.tb - 256)
+    offsets = set()
+    for index, antenna, slot, tick, got in probes:
+        want = model.probe(antenna, slot, tick)
+        names = ["context", "valid", "clamped"] + (["offset", "mu", "wx", "wy"] if want["valid"] else [])
+        for name in names:
+            assert got[name] == want[name], f"probe {index} (antenna {antenna}, slot {slot}, tick {tick}, beam " \
+                                            f"{4 * want['context'] + slot}): {name} read {got[name]}, model {want[name]}"
+        if (antenna, slot) == steady and want["valid"]:
+            offsets.add(got["offset"])
+    covered = [p for p in probes if model.probe(p[1], p[2], p[3])["clamped"]]
+    assert len(offsets) > 1, f"stimulus: the offset of pair {steady} did not step ({offsets})"
+    assert covered, "stimulus: no clamped probe"
+    assert not all(p[4]["valid"] for p in probes), "stimulus: no probe before the first switch"
+
+
+# table switches
+
+@bench_test(cycles=30000)
+async def test_table_switch_under_traffic(bench):
+    rng = bench.rng
+    regs = REGS
+    config = Config(mode=0, coarse=rng.integers(0, 32, ANTENNAS), coefs=random_coefs(rng), scales=random_scales(rng),
+                    irq_enable=regs.IRQ_SWITCH_LATE)
+    shape = (ANTENNAS, BEAMS)
+    load = int(rng.integers(0, 1 << 40))
+    t_start = 512 * (load // 512 + 3)
+    blocks = 16
+    switch_b = t_start + 64 * blocks
+    switch_c = switch_b + 64 * blocks
+
+    # the first bank drifts so that mu wraps just before the edge of switch_b, the second drifts back
+    rate = rng.choice([-1, 1], shape) * (2.0 ** 40 / rng.uniform(600, 2000, shape)).astype(np.int64)
+    whole = rng.integers(-8, 8, shape)
+    samples = 64 * blocks
+    at_edge = (whole * 65536 + np.sign(rate) * 131).astype(np.int64)
+    c0_a = at_edge - np.round(rate * samples / 2.0 ** 24).astype(np.int64)
+    bank_a = Bank(c0=c0_a, c1=rate, c2=0, p0=rng.integers(0, 1 << 32, shape), p1=rng.integers(-(1 << 31), 1 << 31, shape),
+                  gains=rng.integers(-24000, 24000, (APS, 2)))
+    tau_edge = (c0_a * 2 ** 24 + rate * samples) // 2 ** 24
+    bank_b = Bank(c0=tau_edge, c1=-rate, c2=rng.integers(-(1 << 24), 1 << 24, shape), p0=rng.integers(0, 1 << 32, shape),
+                  p1=rng.integers(-(1 << 31), 1 << 31, shape), gains=rng.integers(-24000, 24000, (APS, 2)))
+    bank_c = random_bank(rng, c0_samples=6)
+
+    run = await bring_up(bench, config, bank_a, load)
+    lead = int(rng.integers(0, 256))
+    last = switch_c + 64 * 8
+    stamps = np.arange(first_stamp(bench, lead, 1, run), last + 64 + SLACK + lead)
+    bench.send(stream(rng, stamps, 1, lead, random_samples(rng, stamps.size), None, (1, 200)))
+
+    await bench.until_tb(t_start + 20)
+    status = await bench.read(regs.STATUS)
+    assert status & regs.STATUS_TABLE_VALID and not status & regs.STATUS_SWITCH_PENDING, \
+        f"STATUS {status:#x} after the first switch landed"
+    bank_first = status & regs.STATUS_ACTIVE_BANK
+
+    # second bank, with reserved fields written and read back as zero
+    image = {a: w for a, w in bank_b.words().items() if a >= REGS.TBL_GAIN(0) or (a // 32) % BEAMS < 4}
+    noisy = dict(image)
+    for address in image:
+        if address < 0x4000 and address % 32 == 16:
+            noisy[address] |= int(rng.integers(1, 1 << 32)) << 32
+        elif address % 32 == 24 or address >= 0x4000:
+            noisy[address] |= int(rng.integers(1, 1 << 32)) << 32
+    await bench.write_table(noisy)
+    for pair in rng.choice(ANTENNAS, 6, replace=False) * BEAMS + rng.integers(0, 4, 6):
+        base = 32 * int(pair)
+        words, resp = await bench.read_table(base, 4)
+        assert resp == OKAY and words == [image[base + 8 * i] for i in range(4)], \
+            f"table pair {pair} read back {[hex(w) for w in words]}, written {[hex(image[base + 8 * i]) for i in range(4)]}"
+    # refused table accesses change nothing
+    base = 32 * (BEAMS * int(rng.integers(0, ANTENNAS)) + int(rng.integers(0, 4)))
+    for data, size, what in ((b"\xa5" * 8, 2, "size 2"), (b"\x5a" * 4, 3, "wstrb 0x0f")):
+        resp = await bench.write_table_raw(base, data, size)
+        assert resp == SLVERR, f"table write with {what} answered {resp}, expected SLVERR"
+    words, resp = await bench.read_table(base, 2)
+    assert resp == OKAY and words == [image[base], image[base + 8]], \
+        f"table pair at {base:#x} reads {[hex(w) for w in words]} after refused writes"
+    _, resp = await bench.read_table(REGS.TBL_END, 1)
+    assert resp == DECERR, f"table read at {REGS.TBL_END:#x} answered {resp}, expected DECERR"
+    _, arm_b = await bench.arm_switch(switch_b)
+    assert arm_b <= switch_b - 128 - 200
+    run.switches.append((arm_b, switch_b, bank_b))
+
+    # while pending: a table write and a second arm are refused
+    status = await bench.read(regs.STATUS)
+    assert status & regs.STATUS_SWITCH_PENDING, f"STATUS {status:#x} with a switch armed"
+    await bench.write_table({0x0: 0x1234}, resp=SLVERR)
+    await bench.write64(regs.SWITCH_LO, regs.SWITCH_HI, switch_b + 64 * 5)
+    refused_tb, _ = await bench.write(regs.SWITCH_ARM, regs.ARM, resp=SLVERR)
+    run.switches.append((refused_tb, switch_b + 64 * 5, bank_c))
+    words, resp = await bench.read_table(0, 1)
+    assert resp == OKAY and words[0] == image[0], f"pair 0 reads {words[0]:#x} after a refused write"
+
+    await bench.until_tb(switch_b)
+    status = await bench.read(regs.STATUS)
+    assert not status & regs.STATUS_SWITCH_PENDING and status & regs.STATUS_ACTIVE_BANK != bank_first, \
+        f"STATUS {status:#x} after the second switch landed"
+
+    # third bank armed too late for switch_c, so it lands one block later
+    await bench.write_bank(bank_c, 4)
+    await bench.write64(regs.SWITCH_LO, regs.SWITCH_HI, switch_c)
+    await bench.until_tb(switch_c - 112)
+    arm_c = await bench.write(regs.SWITCH_ARM, regs.ARM)
+    assert switch_c - 128 < arm_c[0] and arm_c[1] <= switch_c - 64, \
+        f"stimulus: late arm written from TB {arm_c[0]} to {arm_c[1]}, outside ({switch_c - 128}, {switch_c - 64}]"
+    run.switches.append((arm_c[1], switch_c, bank_c))
+    await bench.until_tb(switch_c + 64 + 10)
+    status = await bench.read(regs.STATUS)
+    assert status & regs.STATUS_ACTIVE_BANK == bank_first and not status & regs.STATUS_SWITCH_PENDING, \
+        f"STATUS {status:#x} after the late switch landed"
+
+    await wait_frames(bench, run, last)
+    irq = await bench.check_irq_line()
+    model = run.model(bench, last + 64)
+    assert not model.switches[2].accepted and model.switches[3].late and model.switches[3].landing == switch_c + 64
+    soft(bench, check_irq, irq, model)
+    soft(bench, check_stream, bench.take_packets(), model, run.t_start, last)
+
+
+# tail role
+
+async def local_run(bench, config, bank, load, beats_for, frames):
+    run = await bring_up(bench, config, bank, load)
+    bench.send(beats_for(run))
+    last = run.t_start + 64 * (frames - 1)
+    await wait_frames(bench, run, last)
+    packets = bench.take_packets()
+    model = run.model(bench, last + 64)
+    soft(bench, check_stream, packets, model, run.t_start, last)
+    return run, model, packets
+
+
+@bench_test(cycles=30000)
+async def test_tail_role_local_only(bench):
+    rng = bench.rng
+    regs = REGS
+    coarse, coefs, scales = rng.integers(0, 40, ANTENNAS), random_coefs(rng), random_scales(rng)
+    bank = random_bank(rng)
+    load = int(rng.integers(0, 1 << 40))
+    lead = int(rng.integers(0, 256))
+    t_start = 512 * (load // 512 + 3)
+    stamps = np.arange(t_start - 128, t_start + 64 * 16 + 2000)
+    beats = stream(rng, stamps, 1, lead, random_samples(rng, stamps.size), None, (1, 100))
+
+    def beats_for(run):
+        start = next(i for i, beat in enumerate(beats) if beat.first and beat.tb > bench.tb + 10)
+        return beats[start:]
+
+    single = Config(coarse=coarse, coefs=coefs, scales=scales)
+    run, _, first = await local_run(bench, single, bank, load, beats_for, 12)
+    soft(bench, check_timing, first, 0)
+
+    await bench.reset_core()
+    bench.clear_accepted()
+    bench.take_packets()
+    tail = Config(role=ROLE_TAIL, position=3, coarse=coarse, coefs=coefs, scales=scales, irq_enable=regs.IRQ_UP_MISSING)
+    run, model, second = await local_run(bench, tail, bank, load, beats_for, 12)
+    assert all(frame.up_missing and frame.chips == 1 for frame in model.frames)
+    for one, other in zip(first, second):
+        assert other.first_tb - one.first_tb == 256 * 3, \
+            f"frame {one.tick}: first beat at TB {other.first_tb} in the tail role, {one.first_tb} in the single " \
+            f"role, expected {256 * 3} cycles later"
+    soft(bench, check_timing, second, 256 * 3)
+    status = await bench.check_irq_line()
+    soft(bench, check_irq, status, model)
+    soft(bench, check_counters, await read_counters(bench, ["CNT_IN_LATE", "CNT_IN_EARLY", "CNT_IN_TS"]), model)
+
+    # The frame being read out when ENABLE clears may have been counted at its readout.
+    await bench.stop_datapath(drain=1000)
+    missing, frames, sent = (await read_counters(bench, ["CNT_UP_MISSING", "CNT_FRAMES", "CNT_PKT_SENT"])).values()
+    received = len(second) + len(bench.take_packets())
+    assert sent == received and frames == sent, f"CNT_FRAMES {frames}, CNT_PKT_SENT {sent}, {received} received"
+    assert frames <= missing <= frames + 1, f"CNT_UP_MISSING {missing} for {frames} local-only frames"
+
+
+@bench_test(cycles=20000)
+async def test_tail_saturation(bench):
+    rng = bench.rng
+    scales = random_scales(rng, 6.0, 12.0)
+    scales[0:8] = [0xFFFF | 8 << 16, 0xFFFF, 1 | 11 << 16, 3 | 12 << 16, 0x8000 | 31 << 16, 0x7FFF | 20 << 16,
+                   0x4000 | 16 << 16, 2 | 12 << 16]
+    config = Config(mode=0, scales=scales)
+    bank = Bank()
+    load = int(rng.integers(0, 1 << 40))
+    run = await bring_up(bench, config, bank, load)
+
+    # one full-scale tone on every antenna and polarization
+    lead = 64
+    stamps = np.arange(first_stamp(bench, lead, 1, run), run.t_start + 64 * 24)
+    phase = 2 * np.pi * 0.0371 * stamps
+    tone = np.stack([np.round(127 * np.cos(phase)), np.round(127 * np.sin(phase))], axis=-1)
+    samples = np.broadcast_to(tone[:, None, :], (stamps.size, APS, 2))
+    bench.send(stream(rng, stamps, 1, lead, samples, None, (1, 300)))
+
+    last = run.t_start + 64 * 30
+    await wait_frames(bench, run, last)
+    sat = [await bench.read(REGS.SAT_CNT(i)) for i in range(64)]
+    model = run.model(bench, last + 64)
+    assert model.sat_cnt[:8].max() > 0 and (model.sat_cnt[:8] == 0).any(), \
+        f"stimulus: saturation counts {model.sat_cnt[:8]}"
+    soft(bench, check_stream, bench.take_packets(), model, run.t_start, last)
+    for i in range(64):
+        assert sat[i] == model.sat_cnt[i], f"SAT_CNT[{i}] (beam {i // 2} pol {'XY'[i % 2]}): read {sat[i]}, " \
+                                           f"model {model.sat_cnt[i]}"
+
+
+# epochs
+
+def epoch_stamps(bench, lead, segments):
+    """Stamps of consecutive segments [(start, end, n)], the first one from start or as soon as possible."""
+    parts = []
+    for index, (start, end, n) in enumerate(segments):
+        if index == 0:
+            start = max(start, first_stamp(bench, lead, n))
+        parts.append(np.arange(start, end, n))
+    return np.concatenate(parts)
+
+
+async def write_shadows(bench, mode, coarse, coefs, scales, resp=OKAY):
+    writes = [(REGS.MODE, mode)]
+    writes += [(REGS.COARSE_DELAY(a), int(coarse[a])) for a in range(ANTENNAS)]
+    writes += [(REGS.FARROW(i), int(value) & 0x3FFFF) for i, value in enumerate(np.ravel(coefs))]
+    writes += [(REGS.TAIL_SCALE(i), int(value)) for i, value in enumerate(scales)]
+    await bench.write_many(writes, resp)
+
+
+async def arm_epoch(bench, tick, resp=OKAY):
+    await bench.write64(REGS.EPOCH_LO, REGS.EPOCH_HI, tick)
+    written = await bench.write(REGS.EPOCH_ARM, REGS.ARM, resp=resp)
+    bench.log.info("epoch %d armed at TB %d, answered %s", tick, written[1], "OKAY" if resp == OKAY else "SLVERR")
+    return written
+
+
+async def wait_epoch_done(bench, tick, hold):
+    """Polls EPOCH_PENDING and returns the TB at which it was first seen clear."""
+    limit = tick + hold + SLACK
+    await bench.until_tb(tick)
+    while True:
+        status = await bench.read(REGS.STATUS)
+        if not status & REGS.STATUS_EPOCH_PENDING:
+            bench.log.info("epoch %d no longer pending at TB %d", tick, bench.tb)
+            return bench.tb
+        assert bench.tb < limit, f"epoch {tick} still pending at TB {bench.tb}"
+
+
+@bench_test(cycles=30000)
+async def test_epoch_shadow_refused(bench):
+    rng = bench.rng
+    regs = REGS
+    config = Config(mode=0, coarse=rng.integers(0, 32, ANTENNAS), coefs=random_coefs(rng), scales=random_scales(rng))
+    bank = random_bank(rng)
+    load = int(rng.integers(0, 1 << 40))
+    run = await bring_up(bench, config, bank, load, beams=8)
+
+    new = dict(mode=1, coarse=rng.integers(0, 32, ANTENNAS), coefs=random_coefs(rng), tail_scales=random_scales(rng))
+    lead = int(rng.integers(0, 256)) & ~1
+    stamps = np.arange(first_stamp(bench, lead, 1, run), run.t_start + 8000)
+    bench.send(stream(rng, stamps, 1, lead, random_samples(rng, stamps.size), None, (1, 64)))
+
+    # arms refused for a tick off the 512 grid or too close
+    epoch = 512 * -(-(bench.tb + 4096) // 512)
+    await arm_epoch(bench, epoch + 64, resp=SLVERR)
+    await arm_epoch(bench, 512 * -(-(bench.tb + 1024) // 512), resp=SLVERR)
+    status = await bench.read(regs.STATUS)
+    assert not status & regs.STATUS_EPOCH_PENDING, f"STATUS {status:#x} after refused arms"
+
+    # mode 1 input from the epoch on
+    await write_shadows(bench, new["mode"], new["coarse"], new["coefs"], new["tail_scales"])
+    epoch = 512 * -(-(bench.tb + 2048 + 300) // 512)
+    last = epoch + 64 * 12
+    bench.truncate_input(epoch)
+    later = np.arange(epoch, last + 64 + SLACK + lead, 2)
+    bench.send(stream(rng, later, 2, lead, random_samples(rng, later.size), None, (1, 64)))
+    _, arm_tb = await arm_epoch(bench, epoch)
+    run.epochs.append((arm_tb, epoch, new))
+    status = await bench.read(regs.STATUS)
+    assert status & regs.STATUS_EPOCH_PENDING, f"STATUS {status:#x} after the epoch arm"
+
+    # while pending nothing staged can change
+    await bench.write(regs.MODE, 3, resp=SLVERR)
+    await bench.write(regs.COARSE_DELAY(3), int(new["coarse"][3]) ^ 0x55, resp=SLVERR)
+    await bench.write(regs.FARROW(5), (int(new["coefs"].ravel()[5]) + 77) & 0x3FFFF, resp=SLVERR)
+    await bench.write(regs.TAIL_SCALE(7), int(new["tail_scales"][7]) ^ 0x10001, resp=SLVERR)
+    await bench.write(regs.EPOCH_LO, (epoch + 512) & MASK32, resp=SLVERR)
+    await bench.write(regs.EPOCH_HI, 0x5A, resp=SLVERR)
+    await bench.write(regs.EPOCH_ARM, regs.ARM, resp=SLVERR)
+    await bench.expect(regs.MODE, 1)
+    await bench.expect(regs.COARSE_DELAY(3), int(new["coarse"][3]))
+    await bench.expect(regs.FARROW(5), signed(int(new["coefs"].ravel()[5]), 18) & MASK32)
+    await bench.expect(regs.TAIL_SCALE(7), int(new["tail_scales"][7]))
+    await bench.expect(regs.EPOCH_LO, epoch & MASK32)
+    await bench.expect(regs.EPOCH_HI, epoch >> 32)
+    await bench.expect(regs.MODE_ACTIVE, 0, "MODE_ACTIVE while the epoch is pending")
+
+    await bench.until_tb(epoch)
+    status = await bench.read(regs.STATUS)
+    assert status & regs.STATUS_EPOCH_PENDING, f"STATUS {status:#x} at the epoch tick, before the tail reached it"
+    done = await wait_epoch_done(bench, epoch, 0)
+    await bench.expect(regs.MODE_ACTIVE, 1, "MODE_ACTIVE after the epoch")
+
+    await wait_frames(bench, run, last)
+    model = run.model(bench, last + 64)
+    bench.log.info("epoch %d pending until TB %d, model %d", epoch, done, model.epochs[0].done_tb)
+    soft(bench, check_stream, bench.take_packets(), model, run.t_start, last)
+
+
+def split_stream(rng, stamps, edges, *args):
+    """Frames of random length that never straddle the epochs; args are the strides of each part, then the lead."""
+    *strides, lead = args
+    edges = [edges] if np.isscalar(edges) else list(edges)
+    bounds = [-np.inf] + edges + [np.inf]
+    beats = []
+    for index, n in enumerate(strides):
+        part = stamps[(stamps >= bounds[index]) & (stamps < bounds[index + 1])]
+        beats += stream(rng, part, n, lead, random_samples(rng, part.size), None, (1, 64))
+    return beats
+
+
+@bench_test(cycles=60000)
+async def test_mode_change_epoch(bench):
+    rng = bench.rng
+    regs = REGS
+    bank = random_bank(rng)
+    scales = random_scales(rng)
+    for phase, lead in enumerate((0, 64, 255)):
+        if phase:
+            await bench.reset_core()
+            bench.clear_accepted()
+            bench.take_packets()
+        config = Config(mode=0, coarse=rng.integers(0, 24, ANTENNAS), scales=scales)
+        load = int(rng.integers(0, 1 << 40))
+        if phase:
+            # the tables keep their contents through a core reset
+            await bench.configure(config, beams=BEAMS)
+            words, resp = await bench.read_table(0, 4)
+            assert resp == OKAY and words == [bank.words()[8 * i] for i in range(4)], \
+                f"pair 0 reads {[hex(w) for w in words]} after a core reset"
+            t_start = await bench.start_timebase(load)
+            _, arm_tb = await bench.arm_switch(t_start)
+            run = Run(config, load, t_start, [(arm_tb, t_start, bank)])
+        else:
+            run = await bring_up(bench, config, bank, load, beams=BEAMS)
+
+        first = 512 * -(-(bench.tb + 2048 + 200) // 512)
+        await bench.write(regs.MODE, 3)
+        _, arm_tb = await arm_epoch(bench, first)
+        run.epochs.append((arm_tb, first, dict(mode=3)))
+        horizon = first + 8 * 4096
+        stamps = epoch_stamps(bench, lead, [(first - 640, first, 1), (first, horizon, 8)])
+        bench.send(split_stream(rng, stamps, first, 1, 8, lead))
+
+        # back to mode 0 at the next epoch that can be armed
+        await wait_epoch_done(bench, first, 0)
+        await bench.expect(regs.MODE_ACTIVE, 3, f"MODE_ACTIVE after the epoch at {first}")
+        await bench.until_tb(first + model_lags()["tail_lag"] + 10)
+        second = 512 * -(-(bench.tb + 2048 + 100) // 512)
+        await bench.write(regs.MODE, 0)
+        _, arm_tb = await arm_epoch(bench, second)
+        run.epochs.append((arm_tb, second, dict(mode=0)))
+        last = second + 64 * 10
+        tail = np.arange(second, last + 64 + SLACK + lead)
+        bench.truncate_input(second)
+        bench.send(stream(rng, tail, 1, lead, random_samples(rng, tail.size), None, (1, 64)))
+        await wait_epoch_done(bench, second, 0)
+        await bench.expect(regs.MODE_ACTIVE, 0, f"MODE_ACTIVE after the epoch at {second}")
+
+        await wait_frames(bench, run, last)
+        model = run.model(bench, last + 64)
+        soft(bench, check_stream, bench.take_packets(), model, run.t_start, last)
+        counters = await read_counters(bench, ["CNT_IN_TS", "CNT_IN_LATE", "CNT_IN_EARLY"])
+        soft(bench, check_counters, counters, model)
+
+
+# accuracy
+
+def snr_db(output, reference_signal):
+    scale = np.vdot(reference_signal, output) / np.vdot(reference_signal, reference_signal)
+    noise = output - scale * reference_signal
+    return 10 * np.log10(np.abs(scale) ** 2 * np.vdot(reference_signal, reference_signal).real
+                         / np.vdot(noise, noise).real)
+
+
+def packet_rows(packets):
+    """Output samples [tick, element] as complex values, from packets keyed by frame."""
+    rows = {}
+    for packet in packets:
+        beats = packet.beats
+        for k in range(16):
+            for i in range(4):
+                row = (beats[2 + k] >> (128 * i)) & ((1 << 128) - 1)
+                values = [signed((row >> (8 * b)) & 0xFF, 8) for b in range(16)]
+                rows[packet.tick + 4 * k + i] = np.array(values[0::2]) + 1j * np.array(values[1::2])
+    return rows
+
+
+FD_BAND = 0.9
+FD_LENGTH = 1024
+FD_SCALE = 15 | 15 << 16
+
+
+def fd_error_of_rows(rows, x, mu, origin, n, settle):
+    """In-band error of beams 0 to len(mu) - 1 over one period, against the ideal delay of 19 + mu samples."""
+    gain = ANTENNAS * 128 * (FD_SCALE & 0xFFFF) / 2 ** (FD_SCALE >> 16)
+    length = x.size
+    inside = np.abs(np.fft.fftfreq(length)) <= FD_BAND / 2
+    error = power = 0.0
+    for beam, delay in enumerate(mu):
+        j, slot = beam // 4, beam % 4
+        ideal = reference.fractional_delay(x, 19 + delay / 65536)
+        for pol in range(2):
+            output = np.zeros(length, dtype=complex)
+            for m in range(settle, settle + length):
+                output[m % length] = rows[origin + n * m + j][2 * slot + pol] / gain
+            error += np.sum(np.abs(np.fft.fft(output - ideal)[inside]) ** 2)
+            power += np.sum(np.abs(np.fft.fft(ideal)[inside]) ** 2)
+    return 10 * np.log10(error / power)
+
+
+@bench_test(cycles=30000)
+async def test_fractional_delay_accuracy(bench):
+    rng = bench.rng
+    coefs = reference.quantize_coefs(reference.design_farrow_cubic(FD_BAND))
+    steps = 16
+    mu = np.array([(s * 65536) // steps + 65536 // (2 * steps) for s in range(steps)])
+    config = Config(mode=2, coefs=coefs, scales=np.full(64, FD_SCALE))
+    bank = Bank(c0=np.tile(mu, 2))
+    load = int(rng.integers(0, 1 << 40))
+    run = await bring_up(bench, config, bank, load)
+    n = config.n
+
+    # one period of the multitone repeats on every AP
+    x = reference.multitone(FD_BAND, FD_LENGTH, seed=1)
+    lead = 256
+    origin = run.t_start
+    stamps = np.arange(first_stamp(bench, lead, n, run), origin + n * (FD_LENGTH + 200), n)
+    index = ((stamps - origin) // n) % FD_LENGTH
+    samples = np.zeros((stamps.size, APS, 2), dtype=np.int64)
+    samples[:, :, 0] = x.real[index][:, None]
+    samples[:, :, 1] = x.imag[index][:, None]
+    bench.send(stream(rng, stamps, n, lead, samples, None, (1, 64)))
+
+    settle = 64
+    last = origin + n * (settle + FD_LENGTH) + 64
+    await wait_frames(bench, run, last)
+    packets = bench.take_packets()
+    model = run.model(bench, last + 64)
+    soft(bench, check_stream, packets, model, run.t_start, last)
+
+    chip_db = fd_error_of_rows(packet_rows(packets), x, mu, origin, n, settle)
+    float_db = reference.fd_error_db(coefs, FD_BAND, fixed=False, mu_steps=steps, length=FD_LENGTH, seed=1)
+    bench.log.info("fractional-delay error over %.2f of Nyquist: chip %.2f dB, float64 %.2f dB",
+                   FD_BAND, chip_db, float_db)
+    print(f"fractional-delay error: chip {chip_db:.2f} dB, float64 {float_db:.2f} dB")
+    assert abs(chip_db - float_db) <= 1.0, f"chip error {chip_db:.2f} dB, float64 {float_db:.2f} dB, more than 1 dB apart"
+
+
+SNR_BAND = 0.5
+SNR_LENGTH = 2048
+SNR_SCALE = 96 | 16 << 16
+
+
+def point_source(coefs, band=SNR_BAND, length=SNR_LENGTH, seed=5):
+    """Noise-like point source and its float64 beams, built as the model's beam SNR reference builds them."""
+    rng = np.random.default_rng(seed)
+    frequency = np.abs(np.fft.fftfreq(length))
+    shape = (frequency <= band / 2).astype(float)
+    source = np.fft.ifft(shape * (rng.standard_normal(length) + 1j * rng.standard_normal(length)))
+    source /= np.sqrt(np.mean(np.abs(source) ** 2))
+    geometric = rng.uniform(0, 6, ANTENNAS)
+    c0 = np.round((8.0 - geometric) * 65536).astype(np.int64)
+    lane_delay = c0 / 65536
+    received = reference.fractional_delay(np.tile(source, (ANTENNAS, 1)), geometric)
+    received += (rng.standard_normal((ANTENNAS, length)) + 1j * rng.standard_normal((ANTENNAS, length))) / np.sqrt(2)
+    amplitude = 20.0 / np.sqrt(np.mean(np.abs(received) ** 2) / 2)
+    samples = np.clip(np.round(received.real * amplitude), -128, 127) \
+        + 1j * np.clip(np.round(received.imag * amplitude), -128, 127)
+    beam = np.zeros(length, dtype=complex)
+    for a in range(ANTENNAS):
+        whole = int(np.floor(lane_delay[a]))
+        beam += np.roll(reference.farrow_float(np.asarray(coefs) / 65536, samples[a], lane_delay[a] - whole), 16 + whole)
+    target = reference.fractional_delay(source, 8.0 + 3 + 16)
+    return samples, c0, beam, target
+
+
+@bench_test(cycles=20000)
+async def test_beam_snr(bench):
+    rng = bench.rng
+    coefs = reference.quantize_coefs(reference.design_farrow_cubic(SNR_BAND))
+    samples, c0, beam, target = point_source(coefs)
+    config = Config(mode=0, coefs=coefs, scales=np.full(64, SNR_SCALE))
+    bank = Bank(c0=np.repeat(c0[:, None], BEAMS, axis=1))
+    load = int(rng.integers(0, 1 << 40))
+    run = await bring_up(bench, config, bank, load)
+
+    origin = run.t_start
+    settle = 256
+    stamps = np.arange(first_stamp(bench, 8, 1, run), origin + settle + SNR_LENGTH + 600)
+    index = (stamps - origin) % SNR_LENGTH
+    data = np.zeros((stamps.size, APS, 2), dtype=np.int64)
+    data[:, 0::2, 0] = samples.real[:, index].T
+    data[:, 0::2, 1] = samples.imag[:, index].T
+    bench.send(stream(rng, stamps, 1, 8, data, None, (1, 64)))
+
+    window = np.arange(origin + settle, origin + settle + SNR_LENGTH)
+    last = window[-1] // 64 * 64
+    await wait_frames(bench, run, last)
+    packets = bench.take_packets()
+    model = run.model(bench, last + 64)
+    soft(bench, check_stream, packets, model, run.t_start, last)
+    rows = packet_rows(packets)
+    chip = np.array([rows[t][0] for t in window])
+    wrapped = (window - origin) % SNR_LENGTH
+    chip_db = snr_db(chip, target[wrapped])
+    float_db = snr_db(beam[wrapped], target[wrapped])
+    bench.log.info("beam SNR: chip %.3f dB, float64 delay-and-sum %.3f dB", chip_db, float_db)
+    print(f"beam SNR: chip {chip_db:.3f} dB, float64 {float_db:.3f} dB")
+    assert abs(chip_db - float_db) <= 0.1, f"beam SNR of the chip {chip_db:.3f} dB, float64 {float_db:.3f} dB"
