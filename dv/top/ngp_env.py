@@ -460,7 +460,8 @@ class Bench:
         for signal, period in ((dut.clk, CORE_PERIOD_PS), (dut.rx_clk, LINK_PERIOD_PS), (dut.tx_clk, LINK_PERIOD_PS)):
             cocotb.start_soon(clock(signal, period, self.random.randrange(1, period)))
 
-        # the masters do not follow the reset, see reset_core
+        # The masters are not told about the core reset, because they would restart
+        # after its release and could not drive the first cycle after reset.
         self.axil = AxiLiteMaster(AxiLiteBus.from_prefix(dut, "s_axil"), dut.clk)
         self.axi = AxiMaster(AxiBus.from_prefix(dut, "s_axi"), dut.clk)
         for interface in (self.axil.write_if, self.axil.read_if, self.axi.write_if, self.axi.read_if):

@@ -276,7 +276,7 @@ async def test_registers(bench):
     await bench.reset_core()
     await check_reset_values(bench, table)
 
-    # running: timebase read across a carry into TB_HI
+    # timebase read across a carry into TB_HI while running
     config = Config(irq_enable=regs.IRQ_IN_LATE)
     await bench.configure(config)
     load = (1 << 33) - 700 + int(rng.integers(0, 64))
@@ -742,7 +742,7 @@ async def test_table_switch_under_traffic(bench):
     assert arm_b <= switch_b - 128 - 200
     run.switches.append((arm_b, switch_b, bank_b))
 
-    # while pending: a table write and a second arm are refused
+    # a table write and a second arm are refused while pending
     status = await bench.read(regs.STATUS)
     assert status & regs.STATUS_SWITCH_PENDING, f"STATUS {status:#x} with a switch armed"
     await bench.write_table({0x0: 0x1234}, resp=SLVERR)
