@@ -15,7 +15,7 @@ from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
 BUILD = ROOT / "build" / "mutants"
-COPIED = ("Makefile", "rtl", "dv", "tools")
+COPIED = ("Makefile", "rtl", "dv", "sw", "tools")
 TIMEOUT_CODES = (124, 137)
 MAX_WAIVERS = 2
 
