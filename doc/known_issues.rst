@@ -35,6 +35,8 @@ Targets
   address into its macros (-1,516 ps), which the estimate expects layout to
   repair, and registering that address a cycle early is the cleaner fix.
 * The link clocks are not timed, because the link units are not built.
+* ``make ci`` takes about 17 minutes on 8 cores against an aim of ten, because
+  the top-level bench runs for about nine minutes in the simulator.
 * The flop count is 626,225, about twice the plan's figure for the whole
   design, because of pipeline registers in the filters and lanes. The history
   windows and lane contexts alone are 313,344 flops against about 290k.

@@ -78,6 +78,7 @@ Each figure names the make target that measured it.
 
 | Result | Figure | Target | Measured by |
 |---|---|---|---|
+| Tests, every bench in both simulators | 184 passed, 0 failed | all pass | `make test` |
 | Fractional-delay error over 0.9 of Nyquist, SciPy-designed cubic set | chip -24.05 dB, float64 -24.14 dB | within 1 dB | `make test`, top-level `test_fractional_delay_accuracy` |
 | Beam SNR of a noise-like point source | chip 12.388 dB, float64 12.418 dB | within 0.1 dB | `make test`, top-level `test_beam_snr` |
 | Beam packets bit-exact to the model, full rate, 20,000 cycles | all frames, none missing | bit-exact | `make test`, top-level `test_full_rate_bitexact` |
@@ -87,6 +88,8 @@ Each figure names the make target that measured it.
 | Cells, flops, area | 3,231,339 cells, 626,225 flops, 594,139 um2 with 156 macros | | `make synth` |
 | Flops of the history windows and lane contexts | 313,344 | about 290k in the plan | `make synth` |
 
-The synthesis figures are by unit in the output of `make synth`. The link
+`make ci` took about 17 minutes on 8 cores, over its ten-minute aim, mostly
+for the top-level bench in the simulator. The synthesis figures are by unit in
+the output of `make synth`. The link
 clocks have no timed path yet, because the link units are not built.
 
