@@ -58,7 +58,7 @@ def test_modules(args):
 
 
 def python_path(args):
-    return [str(ROOT / args.tests), str(ROOT / "dv" / "model")]
+    return [str(ROOT / args.tests), str(ROOT / "dv" / "model"), str(ROOT / "dv" / "lib")]
 
 
 def run_poppy(args, build, sources, modules):
