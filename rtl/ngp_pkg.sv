@@ -180,6 +180,25 @@ package ngp_pkg;
     logic [COLUMN_W-1:0] data;
   } up_word_t;
 
+  // Link lane words and frames
+  localparam int PAYLOAD_COLUMNS = 48;
+  localparam int FRAME_DATA_COLUMNS = PAYLOAD_COLUMNS + 2;
+  localparam int ALIGN_INTERVAL = 64;
+  localparam int RX_LANE_DEPTH = 128;
+  localparam int MAX_LANE_SKEW = 32;
+  localparam logic [7:0] LINK_IDLE_CODE = 8'h07;
+  localparam logic [7:0] LINK_ALIGN_CODE = 8'h78;
+
+  typedef struct packed {
+    logic [COLUMN_W-1:77] reserved;
+    logic [3:0] position;
+    logic input_missing;
+    logic upstream_missing;
+    logic [4:0] chips;
+    logic [MODE_W-1:0] mode;
+    logic [TICK_W-1:0] stamp;
+  } link_header_t;
+
   // Probe request and capture
   typedef struct packed {
     logic armed;
