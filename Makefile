@@ -51,6 +51,13 @@ $(call bench, aligner, ngp_aligner, , dv/unit/aligner, 600)
 $(call bench, tail, ngp_tail, , dv/unit/tail, 600)
 $(call bench, top, ngp_tb_top, dv/tb/ngp_tb_top.sv, dv/top, 3600, --ports-only)
 top.dut := ngp_top
+$(call bench, link_tx, ngp_tb_link_tx, dv/tb/ngp_tb_link_tx.sv, dv/unit/link_tx, 600)
+link_tx.dut := ngp_link_tx
+$(call bench, link_rx, ngp_tb_link_rx, dv/tb/ngp_tb_link_rx.sv, dv/unit/link_rx, 600)
+link_rx.dut := ngp_link_rx
+$(call bench, ctrl, ngp_tb_ctrl, dv/tb/ngp_tb_ctrl.sv, dv/unit/ctrl, 600)
+ctrl.dut := ngp_ctrl
+$(call bench, chain, ngp_tb_chain, dv/tb/ngp_tb_chain.sv, dv/chain, 3600, --ports-only)
 
 SIMS := $(SIMULATOR) verilator
 SIM ?= $(SIMS)
