@@ -689,6 +689,55 @@ def test_chain_equals_sum_of_chips():
     assert len(chips[2].packets) == 16 and not chips[1].packets
 
 
+def test_chain_sum_of_chips_alone():
+    ticks = 512
+    alone = []
+    for p in range(3):
+        single = chain_chip(0, 0, 40 + p, ticks)
+        single.run(single.t_start + ticks)
+        alone.append(single.frames)
+    chain = link.chain_sum(alone)
+    for n, frame in enumerate(chain[2]):
+        assert np.array_equal(frame.rows, arith.wrap(sum(a[n].rows for a in alone), 24))
+        assert frame.chips == 3 and frame.position == 2 and not frame.up_missing
+
+    # the same sums through a middle chip's receiver and transmitter
+    middle = chain_chip(ROLE_MIDDLE, 1, 41, ticks)
+    for frame in chain[0]:
+        assert middle.receive(link.pack_frame(frame)) is None
+    middle.run(middle.t_start + ticks)
+    assert middle.link_ticks == [frame.tick for frame in chain[1]]
+    for columns, frame in zip(middle.link_frames, chain[1]):
+        assert columns == link.pack_frame(frame)
+
+
+def test_receiver_checks():
+    rng = np.random.default_rng(9)
+    chip = ChipModel(role=ROLE_TAIL, position=4, mode=0)
+    t_start = chip.enable(0)
+    good = Frame(tick=t_start, position=3, chips=3, rows=rng.integers(-1000, 1000, (64, 8, 2)),
+                 count_sums=rng.integers(0, 100, 32))
+    cases = {"CRC": None, "reserved bits set": None, "chips summed 0": dict(chips=0),
+             "chips summed 16": dict(chips=16), "sender position 2": dict(position=2)}
+    for reason, change in cases.items():
+        frame = Frame(**{**good.__dict__, **(change or {})})
+        columns = link.pack_frame(frame)
+        if reason == "CRC":
+            columns[20] ^= 1 << 300
+        if reason == "reserved bits set":
+            columns[0] |= 1 << 200
+            trailer = columns[-1] & ~(0xFFFFFFFF << 480)
+            data = b"".join(c.to_bytes(64, "little") for c in columns[:-1]) + trailer.to_bytes(64, "little")[:60]
+            columns[-1] = trailer | zlib.crc32(data) << 480
+        assert chip.receive(columns) == reason
+    assert chip.receive(link.pack_frame(good)) is None
+    chip.add_link_events(align_losses=2)
+    chip.run(t_start + 128)
+    assert chip.counters["CNT_RX_CRC"] == 5 and chip.counters["CNT_RX_ALIGN"] == 2
+    assert {"RX_CRC", "RX_ALIGN", "UP_MISSING"} <= chip.irq_status and "TX_DROP" not in chip.irq_status
+    assert [frame.chips for frame in chip.frames] == [4, 1]
+
+
 def test_aligner_rules():
     chip = ChipModel(role=ROLE_TAIL, position=1, mode=0)
     t_start = chip.enable(0)

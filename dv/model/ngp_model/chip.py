@@ -15,7 +15,7 @@ import numpy as np
 from . import engine, farrow, lane, phasor
 from .arith import rnd, sat, to_signed, wrap
 from .frame import Frame
-from .link import pack_frame
+from .link import check_frame, combine, pack_frame
 from .packet import build_packet
 from .tables import Bank
 from .tail import RESET_SCALE
@@ -157,6 +157,8 @@ class ChipModel:
         self.switches = []
         self.beats = []
         self.upstream = []
+        self.rejected = []
+        self.link_events = dict.fromkeys(["CNT_RX_ALIGN", "CNT_RX_LANE_OVF", "CNT_TX_DROP"], 0)
 
     # configuration
 
@@ -223,6 +225,24 @@ class ChipModel:
         if commit_tb is None:
             commit_tb = self.readout_tb(frame.tick) - 1
         self.upstream.append((commit_tb, frame))
+
+    def receive(self, columns, commit_tb=None):
+        """A frame off the link: committed when its CRC and header pass, else counted in CNT_RX_CRC.
+
+        Returns the reason for a rejection, or None.
+        """
+        frame, reason = check_frame(columns, self.position)
+        if reason is None:
+            self.add_upstream(frame, commit_tb)
+        else:
+            self.rejected.append((frame, reason))
+        return reason
+
+    def add_link_events(self, align_losses=0, overflows=0, tx_drops=0):
+        """Link events that the model does not derive itself, from the lane-level model or the test."""
+        self.link_events["CNT_RX_ALIGN"] += align_losses
+        self.link_events["CNT_RX_LANE_OVF"] += overflows
+        self.link_events["CNT_TX_DROP"] += tx_drops
 
     def readout_tb(self, frame_tick):
         return frame_tick + self.hold + self.readout_lag
@@ -497,6 +517,11 @@ class ChipModel:
                            if counters[counter]}
         if any(s.late for s in self.switches if s.accepted):
             self.irq_status.add("SWITCH_LATE")
+        counters["CNT_RX_CRC"] = len(self.rejected)
+        counters.update(self.link_events)
+        for name, counter in (("RX_CRC", "CNT_RX_CRC"), ("RX_ALIGN", "CNT_RX_ALIGN"), ("TX_DROP", "CNT_TX_DROP")):
+            if counters[counter]:
+                self.irq_status.add(name)
 
         segments = self._segments(end)
         reads = self._read_buffers(segments, writes)
@@ -544,6 +569,7 @@ class ChipModel:
         self.sat_cnt = np.zeros(64, dtype=np.int64)
         self.packets = []
         self.link_frames = []
+        self.link_ticks = []
         for frame in self.frames:
             counters["CNT_FRAMES"] += 1
             if self.role in (ROLE_SINGLE, ROLE_TAIL):
@@ -554,6 +580,7 @@ class ChipModel:
                 counters["CNT_PKT_SENT"] += 1
             else:
                 self.link_frames.append(pack_frame(frame))
+                self.link_ticks.append(frame.tick)
         self.sat_cnt &= COUNTER_MASK
         self.counters = {name: value & COUNTER_MASK for name, value in counters.items()}
         return self.frames
@@ -596,18 +623,10 @@ class ChipModel:
                         counters["CNT_UP_MODE"] += 1
                 break
 
-            frame = replace(local, rows=local.rows.copy(), count_sums=local.count_sums.copy())
             if matched is None:
-                frame.up_missing = True
                 counters["CNT_UP_MISSING"] += 1
                 self.irq_status.add("UP_MISSING")
-            else:
-                frame.rows = wrap(local.rows + matched.rows, 24)
-                frame.count_sums = local.count_sums + matched.count_sums
-                frame.in_missing = local.in_missing or matched.in_missing
-                frame.up_missing = bool(matched.up_missing)
-                frame.chips = matched.chips + 1
-            out.append(frame)
+            out.append(combine(local, matched))
         return out
 
     def _tail(self, frame):

@@ -1,8 +1,10 @@
-"""Link frame layout, lane words and CRC-32."""
+"""Link frame layout, lane words, CRC-32, the receiver's frame checks and chain sums."""
+
+from dataclasses import replace
 
 import numpy as np
 
-from .arith import to_signed
+from .arith import to_signed, wrap
 from .frame import BEAMS, ROWS, ELEMENTS, Frame
 
 LANES = 4
@@ -158,10 +160,65 @@ def unpack_frame(columns):
 
 def header_valid(columns, position):
     """Header rule of the receiver for a chip at `position`."""
+    return header_error(columns, position) is None
+
+
+def header_error(columns, position):
     header = int(columns[0])
     chips = (header >> 66) & 0x1F
     sender = (header >> 73) & 0xF
-    return header >> 77 == 0 and 1 <= chips <= 15 and sender == position - 1
+    if header >> 77:
+        return "reserved bits set"
+    if not 1 <= chips <= 15:
+        return f"chips summed {chips}"
+    if sender != position - 1:
+        return f"sender position {sender}"
+    return None
+
+
+def check_frame(columns, position):
+    """The receiver's verdict on a frame for a chip at position: (frame, None) or (frame, reason)."""
+    frame = unpack_frame(columns)
+    if not frame.crc_ok:
+        return frame, "CRC"
+    return frame, header_error(columns, position)
+
+
+# frame sums
+
+def combine(local, upstream):
+    """Frame out of the aligner: local plus a matched upstream frame, or local-only when upstream is None."""
+    frame = replace(local, rows=local.rows.copy(), count_sums=local.count_sums.copy())
+    if upstream is None:
+        frame.up_missing = True
+        frame.chips = 1
+        return frame
+    frame.rows = wrap(local.rows + upstream.rows, 24)
+    frame.count_sums = local.count_sums + upstream.count_sums
+    frame.in_missing = bool(local.in_missing or upstream.in_missing)
+    frame.up_missing = bool(upstream.up_missing)
+    frame.chips = upstream.chips + 1
+    return frame
+
+
+def chain_sum(chips_alone):
+    """Frames out of each chip of a chain in which every upstream frame matched.
+
+    chips_alone[p] holds the local frames of the chip at position p, as a chip run on
+    its own gives them, in the same frame order for every chip. Returns one list of
+    frames per position, each with the sending chip's position set.
+    """
+    out = []
+    upstream = None
+    for position, frames in enumerate(chips_alone):
+        summed = []
+        for n, local in enumerate(frames):
+            local = replace(local, position=position, up_missing=False, chips=1)
+            summed.append(replace(local, rows=local.rows.copy(), count_sums=local.count_sums.copy())
+                          if upstream is None else combine(local, upstream[n]))
+        out.append(summed)
+        upstream = summed
+    return out
 
 
 def frame_lane_words(frame, sequence):
