@@ -1,0 +1,616 @@
+"""Top-level link tests of ngp_top against the chip model and the lane-level receiver model."""
+
+import cocotb
+import numpy as np
+
+from ngp_env import (ANTENNAS, REGS, Config, check_stream, model_lags, random_bank, random_coefs,
+                     random_samples, random_scales, run_model, sparse_flags, stream)
+from ngp_lanes import (LANES, ColumnChecker, FrameSource, LaneChannel, LaneDriver, LaneMonitor, LaneReceiver,
+                       with_crc)
+from ngp_model import link
+from ngp_model.chip import ROLE_HEAD, ROLE_MIDDLE, ROLE_SINGLE, ROLE_TAIL
+from ngp_model.frame import Frame
+from test_top import SLACK, bench_test, bring_up, check_counters, check_irq, first_stamp, read_counters, soft
+
+LINK_COUNTERS = ["CNT_RX_CRC", "CNT_RX_ALIGN", "CNT_RX_LANE_OVF", "CNT_TX_DROP"]
+UP_COUNTERS = ["CNT_UP_MISSING", "CNT_UP_STALE", "CNT_UP_FULL", "CNT_UP_MODE", "CNT_UP_MATCH"]
+READOUT_LAG = model_lags()["readout_lag"]
+
+# An upstream frame leaves the chip before at about its readout plus one frame of
+# rows, as the transmitter needs the whole frame. We send it that long after the
+# upstream readout, which leaves about 180 cycles of the 256-cycle hop for the
+# lanes, the skew and the receiver.
+SEND_DELAY = 70
+
+
+# stimulus
+
+def upstream_frame(rng, tick, mode, sender, chips=None, wide=False):
+    """A frame as chip sender would send it, with random sums and count sums within the chain's limits."""
+    n = 1 << mode
+    chips = int(rng.integers(1, sender + 2)) if chips is None else chips
+    span = 1 << 23 if wide else 1 << 17
+    count_sums = np.zeros(32, dtype=np.int64)
+    count_sums[:4 * n] = rng.integers(0, chips * 16 * 64 // n + 1, 4 * n)
+    return Frame(tick=tick, mode=mode, chips=chips, up_missing=bool(rng.random() < 0.1),
+                 in_missing=bool(rng.random() < 0.2), position=sender,
+                 rows=rng.integers(-span, span, (64, 8, 2)), count_sums=count_sums)
+
+
+def local_config(rng, role, position, mode, **options):
+    return Config(role=role, position=position, mode=mode, coarse=rng.integers(0, 40, ANTENNAS),
+                  coefs=random_coefs(rng), scales=random_scales(rng), **options)
+
+
+def send_input(bench, run, last):
+    """Full-rate input with sparse flags from just before T_START until well past frame last."""
+    rng = bench.rng
+    n = run.config.n
+    lead = int(rng.integers(0, 256)) & ~(n - 1)
+    stamps = np.arange(first_stamp(bench, lead, n, run), last + 64 + SLACK + lead, n)
+    bench.send(stream(rng, stamps, n, lead, random_samples(rng, stamps.size),
+                      sparse_flags(rng, stamps.size, 0.002), (1, 120)))
+
+
+def send_tb(config, tick):
+    return tick + config.hold - 256 + READOUT_LAG + SEND_DELAY
+
+
+# link side of the bench
+
+class Link:
+    """Receive lanes fed from the model through a channel, and the transmit lanes checked column by column.
+
+    expected is the lane-level receiver fed with exactly the words driven, in the
+    cycles the design samples them, with the receive reset applied.
+    """
+
+    def __init__(self, bench, position, channel=True, **channel_options):
+        dut = bench.dut
+        self.bench = bench
+        self.dut = dut
+        self.source = FrameSource(sequence=bench.random.randrange(256))
+        self.channel = LaneChannel(seed=bench.seed, source=self.source, **channel_options) if channel else None
+        self.expected = LaneReceiver(position=position)
+        self.rx_reset = False
+        self.rx_action = None
+        self.driver = LaneDriver(dut.rx_clk, dut.rx_data, dut.rx_ctrl, dut.rx_valid,
+                                 source=self.channel or self.source)
+        self.driver.tap = self._rx_tap
+        self.driver.hook = self._rx_hook
+
+        self.checker = ColumnChecker()
+        self.tx_reset = False
+        self.tx_action = None
+        self.tx_log = []
+        self.monitor = LaneMonitor(dut.tx_clk, dut.tx_data, dut.tx_ctrl, dut.tx_valid,
+                                   reset=lambda: self.tx_reset, sinks=[self._tx_sink])
+        self.columns = {}
+        self.feeder = None
+
+    def start(self):
+        self.driver.start()
+        self.monitor.start()
+        return self
+
+    def stop(self):
+        self.driver.stop()
+        self.monitor.stop()
+        if self.feeder is not None and not self.feeder.done():
+            self.feeder.cancel()
+
+    # receive side
+
+    def _rx_hook(self, cycle):
+        if self.rx_action is not None:
+            self.rx_action(cycle)
+
+    def _rx_tap(self, cycle, entries):
+        self.expected.feed([None] * LANES if self.rx_reset else entries)
+
+    def set_rx_reset(self, low):
+        """Drives i_rx_rst_n for the next rising edge, from within an rx action."""
+        self.dut.rx_rst_n.value = 0 if low else 1
+        if low and not self.rx_reset:
+            self.expected.reset()
+        self.rx_reset = low
+
+    def feed(self, frames, config, columns=None, skip=()):
+        """Sends each upstream frame at its time, columns[tick] in place of the packed frame when given."""
+        columns = columns or {}
+
+        async def run():
+            for frame in frames:
+                await self.bench.until_tb(send_tb(config, frame.tick))
+                if frame.tick in skip:
+                    continue
+                packed = columns.get(frame.tick) or link.pack_frame(frame)
+                self.columns[frame.tick] = packed
+                self.source.send(packed, tag=frame.tick)
+
+        self.feeder = cocotb.start_soon(run())
+        return self.feeder
+
+    def prepare(self, model):
+        for frame in self.expected.frames:
+            model.receive(frame.columns)
+        model.add_link_events(len(self.expected.align_losses), len(self.expected.overflows))
+
+    # transmit side
+
+    def _tx_sink(self, cycle, entries):
+        if self.tx_reset:
+            self.checker.restart()
+        else:
+            self.checker.feed(entries)
+        if self.tx_action is not None:
+            self.tx_action(cycle, entries)
+
+    def set_tx_reset(self, low):
+        """Drives i_tx_rst_n for the next rising edge, from within a tx action."""
+        self.dut.tx_rst_n.value = 0 if low else 1
+        self.tx_reset = low
+
+
+def link_model(run, bench, end, link_side, beats=None):
+    beats = bench.model_beats() if beats is None else beats
+    return run_model(run.config, run.load, run.switches, beats, end, run.epochs, link_side.prepare)
+
+
+async def stop_in_readout(bench, run, last):
+    """Clears ENABLE in the middle of the readout of frame last, so that the counters hold frames up to last.
+
+    Frame last itself is cut and never leaves the chip.
+    """
+    ctrl = await bench.read(REGS.CTRL)
+    await bench.until_tb(last + run.config.hold + READOUT_LAG + 24)
+    await bench.write(REGS.CTRL, ctrl & ~REGS.CTRL_ENABLE)
+    await bench.cycles(600)
+
+
+# checks
+
+PAYLOAD_FIELDS = (("timestamp", 0, 64), ("mode", 64, 2), ("chips summed", 66, 5), ("upstream missing", 71, 1),
+                  ("input missing", 72, 1), ("position", 73, 4), ("reserved [511:77]", 77, 435))
+
+
+def describe_column(tick, index, expected, actual):
+    """Names the fields of one data column that differ."""
+    def bits(value, low, width):
+        return (value >> low) & ((1 << width) - 1)
+
+    problems = []
+    if index == 0:
+        for name, low, width in PAYLOAD_FIELDS:
+            if bits(expected, low, width) != bits(actual, low, width):
+                problems.append(f"{name}: expected {bits(expected, low, width):#x}, got {bits(actual, low, width):#x}")
+    elif index == 49:
+        for beam in range(32):
+            if bits(expected, 15 * beam, 15) != bits(actual, 15 * beam, 15):
+                problems.append(f"count sum of beam {beam}: expected {bits(expected, 15 * beam, 15)}, "
+                                f"got {bits(actual, 15 * beam, 15)}")
+        if bits(expected, 480, 32) != bits(actual, 480, 32):
+            problems.append(f"CRC: expected {bits(expected, 480, 32):#010x}, got {bits(actual, 480, 32):#010x}")
+    else:
+        group, part = (index - 1) // 3, (index - 1) % 3
+        for field in range(512 // 24 + 1):
+            low = 24 * field
+            if low >= 512:
+                break
+            width = min(24, 512 - low)
+            if bits(expected, low, width) != bits(actual, low, width):
+                bit = 512 * part + low
+                row = 4 * group + bit // 384
+                element = (bit % 384) // 48
+                part_name = "IQ"[(bit % 48) // 24]
+                problems.append(f"row {row} element {element} {part_name}")
+    shown = "; ".join(problems[:4])
+    more = f" and {len(problems) - 4} more" if len(problems) > 4 else ""
+    return f"frame {tick} column {index + 1}: {shown}{more}"
+
+
+def check_tx_frames(checker, model, first, last):
+    """Every frame first..last on the lanes, in order, with a zlib CRC that holds and bit-exact to the model."""
+    expected = dict(zip(model.link_ticks, model.link_frames))
+    frames = [frame for frame in checker.frames if frame.tick <= last]
+    bad_crc = [frame.tick for frame in checker.frames if not frame.crc_ok]
+    assert not bad_crc, f"frames {bad_crc[:4]} on the lanes with a CRC that zlib.crc32 does not give"
+    ticks = [frame.tick for frame in frames]
+    wanted = list(range(first, last + 1, 64))
+    assert ticks == wanted, f"frames on the lanes {ticks[:6]}..., expected {first} to {last} in steps of 64 " \
+                            f"(missing {sorted(set(wanted) - set(ticks))[:4]}, extra {sorted(set(ticks) - set(wanted))[:4]})"
+    differing = []
+    for frame in frames:
+        for index, (want, got) in enumerate(zip(expected[frame.tick], frame.columns)):
+            if want != got:
+                differing.append(describe_column(frame.tick, index, want, got))
+                break
+    assert not differing, f"{differing[0]} ({len(differing)} of {len(frames)} frames differ)"
+    return len(frames)
+
+
+def check_idle_only(checker):
+    assert not checker.frames and not checker.data_columns, \
+        f"{len(checker.frames)} frames and {checker.data_columns} data columns on the lanes, expected IDLE and ALIGN only"
+    assert checker.align_columns and checker.idle_columns, \
+        f"{checker.align_columns} ALIGN and {checker.idle_columns} IDLE columns"
+
+
+def check_columns(checker):
+    assert not checker.errors, f"{len(checker.errors)} transmit column errors, first: {checker.errors[0]}"
+    assert checker.longest_gap <= 64, f"ALIGN columns {checker.longest_gap} link cycles apart"
+
+
+async def check_link_counters(bench, model, names=LINK_COUNTERS + UP_COUNTERS):
+    values = await read_counters(bench, names)
+    soft(bench, check_counters, values, model)
+    return values
+
+
+async def status_bit(bench, bit):
+    return bool(await bench.read(REGS.STATUS) & bit)
+
+
+# transmit side
+
+@bench_test(cycles=16000)
+async def test_link_head_frames(bench):
+    rng = bench.rng
+    config = local_config(rng, ROLE_HEAD, 0, 0, irq_enable=REGS.IRQ_TX_DROP)
+    side = Link(bench, 1).start()
+    run = await bring_up(bench, config, random_bank(rng), int(rng.integers(1 << 32, 1 << 40)))
+    last = run.t_start + 64 * 24
+    send_input(bench, run, last)
+    await stop_in_readout(bench, run, last)
+
+    model = link_model(run, bench, last + 64, side)
+    check_columns(side.checker)
+    count = check_tx_frames(side.checker, model, run.t_start, last - 64)
+    bench.log.info("%d frames on the lanes bit-exact, longest ALIGN gap %d, %d IDLE columns",
+                   count, side.checker.longest_gap, side.checker.idle_columns)
+    assert side.checker.idle_columns > 0
+    assert not bench.take_packets(), "beam packets in the head role"
+    await check_link_counters(bench, model, LINK_COUNTERS)
+    soft(bench, check_irq, await bench.check_irq_line(), model)
+    side.stop()
+
+
+@bench_test(cycles=16000)
+async def test_link_single_ignores_lanes(bench):
+    rng = bench.rng
+    config = local_config(rng, ROLE_SINGLE, 0, 3, irq_enable=REGS.IRQ_RX_CRC | REGS.IRQ_RX_ALIGN)
+    side = Link(bench, 0, bubble_rate=0.02, idle_rate=0.02).start()
+    run = await bring_up(bench, config, random_bank(rng), int(rng.integers(0, 1 << 40)))
+    last = run.t_start + 64 * 16
+
+    # frames with errors of every kind, which this role must not even count
+    frames = [upstream_frame(rng, tick, 3, 0) for tick in range(run.t_start, last + 1, 64)]
+    for number, frame in enumerate(frames):
+        lane = number % LANES
+        kind = number % 3
+        if kind == 0:
+            side.channel.flip(lane, 20, int(rng.integers(0, 128)), frame=frame.tick)
+        elif kind == 1:
+            side.channel.drop(lane, 30, frame=frame.tick)
+        else:
+            side.channel.flip(lane, 0, 128, frame=frame.tick)
+    side.feed(frames, Config(role=ROLE_TAIL, position=1))
+    send_input(bench, run, last)
+    await stop_in_readout(bench, run, last)
+
+    model = run_model(run.config, run.load, run.switches, bench.model_beats(), last + 64)
+    soft(bench, check_stream, bench.take_packets(), model, run.t_start, last - 64)
+    check_columns(side.checker)
+    check_idle_only(side.checker)
+    assert side.expected.counters["CNT_RX_CRC"] and side.expected.counters["CNT_RX_ALIGN"], \
+        f"stimulus: the faults would not have been seen by a receiver ({side.expected.counters})"
+    await check_link_counters(bench, model)
+    soft(bench, check_irq, await bench.check_irq_line(), model)
+    side.stop()
+
+
+# receive side
+
+async def summed_run(bench, role, position, mode, frames, channel_options, wide=False):
+    rng = bench.rng
+    config = local_config(rng, role, position, mode,
+                          irq_enable=REGS.IRQ_RX_CRC | REGS.IRQ_RX_ALIGN | REGS.IRQ_UP_MISSING | REGS.IRQ_TX_DROP)
+    side = Link(bench, position, **channel_options).start()
+    run = await bring_up(bench, config, random_bank(rng), int(rng.integers(0, 1 << 40)))
+    last = run.t_start + 64 * frames
+    upstream = [upstream_frame(rng, tick, mode, position - 1, wide=wide) for tick in range(run.t_start, last + 1, 64)]
+    side.feed(upstream, config)
+    send_input(bench, run, last)
+
+    await bench.until_tb(run.t_start + config.hold + 64 * 4)
+    aligned = await status_bit(bench, REGS.STATUS_RX_ALIGNED)
+    await stop_in_readout(bench, run, last)
+    return side, run, last, aligned
+
+
+@bench_test(cycles=20000)
+async def test_link_tail_sums(bench):
+    options = dict(skew=[0, 32, 11, 25], ppm=-300, bubble_rate=0.01, idle_rate=0.01)
+    side, run, last, aligned = await summed_run(bench, ROLE_TAIL, 3, 1, 20, options)
+    model = link_model(run, bench, last + 64, side)
+    assert len(side.expected.committed) == (last - run.t_start) // 64 + 1, "stimulus: a frame was lost on the lanes"
+    assert model.counters["CNT_UP_MATCH"] == (last - run.t_start) // 64 + 1, "stimulus: a frame came too late"
+    soft(bench, check_stream, bench.take_packets(), model, run.t_start, last - 64)
+    assert aligned, "STATUS.RX_ALIGNED clear while frames arrive"
+    check_columns(side.checker)
+    check_idle_only(side.checker)
+    await check_link_counters(bench, model)
+    soft(bench, check_irq, await bench.check_irq_line(), model)
+    bench.log.info("channel: skew %s, inserted idles %s, deleted idles %s, bubbles %s", side.channel.skew,
+                   side.channel.inserted_idles, side.channel.deleted_idles, side.channel.bubbles)
+    side.stop()
+
+
+@bench_test(cycles=20000)
+async def test_link_middle_sums(bench):
+    seed_skew = [bench.random.randint(0, 32) for _ in range(LANES)]
+    options = dict(skew=seed_skew, ppm=350, bubble_rate=0.02, idle_rate=0.02)
+    side, run, last, aligned = await summed_run(bench, ROLE_MIDDLE, 2, 2, 20, options, wide=True)
+    model = link_model(run, bench, last + 64, side)
+    assert model.counters["CNT_UP_MATCH"] == (last - run.t_start) // 64 + 1, "stimulus: a frame was lost or late"
+    check_columns(side.checker)
+    soft(bench, check_tx_frames, side.checker, model, run.t_start, last - 64)
+    assert aligned, "STATUS.RX_ALIGNED clear while frames arrive"
+    assert not bench.take_packets(), "beam packets in the middle role"
+    await check_link_counters(bench, model)
+    soft(bench, check_irq, await bench.check_irq_line(), model)
+    side.stop()
+
+
+# faults on the lanes
+
+def header_error_columns(frame, change):
+    """The packed frame with one header field made invalid, and a CRC that holds."""
+    columns = link.pack_frame(frame)
+    header = columns[0]
+    if change == "chips 0":
+        header &= ~(0x1F << 66)
+    elif change == "chips 16":
+        header = header & ~(0x1F << 66) | 16 << 66
+    elif change == "position":
+        header ^= 1 << 73
+    elif change == "reserved":
+        header |= 1 << 300
+    columns[0] = header
+    return with_crc(columns)
+
+
+@bench_test(cycles=24000)
+async def test_link_bad_frames(bench):
+    rng = bench.rng
+    position = 1
+    config = local_config(rng, ROLE_TAIL, position, 0,
+                          irq_enable=REGS.IRQ_RX_CRC | REGS.IRQ_RX_ALIGN | REGS.IRQ_UP_MISSING)
+    side = Link(bench, position, ppm=200, bubble_rate=0.01, idle_rate=0.01).start()
+    run = await bring_up(bench, config, random_bank(rng), int(rng.integers(0, 1 << 40)))
+    last = run.t_start + 64 * 34
+    upstream = [upstream_frame(rng, tick, 0, position - 1) for tick in range(run.t_start, last + 1, 64)]
+
+    # one fault every third frame, so that each hit frame has good neighbours
+    channel = side.channel
+    columns = {}
+    faults = {}
+    plan = ["payload bit", "slip back", "slip forward", "ALIGN control bit", "chips 0", "chips 16", "position",
+            "reserved", "trailer bit", "extra word", "data control bit", "keep-alive ALIGN"]
+    for number, kind in enumerate(plan):
+        frame = upstream[2 + 3 * number]
+        tick = frame.tick
+        lane = int(rng.integers(0, LANES))
+        faults[tick] = kind
+        if kind == "payload bit":
+            channel.flip(lane, int(rng.integers(2, 50)), int(rng.integers(0, 128)), frame=tick)
+        elif kind == "slip back":
+            channel.drop(lane, int(rng.integers(1, 50)), frame=tick)
+        elif kind == "slip forward":
+            channel.repeat(lane, int(rng.integers(1, 50)), frame=tick)
+        elif kind == "ALIGN control bit":
+            channel.flip(lane, 0, 128, frame=tick)
+        elif kind in ("chips 0", "chips 16", "position", "reserved"):
+            columns[tick] = header_error_columns(frame, kind)
+        elif kind == "trailer bit":
+            channel.flip(lane, 50, 96 + int(rng.integers(0, 32)) if lane == 3 else int(rng.integers(0, 96)),
+                         frame=tick)
+        elif kind == "extra word":
+            channel.insert(lane, int(rng.integers(1, 50)), frame=tick)
+        elif kind == "data control bit":
+            channel.flip(lane, int(rng.integers(2, 50)), 128, frame=tick)
+        elif kind == "keep-alive ALIGN":
+            channel.flip(lane, 64, 128, frame=tick)
+    side.feed(upstream, config, columns)
+    send_input(bench, run, last)
+    await stop_in_readout(bench, run, last)
+
+    # stimulus: each fault costs its own frame, except those that a receiver must ride through
+    committed = {frame.tick for frame in side.expected.committed}
+    lost = sorted(tick for tick in range(run.t_start, last + 1, 64) if tick not in committed)
+    wanted = sorted(tick for tick, kind in faults.items() if kind not in ("data control bit", "keep-alive ALIGN"))
+    assert lost == wanted, f"stimulus: frames {lost} lost on the lanes, expected {wanted}"
+    bench.log.info("faults: %s", [(kind, tick) for tick, kind in sorted(faults.items())])
+    bench.log.info("expected receiver counters %s", side.expected.counters)
+
+    model = link_model(run, bench, last + 64, side)
+    missing = [frame.tick for frame in model.frames if frame.up_missing and frame.chips == 1]
+    assert missing == wanted, f"model: local-only frames {missing}, expected {wanted}"
+    soft(bench, check_stream, bench.take_packets(), model, run.t_start, last - 64)
+    await check_link_counters(bench, model)
+    soft(bench, check_irq, await bench.check_irq_line(), model)
+    check_columns(side.checker)
+    side.stop()
+
+
+@bench_test(cycles=24000)
+async def test_link_lane_dark(bench):
+    rng = bench.rng
+    position = 1
+    config = local_config(rng, ROLE_TAIL, position, 0, irq_enable=REGS.IRQ_RX_ALIGN | REGS.IRQ_UP_MISSING)
+    side = Link(bench, position, ppm=-150, bubble_rate=0.01, idle_rate=0.01).start()
+    run = await bring_up(bench, config, random_bank(rng), int(rng.integers(0, 1 << 40)))
+    last = run.t_start + 64 * 26
+    upstream = [upstream_frame(rng, tick, 0, position - 1) for tick in range(run.t_start, last + 1, 64)]
+    target = upstream[6].tick
+    dark_lane = int(rng.integers(0, LANES))
+    dark_cycles = 420
+    marks = {}
+
+    def action(cycle):
+        start = side.source.starts.get(target)
+        if start is not None and "dark" not in marks and side.source.cycle - start >= 24:
+            side.channel.darken(dark_lane, dark_cycles)
+            marks["dark"] = cycle
+
+    side.rx_action = action
+    side.feed(upstream, config)
+    send_input(bench, run, last)
+
+    # the receiver searches once a FIFO has overflowed, and aligns again after the lane returns
+    while "dark" not in marks:
+        await bench.cycles(16)
+    await bench.cycles(300)
+    dark_status = await bench.read(REGS.STATUS)
+    expected_aligned = side.expected.aligned
+    await stop_in_readout(bench, run, last)
+    after_status = await bench.read(REGS.STATUS)
+
+    committed = {frame.tick for frame in side.expected.committed}
+    lost = [tick for tick in range(run.t_start, last + 1, 64) if tick not in committed]
+    bench.log.info("lane %d dark for %d cycles: frames %s lost, overflows %s, losses %s", dark_lane, dark_cycles,
+                   lost, side.expected.overflows, len(side.expected.align_losses))
+    assert side.expected.overflows and lost and lost[-1] < last - 64 * 4, \
+        "stimulus: the dark lane should overflow the others and cost a few frames"
+
+    model = link_model(run, bench, last + 64, side)
+    soft(bench, check_stream, bench.take_packets(), model, run.t_start, last - 64)
+    assert not expected_aligned and not dark_status & REGS.STATUS_RX_ALIGNED, \
+        f"STATUS {dark_status:#x} during the dark lane, expected RX_ALIGNED clear"
+    assert after_status & REGS.STATUS_RX_ALIGNED, f"STATUS {after_status:#x} after the lane returned"
+    await check_link_counters(bench, model)
+    soft(bench, check_irq, await bench.check_irq_line(), model)
+    side.stop()
+
+
+# resets of one link domain
+
+@bench_test(cycles=20000)
+async def test_link_rx_reset(bench):
+    rng = bench.rng
+    position = 1
+    config = local_config(rng, ROLE_TAIL, position, 1, irq_enable=REGS.IRQ_UP_MISSING)
+    side = Link(bench, position, channel=False).start()
+    run = await bring_up(bench, config, random_bank(rng), int(rng.integers(0, 1 << 40)))
+    last = run.t_start + 64 * 20
+    upstream = [upstream_frame(rng, tick, 1, position - 1) for tick in range(run.t_start, last + 1, 64)]
+
+    # The reset hits column 25 of frame cut and ends when frame first is due, whose
+    # ALIGN column is on the lanes in the first cycle after the reset.
+    cut, skipped, first = upstream[8], upstream[9], upstream[10]
+    marks = {}
+    due = {}
+
+    def action(cycle):
+        start = side.source.starts.get(cut.tick)
+        if "low" not in marks and start is not None and side.source.cycle - start >= 25:
+            side.set_rx_reset(True)
+            marks["low"] = cycle
+        elif "low" in marks and "high" not in marks and due.get("first"):
+            side.set_rx_reset(False)
+            assert side.source.idle, "frame cut still on the lanes at the end of the reset"
+            side.source.send(link.pack_frame(first), tag=first.tick)
+            marks["high"] = cycle
+
+    side.rx_action = action
+    side.feed(upstream, config, skip=(skipped.tick, first.tick))
+    send_input(bench, run, last)
+
+    await bench.until_tb(send_tb(config, skipped.tick) + 20)
+    in_reset = await bench.read(REGS.STATUS)
+    await bench.until_tb(send_tb(config, first.tick))
+    due["first"] = True
+    while "high" not in marks:
+        await bench.cycles(1)
+    await bench.cycles(40)
+    after_reset = await bench.read(REGS.STATUS)
+    await stop_in_readout(bench, run, last)
+
+    assert side.source.starts[first.tick] == marks["high"], "stimulus: frame first did not start with the reset's end"
+    committed = {frame.tick for frame in side.expected.committed}
+    assert first.tick in committed and cut.tick not in committed, "stimulus: the reset did not fall as planned"
+    model = link_model(run, bench, last + 64, side)
+    missing = [frame.tick for frame in model.frames if frame.chips == 1]
+    assert missing == [cut.tick, skipped.tick], f"model: local-only frames {missing}"
+    soft(bench, check_stream, bench.take_packets(), model, run.t_start, last - 64)
+    assert in_reset & REGS.STATUS_RX_IN_RESET, f"STATUS {in_reset:#x} during the receive reset"
+    assert not after_reset & REGS.STATUS_RX_IN_RESET, f"STATUS {after_reset:#x} after the receive reset"
+    await check_link_counters(bench, model)
+    side.stop()
+
+
+@bench_test(cycles=20000)
+async def test_link_tx_reset(bench):
+    rng = bench.rng
+    config = local_config(rng, ROLE_HEAD, 0, 0, irq_enable=REGS.IRQ_TX_DROP)
+    side = Link(bench, 1).start()
+    run = await bring_up(bench, config, random_bank(rng), int(rng.integers(0, 1 << 40)))
+    last = run.t_start + 64 * 24
+    send_input(bench, run, last)
+    reset_cycles = 150
+    marks = {}
+
+    def action(cycle, entries):
+        frame = side.checker.frame
+        if "low" not in marks and frame is not None and len(frame) == 20 and side.checker.frames:
+            side.set_tx_reset(True)
+            marks["low"] = cycle
+            marks["low_tb"] = bench.tb
+        elif "low" in marks and "high" not in marks and cycle - marks["low"] == reset_cycles:
+            side.set_tx_reset(False)
+            marks["high"] = cycle
+            marks["high_tb"] = bench.tb
+        elif "high" in marks and cycle == marks["high"] + 1:
+            marks["first"] = entries
+
+    side.tx_action = action
+    await bench.until_tb(run.t_start + 64 * 6)
+    while "low" not in marks:
+        await bench.cycles(4)
+    await bench.cycles(40)
+    in_reset = await bench.read(REGS.STATUS)
+    while "first" not in marks:
+        await bench.cycles(4)
+    await bench.cycles(40)
+    after_reset = await bench.read(REGS.STATUS)
+    await stop_in_readout(bench, run, last)
+
+    # frames missing on the lanes: one run around the reset, and every frame read out
+    # after the reset ended is sent
+    model = link_model(run, bench, last + 64, side)
+    sent = [frame.tick for frame in side.checker.frames]
+    wanted = list(range(run.t_start, last, 64))
+    gone = [tick for tick in wanted if tick not in sent]
+    bench.log.info("transmit reset at TB %d to %d: frames %s not sent", marks["low_tb"], marks["high_tb"], gone)
+    check_columns(side.checker)
+    assert gone and gone == list(range(gone[0], gone[-1] + 1, 64)), f"frames not sent: {gone}"
+    late = [tick for tick in gone if tick + READOUT_LAG >= marks["high_tb"] + 8]
+    assert not late, f"frames {late} read out after the transmit reset ended were not sent"
+    during = [tick for tick in gone if marks["low_tb"] + 8 <= tick + READOUT_LAG
+              and tick + READOUT_LAG + 64 <= marks["high_tb"]]
+
+    expected = dict(zip(model.link_ticks, model.link_frames))
+    for frame in side.checker.frames:
+        if frame.tick in expected:
+            assert frame.columns == expected[frame.tick], f"frame {frame.tick} differs from the model after the reset"
+    first = marks["first"]
+    assert all(entry is not None for entry in first), \
+        f"lanes valid {[int(e is not None) for e in first]} in the first cycle after the transmit reset"
+    assert in_reset & REGS.STATUS_TX_IN_RESET, f"STATUS {in_reset:#x} during the transmit reset"
+    assert not after_reset & REGS.STATUS_TX_IN_RESET, f"STATUS {after_reset:#x} after the transmit reset"
+    drops = await bench.read(REGS.CNT_TX_DROP)
+    assert len(during) <= drops <= len(gone), \
+        f"CNT_TX_DROP {drops}: {len(during)} frames came from the aligner during the reset, {len(gone)} not sent"
+    status = await bench.read(REGS.IRQ_STATUS)
+    assert status & REGS.IRQ_TX_DROP, f"IRQ_STATUS {status:#x} without TX_DROP after dropped frames"
+    side.stop()
