@@ -57,6 +57,28 @@ def test_modules(args):
     return ",".join(names)
 
 
+TEST_DEF = re.compile(r"^async def (test_\w+)", re.M)
+
+
+def shard_filter(args):
+    """Filter for shard I of K: tests are dealt out in file order, and the last
+    shard takes every test that no other shard names, so none can be missed."""
+    index, count = (int(x) for x in args.shard.split("/"))
+    names = []
+    for path in sorted((ROOT / args.tests).glob("test_*.py")):
+        names += [f"{path.stem}.{name}" for name in TEST_DEF.findall(path.read_text())]
+    dealt = [names[i::count] for i in range(count)]
+    if index < count:
+        mine = dealt[index - 1]
+        if not mine:
+            sys.exit(f"shard {args.shard} of {args.tests} has no test")
+        return "^(" + "|".join(re.escape(n) for n in mine) + r")\b"
+    others = [n for i in range(count - 1) for n in dealt[i]]
+    if not others:
+        return ""
+    return "^(?!(" + "|".join(re.escape(n) for n in others) + r")\b)"
+
+
 def python_path(args):
     return [str(ROOT / args.tests), str(ROOT / "dv" / "model"), str(ROOT / "dv" / "lib")]
 
@@ -77,6 +99,8 @@ def run_poppy(args, build, sources, modules):
         GPI_USERS=f"{find_libpython.find_libpython()};{config.pygpi_entry_point()}",
         PYTHONPATH=os.pathsep.join(python_path(args) + sys.path),
     )
+    if args.shard:
+        env["COCOTB_TEST_FILTER"] = shard_filter(args)
     command = [
         "poppy", "sim", "-f", str(sources), *args.compile_options,
         "--top", args.toplevel,
@@ -93,10 +117,9 @@ def run_poppy(args, build, sources, modules):
     os.execvpe(command[0], command, env)
 
 
-def run_verilator(args, build, sources, modules):
+def build_verilator(args, build, sources):
     from cocotb_tools.runner import get_runner
 
-    sys.path[:0] = python_path(args)
     runner = get_runner("verilator")
     runner.build(
         hdl_toplevel=args.toplevel,
@@ -110,12 +133,28 @@ def run_verilator(args, build, sources, modules):
         timescale=("1ns", "1ps"),
         log_file=build / "build.log",
     )
+    return runner
+
+
+def run_verilator(args, build, sources, modules):
+    sys.path[:0] = python_path(args)
+    if args.build:
+        # A shard runs the model that one shared build made
+        from cocotb_tools.runner import get_runner
+
+        runner = get_runner("verilator")
+        build_dir = Path(args.build).resolve()
+    else:
+        runner = build_verilator(args, build, sources)
+        build_dir = build
+    if args.shard:
+        os.environ["COCOTB_TEST_FILTER"] = shard_filter(args)
     try:
         runner.test(
             test_module=modules,
             hdl_toplevel=args.toplevel,
             hdl_toplevel_lang="verilog",
-            build_dir=build,
+            build_dir=build_dir,
             test_dir=build,
             seed=args.seed,
             plusargs=[
@@ -146,6 +185,9 @@ def run(args):
     args.plusargs = [o for o in args.options if o.startswith("+")]
     if len(args.compile_options) + len(args.plusargs) != len(args.options):
         sys.exit(f"bench options must be -G, -D, --ports-only or plusargs: {args.options}")
+    if args.command == "build":
+        build_verilator(args, build, sources)
+        return 0
     modules = test_modules(args)
     if args.sim == "verilator":
         return run_verilator(args, build, sources, modules)
@@ -208,7 +250,9 @@ def scan_log(log_path, sim):
 
 
 def judge(run_dir, known):
-    sim, bench = run_dir.parent.name, run_dir.name
+    # A shard's folder is BENCH.I, and the known failures name the bench
+    sim, shard = run_dir.parent.name, run_dir.name
+    bench = shard.split(".")[0]
     status = (run_dir / "exit").read_text().split()
     code, seconds = int(status[0]), int(status[1])
     log = run_dir / ("sim.log" if sim == "verilator" else "run.log")
@@ -253,7 +297,7 @@ def judge(run_dir, known):
     for problem in problems:
         failed += 1
         lines.append(f"FAILED: {bench} {sim}: {problem} (see {run_dir.relative_to(ROOT)})")
-    row = f"{bench:<16}{sim:<12}{passed:>6}{failed:>8}{seconds:>8} s"
+    row = f"{shard:<16}{sim:<12}{passed:>6}{failed:>8}{seconds:>8} s"
     return passed, failed, row, lines
 
 
@@ -286,19 +330,22 @@ def report(args):
 def main():
     parser = argparse.ArgumentParser()
     commands = parser.add_subparsers(dest="command", required=True)
-    bench = commands.add_parser("run")
-    bench.add_argument("--sim", required=True, choices=sorted(SIM_ERROR))
-    bench.add_argument("--dir", required=True)
-    bench.add_argument("--toplevel", required=True)
-    bench.add_argument("--dut")
-    bench.add_argument("--tests", required=True)
-    bench.add_argument("--seed", type=int, default=1)
-    bench.add_argument("--files", nargs="*", default=[])
-    bench.add_argument("--options", type=str.split, default=[])
+    for command in ("run", "build"):
+        bench = commands.add_parser(command)
+        bench.add_argument("--sim", required=True, choices=sorted(SIM_ERROR))
+        bench.add_argument("--dir", required=True)
+        bench.add_argument("--toplevel", required=True)
+        bench.add_argument("--dut")
+        bench.add_argument("--tests", required=True)
+        bench.add_argument("--seed", type=int, default=1)
+        bench.add_argument("--files", nargs="*", default=[])
+        bench.add_argument("--options", type=str.split, default=[])
+        bench.add_argument("--shard", help="I/K: run the I-th of K parts of the tests")
+        bench.add_argument("--build", help="Verilator: run the model built in this folder")
     summary = commands.add_parser("report")
     summary.add_argument("runs", nargs="*")
     args = parser.parse_args()
-    return run(args) if args.command == "run" else report(args)
+    return report(args) if args.command == "report" else run(args)
 
 
 if __name__ == "__main__":
