@@ -59,10 +59,16 @@ $(call bench, ctrl, ngp_tb_ctrl, dv/tb/ngp_tb_ctrl.sv, dv/unit/ctrl, 600)
 ctrl.dut := ngp_ctrl
 $(call bench, chain, ngp_tb_chain, dv/tb/ngp_tb_chain.sv, dv/chain, 3600, --ports-only)
 
+# A bench with NAME.shards := K runs its tests in K parts side by side, named
+# NAME.1 to NAME.K. On Verilator the parts share one build.
+top.shards := 4
+chain.shards := 4
+
 SIMS := $(SIMULATOR) verilator
 SIM ?= $(SIMS)
 BENCH ?= $(BENCHES)
-RUNS := $(foreach s,$(SIM),$(foreach b,$(BENCH),$(BUILD)/$s/$b/exit))
+shard_names = $(if $($1.shards),$(foreach i,$(shell seq $($1.shards)),$1.$i),$1)
+RUNS := $(foreach s,$(SIM),$(foreach b,$(BENCH),$(foreach n,$(call shard_names,$b),$(BUILD)/$s/$n/exit)))
 
 .PHONY: ci lint elab test model mutants mutants-ci synth clean FORCE
 
@@ -81,18 +87,36 @@ test:
 	@$(MAKE) -f $(firstword $(MAKEFILE_LIST)) --no-print-directory -k $(PARALLEL) $(RUNS)
 	@$(PYTHON) tools/cocotb_bench.py report $(RUNS)
 
-$(BUILD)/%/exit: row = $(notdir $*)
+bench_args = --toplevel $($1.top) --dut "$($1.dut)" --tests $($1.tests) --seed $(SEED) \
+  --files $(TOP_FILES) $(MACRO_FILES) $($1.files) --options="$($1.options)"
+
+$(BUILD)/%/exit: row = $(basename $(notdir $*))
+$(BUILD)/%/exit: sim = $(firstword $(subst /, ,$*))
+$(BUILD)/%/exit: shard = $(subst .,,$(suffix $(notdir $*)))
+$(BUILD)/%/exit: shared_build = $(if $(and $(shard),$(filter verilator,$(sim))),--build $(BUILD)/$(sim)/$(row)/model)
 $(BUILD)/%/exit: FORCE
 	@mkdir -p $(@D)
 	@rm -f $@ $(@D)/results.xml $(@D)/sim.log
 	@echo "running $*"
 	@start=$$(date +%s); \
 	timeout -k 30 $($(row).seconds) \
-	  $(PYTHON) tools/cocotb_bench.py run --sim $(firstword $(subst /, ,$*)) --dir $(@D) \
-	  --toplevel $($(row).top) --dut "$($(row).dut)" --tests $($(row).tests) \
-	  --seed $(SEED) --files $(TOP_FILES) $(MACRO_FILES) $($(row).files) \
-	  --options="$($(row).options)" > $(@D)/run.log 2>&1 && code=0 || code=$$?; \
+	  $(PYTHON) tools/cocotb_bench.py run --sim $(sim) --dir $(@D) $(call bench_args,$(row)) \
+	  $(if $(shard),--shard $(shard)/$($(row).shards)) $(shared_build) \
+	  > $(@D)/run.log 2>&1 && code=0 || code=$$?; \
 	echo "$$code $$(( $$(date +%s) - start ))" > $@
+
+# Shared Verilator build of a sharded bench. A failed build leaves no model,
+# so every part fails and the report shows it.
+define shared_build_rule
+$(foreach i,$(shell seq $($1.shards)),$(BUILD)/verilator/$1.$i/exit): $(BUILD)/verilator/$1/model/done
+$(BUILD)/verilator/$1/model/done: FORCE
+	@mkdir -p $$(@D)
+	@rm -f $$@
+	@echo "building $1 for verilator"
+	@timeout -k 30 $($1.seconds) $(PYTHON) tools/cocotb_bench.py build --sim verilator \
+	  --dir $$(@D) $$(call bench_args,$1) > $$(@D)/run.log 2>&1 && touch $$@ || true
+endef
+$(foreach b,$(BENCHES),$(if $($b.shards),$(eval $(call shared_build_rule,$b))))
 
 # Murphi models, outside CI
 MODEL_DIR := dv/murphi
