@@ -388,7 +388,7 @@ async def test_link_bad_frames(bench):
                           irq_enable=REGS.IRQ_RX_CRC | REGS.IRQ_RX_ALIGN | REGS.IRQ_UP_MISSING)
     side = Link(bench, position, ppm=200, bubble_rate=0.01, idle_rate=0.01).start()
     run = await bring_up(bench, config, random_bank(rng), int(rng.integers(0, 1 << 40)))
-    last = run.t_start + 64 * 34
+    last = run.t_start + 64 * 40
     upstream = [upstream_frame(rng, tick, 0, position - 1) for tick in range(run.t_start, last + 1, 64)]
 
     # one fault every third frame, so that each hit frame has good neighbours
@@ -576,6 +576,7 @@ async def test_link_tx_reset(bench):
     side.tx_action = action
     await bench.until_tb(run.t_start + 64 * 6)
     while "low" not in marks:
+        assert bench.tb < run.t_start + 64 * 16, "no frame on the transmit lanes to reset into"
         await bench.cycles(4)
     await bench.cycles(40)
     in_reset = await bench.read(REGS.STATUS)
