@@ -247,6 +247,10 @@ async def check_link_counters(bench, model, names=LINK_COUNTERS + UP_COUNTERS):
     return values
 
 
+def expect(condition, message):
+    assert condition, message
+
+
 async def status_bit(bench, bit):
     return bool(await bench.read(REGS.STATUS) & bit)
 
@@ -264,11 +268,11 @@ async def test_link_head_frames(bench):
     await stop_in_readout(bench, run, last)
 
     model = link_model(run, bench, last + 64, side)
-    check_columns(side.checker)
-    count = check_tx_frames(side.checker, model, run.t_start, last - 64)
-    bench.log.info("%d frames on the lanes bit-exact, longest ALIGN gap %d, %d IDLE columns",
-                   count, side.checker.longest_gap, side.checker.idle_columns)
-    assert side.checker.idle_columns > 0
+    soft(bench, check_columns, side.checker)
+    soft(bench, check_tx_frames, side.checker, model, run.t_start, last - 64)
+    bench.log.info("%d frames on the lanes, longest ALIGN gap %d, %d IDLE columns",
+                   len(side.checker.frames), side.checker.longest_gap, side.checker.idle_columns)
+    soft(bench, expect, side.checker.idle_columns > 0, "no IDLE column between frames")
     assert not bench.take_packets(), "beam packets in the head role"
     await check_link_counters(bench, model, LINK_COUNTERS)
     soft(bench, check_irq, await bench.check_irq_line(), model)
@@ -300,8 +304,8 @@ async def test_link_single_ignores_lanes(bench):
 
     model = run_model(run.config, run.load, run.switches, bench.model_beats(), last + 64)
     soft(bench, check_stream, bench.take_packets(), model, run.t_start, last - 64)
-    check_columns(side.checker)
-    check_idle_only(side.checker)
+    soft(bench, check_columns, side.checker)
+    soft(bench, check_idle_only, side.checker)
     assert side.expected.counters["CNT_RX_CRC"] and side.expected.counters["CNT_RX_ALIGN"], \
         f"stimulus: the faults would not have been seen by a receiver ({side.expected.counters})"
     await check_link_counters(bench, model)
@@ -336,9 +340,9 @@ async def test_link_tail_sums(bench):
     assert len(side.expected.committed) == (last - run.t_start) // 64 + 1, "stimulus: a frame was lost on the lanes"
     assert model.counters["CNT_UP_MATCH"] == (last - run.t_start) // 64 + 1, "stimulus: a frame came too late"
     soft(bench, check_stream, bench.take_packets(), model, run.t_start, last - 64)
-    assert aligned, "STATUS.RX_ALIGNED clear while frames arrive"
-    check_columns(side.checker)
-    check_idle_only(side.checker)
+    soft(bench, expect, aligned, "STATUS.RX_ALIGNED clear while frames arrive")
+    soft(bench, check_columns, side.checker)
+    soft(bench, check_idle_only, side.checker)
     await check_link_counters(bench, model)
     soft(bench, check_irq, await bench.check_irq_line(), model)
     bench.log.info("channel: skew %s, inserted idles %s, deleted idles %s, bubbles %s", side.channel.skew,
@@ -353,9 +357,9 @@ async def test_link_middle_sums(bench):
     side, run, last, aligned = await summed_run(bench, ROLE_MIDDLE, 2, 2, 20, options, wide=True)
     model = link_model(run, bench, last + 64, side)
     assert model.counters["CNT_UP_MATCH"] == (last - run.t_start) // 64 + 1, "stimulus: a frame was lost or late"
-    check_columns(side.checker)
+    soft(bench, check_columns, side.checker)
     soft(bench, check_tx_frames, side.checker, model, run.t_start, last - 64)
-    assert aligned, "STATUS.RX_ALIGNED clear while frames arrive"
+    soft(bench, expect, aligned, "STATUS.RX_ALIGNED clear while frames arrive")
     assert not bench.take_packets(), "beam packets in the middle role"
     await check_link_counters(bench, model)
     soft(bench, check_irq, await bench.check_irq_line(), model)
@@ -439,7 +443,7 @@ async def test_link_bad_frames(bench):
     soft(bench, check_stream, bench.take_packets(), model, run.t_start, last - 64)
     await check_link_counters(bench, model)
     soft(bench, check_irq, await bench.check_irq_line(), model)
-    check_columns(side.checker)
+    soft(bench, check_columns, side.checker)
     side.stop()
 
 
@@ -485,9 +489,10 @@ async def test_link_lane_dark(bench):
 
     model = link_model(run, bench, last + 64, side)
     soft(bench, check_stream, bench.take_packets(), model, run.t_start, last - 64)
-    assert not expected_aligned and not dark_status & REGS.STATUS_RX_ALIGNED, \
-        f"STATUS {dark_status:#x} during the dark lane, expected RX_ALIGNED clear"
-    assert after_status & REGS.STATUS_RX_ALIGNED, f"STATUS {after_status:#x} after the lane returned"
+    assert not expected_aligned, "stimulus: the lane-level model is aligned while the lane is dark"
+    soft(bench, expect, not dark_status & REGS.STATUS_RX_ALIGNED,
+         f"STATUS {dark_status:#x} during the dark lane, expected RX_ALIGNED clear")
+    soft(bench, expect, after_status & REGS.STATUS_RX_ALIGNED, f"STATUS {after_status:#x} after the lane returned")
     await check_link_counters(bench, model)
     soft(bench, check_irq, await bench.check_irq_line(), model)
     side.stop()
@@ -543,8 +548,8 @@ async def test_link_rx_reset(bench):
     missing = [frame.tick for frame in model.frames if frame.chips == 1]
     assert missing == [cut.tick, skipped.tick], f"model: local-only frames {missing}"
     soft(bench, check_stream, bench.take_packets(), model, run.t_start, last - 64)
-    assert in_reset & REGS.STATUS_RX_IN_RESET, f"STATUS {in_reset:#x} during the receive reset"
-    assert not after_reset & REGS.STATUS_RX_IN_RESET, f"STATUS {after_reset:#x} after the receive reset"
+    soft(bench, expect, in_reset & REGS.STATUS_RX_IN_RESET, f"STATUS {in_reset:#x} during the receive reset")
+    soft(bench, expect, not after_reset & REGS.STATUS_RX_IN_RESET, f"STATUS {after_reset:#x} after the receive reset")
     await check_link_counters(bench, model)
     side.stop()
 
@@ -593,7 +598,7 @@ async def test_link_tx_reset(bench):
     wanted = list(range(run.t_start, last, 64))
     gone = [tick for tick in wanted if tick not in sent]
     bench.log.info("transmit reset at TB %d to %d: frames %s not sent", marks["low_tb"], marks["high_tb"], gone)
-    check_columns(side.checker)
+    soft(bench, check_columns, side.checker)
     assert gone and gone == list(range(gone[0], gone[-1] + 1, 64)), f"frames not sent: {gone}"
     late = [tick for tick in gone if tick + READOUT_LAG >= marks["high_tb"] + 8]
     assert not late, f"frames {late} read out after the transmit reset ended were not sent"
@@ -601,17 +606,17 @@ async def test_link_tx_reset(bench):
               and tick + READOUT_LAG + 64 <= marks["high_tb"]]
 
     expected = dict(zip(model.link_ticks, model.link_frames))
-    for frame in side.checker.frames:
-        if frame.tick in expected:
-            assert frame.columns == expected[frame.tick], f"frame {frame.tick} differs from the model after the reset"
+    differing = [frame.tick for frame in side.checker.frames
+                 if frame.tick in expected and frame.columns != expected[frame.tick]]
+    soft(bench, expect, not differing, f"frames {differing[:4]} differ from the model around the transmit reset")
     first = marks["first"]
-    assert all(entry is not None for entry in first), \
-        f"lanes valid {[int(e is not None) for e in first]} in the first cycle after the transmit reset"
-    assert in_reset & REGS.STATUS_TX_IN_RESET, f"STATUS {in_reset:#x} during the transmit reset"
-    assert not after_reset & REGS.STATUS_TX_IN_RESET, f"STATUS {after_reset:#x} after the transmit reset"
+    soft(bench, expect, all(entry is not None for entry in first),
+         f"lanes valid {[int(e is not None) for e in first]} in the first cycle after the transmit reset")
+    soft(bench, expect, in_reset & REGS.STATUS_TX_IN_RESET, f"STATUS {in_reset:#x} during the transmit reset")
+    soft(bench, expect, not after_reset & REGS.STATUS_TX_IN_RESET, f"STATUS {after_reset:#x} after the transmit reset")
     drops = await bench.read(REGS.CNT_TX_DROP)
-    assert len(during) <= drops <= len(gone), \
-        f"CNT_TX_DROP {drops}: {len(during)} frames came from the aligner during the reset, {len(gone)} not sent"
+    soft(bench, expect, len(during) <= drops <= len(gone),
+         f"CNT_TX_DROP {drops}: {len(during)} frames came from the aligner during the reset, {len(gone)} not sent")
     status = await bench.read(REGS.IRQ_STATUS)
-    assert status & REGS.IRQ_TX_DROP, f"IRQ_STATUS {status:#x} without TX_DROP after dropped frames"
+    soft(bench, expect, status & REGS.IRQ_TX_DROP, f"IRQ_STATUS {status:#x} without TX_DROP after dropped frames")
     side.stop()
