@@ -22,6 +22,10 @@ READOUT_LAG = model_lags()["readout_lag"]
 # lanes, the skew and the receiver.
 SEND_DELAY = 70
 
+# The model commits each frame this long before the readout of the frame whose time
+# it was sent in, in the middle of the window in which a timely frame can arrive.
+COMMIT_MARGIN = 50
+
 
 # stimulus
 
@@ -85,7 +89,7 @@ class Link:
         self.tx_log = []
         self.monitor = LaneMonitor(dut.tx_clk, dut.tx_data, dut.tx_ctrl, dut.tx_valid,
                                    reset=lambda: self.tx_reset, sinks=[self._tx_sink])
-        self.columns = {}
+        self.slots = {}
         self.feeder = None
 
     def start(self):
@@ -115,25 +119,33 @@ class Link:
             self.expected.reset()
         self.rx_reset = low
 
-    def feed(self, frames, config, columns=None, skip=()):
-        """Sends each upstream frame at its time, columns[tick] in place of the packed frame when given."""
+    def feed(self, frames, config, columns=None, skip=(), slots=None):
+        """Sends each upstream frame at its time, columns[tick] in place of the packed frame when given.
+
+        slots[n], when given, is the frame tick whose time frame n takes, so that a
+        frame can be sent in another frame's place.
+        """
         columns = columns or {}
 
         async def run():
-            for frame in frames:
-                await self.bench.until_tb(send_tb(config, frame.tick))
+            for number, frame in enumerate(frames):
+                slot = frame.tick if slots is None else slots[number]
+                await self.bench.until_tb(send_tb(config, slot))
                 if frame.tick in skip:
                     continue
                 packed = columns.get(frame.tick) or link.pack_frame(frame)
-                self.columns[frame.tick] = packed
+                self.slots[packed[0], packed[-1]] = slot
                 self.source.send(packed, tag=frame.tick)
 
         self.feeder = cocotb.start_soon(run())
         return self.feeder
 
     def prepare(self, model):
+        """Frames that the lane-level receiver completed, committed at the time of the slot they were sent in."""
         for frame in self.expected.frames:
-            model.receive(frame.columns)
+            slot = self.slots.get((frame.columns[0], frame.columns[-1]))
+            commit_tb = None if slot is None else model.readout_tb(slot) - COMMIT_MARGIN
+            model.receive(frame.columns, commit_tb)
         model.add_link_events(len(self.expected.align_losses), len(self.expected.overflows))
 
     # transmit side
@@ -361,6 +373,40 @@ async def test_link_middle_sums(bench):
     soft(bench, check_tx_frames, side.checker, model, run.t_start, last - 64)
     soft(bench, expect, aligned, "STATUS.RX_ALIGNED clear while frames arrive")
     assert not bench.take_packets(), "beam packets in the middle role"
+    await check_link_counters(bench, model)
+    soft(bench, check_irq, await bench.check_irq_line(), model)
+    side.stop()
+
+
+@bench_test(cycles=20000)
+async def test_link_upstream_mismatch(bench):
+    rng = bench.rng
+    position = 1
+    mode = 1
+    config = local_config(rng, ROLE_TAIL, position, mode, irq_enable=REGS.IRQ_UP_MISSING)
+    side = Link(bench, position, ppm=100, bubble_rate=0.01, idle_rate=0.01).start()
+    run = await bring_up(bench, config, random_bank(rng), int(rng.integers(0, 1 << 40)))
+    last = run.t_start + 64 * 22
+
+    # frames sent in the time of another: other mode, stale, far future and early
+    slots = list(range(run.t_start, last + 1, 64))
+    ticks = list(slots)
+    modes = [mode] * len(slots)
+    modes[3] = 3
+    ticks[6] = slots[6] - 128
+    ticks[9] = slots[9] + 1024
+    ticks[12] = slots[12] + 128
+    upstream = [upstream_frame(rng, tick, m, position - 1) for tick, m in zip(ticks, modes)]
+    side.feed(upstream, config, slots=slots)
+    send_input(bench, run, last)
+    await stop_in_readout(bench, run, last)
+
+    assert len(side.expected.committed) == len(slots), "stimulus: a frame was lost on the lanes"
+    model = link_model(run, bench, last + 64, side)
+    counts = {name: model.counters[name] for name in UP_COUNTERS}
+    assert counts["CNT_UP_MODE"] == 1 and counts["CNT_UP_STALE"] >= 3, f"stimulus: model counters {counts}"
+    bench.log.info("model counters %s", counts)
+    soft(bench, check_stream, bench.take_packets(), model, run.t_start, last - 64)
     await check_link_counters(bench, model)
     soft(bench, check_irq, await bench.check_irq_line(), model)
     side.stop()
