@@ -248,7 +248,8 @@ class ColumnChecker:
     Each entry fed is the monitored lanes of one link cycle. The checker expects
     whole columns (all lanes valid or none), correct ALIGN words with one sequence
     number that steps by one, ALIGN at least every 64 cycles, frames back to back
-    and only IDLE between them.
+    and only IDLE between them. The first ALIGN column is due within 64 cycles of
+    the first cycle fed, or of the first cycle after restart().
     """
 
     def __init__(self, align_interval=ALIGN_INTERVAL):
@@ -265,6 +266,7 @@ class ColumnChecker:
         self.longest_gap = 0
         self.frame = None
         self.frame_start = None
+        self.origin = 0
 
     def error(self, message):
         self.errors.append(f"link cycle {self.cycle}: {message}")
@@ -330,14 +332,16 @@ class ColumnChecker:
         self.last_align = self.cycle
 
     def _check_interval(self):
-        if self.last_align is not None and self.cycle - self.last_align == self.align_interval + 1:
-            self.error(f"no ALIGN column since link cycle {self.last_align}")
+        since = self.origin if self.last_align is None else self.last_align
+        if self.cycle - since == self.align_interval + 1:
+            self.error(f"no ALIGN column since link cycle {since}")
 
     def restart(self):
-        """Forgets the sequence and ALIGN timing, as after a transmitter reset."""
+        """Forgets the sequence and ALIGN timing, as in a transmitter reset. The next cycle counts as the first."""
         self.sequence = None
         self.last_align = None
         self.frame = None
+        self.origin = self.cycle
 
 
 # model-side transmitter

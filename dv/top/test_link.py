@@ -327,7 +327,8 @@ async def test_link_single_ignores_lanes(bench):
 
 # receive side
 
-async def summed_run(bench, role, position, mode, frames, channel_options, wide=False):
+async def summed_run(bench, role, position, mode, frames, channel_options, wide=False, faults=None):
+    """Upstream frames every frame time, faults(channel, ticks) placed before they are sent."""
     rng = bench.rng
     config = local_config(rng, role, position, mode,
                           irq_enable=REGS.IRQ_RX_CRC | REGS.IRQ_RX_ALIGN | REGS.IRQ_UP_MISSING | REGS.IRQ_TX_DROP)
@@ -335,6 +336,8 @@ async def summed_run(bench, role, position, mode, frames, channel_options, wide=
     run = await bring_up(bench, config, random_bank(rng), int(rng.integers(0, 1 << 40)))
     last = run.t_start + 64 * frames
     upstream = [upstream_frame(rng, tick, mode, position - 1, wide=wide) for tick in range(run.t_start, last + 1, 64)]
+    if faults is not None:
+        faults(side.channel, [frame.tick for frame in upstream])
     side.feed(upstream, config)
     send_input(bench, run, last)
 
@@ -366,9 +369,18 @@ async def test_link_tail_sums(bench):
 async def test_link_middle_sums(bench):
     seed_skew = [bench.random.randint(0, 32) for _ in range(LANES)]
     options = dict(skew=seed_skew, ppm=350, bubble_rate=0.02, idle_rate=0.02)
-    side, run, last, aligned = await summed_run(bench, ROLE_MIDDLE, 2, 2, 20, options, wide=True)
+    hit = {}
+
+    def faults(channel, ticks):
+        hit["crc"], hit["slip"] = ticks[7], ticks[13]
+        channel.flip(1, 33, 90, frame=hit["crc"])
+        channel.drop(3, 17, frame=hit["slip"])
+
+    side, run, last, aligned = await summed_run(bench, ROLE_MIDDLE, 2, 2, 20, options, wide=True, faults=faults)
     model = link_model(run, bench, last + 64, side)
-    assert model.counters["CNT_UP_MATCH"] == (last - run.t_start) // 64 + 1, "stimulus: a frame was lost or late"
+    local_only = [frame.tick for frame in model.frames if frame.chips == 1]
+    assert local_only == [hit["crc"], hit["slip"]], f"stimulus: local-only frames {local_only} in the model"
+    assert model.counters["CNT_UP_MATCH"] == (last - run.t_start) // 64 - 1, "stimulus: a frame was lost or late"
     soft(bench, check_columns, side.checker)
     soft(bench, check_tx_frames, side.checker, model, run.t_start, last - 64)
     soft(bench, expect, aligned, "STATUS.RX_ALIGNED clear while frames arrive")
