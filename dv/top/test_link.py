@@ -10,7 +10,7 @@ from ngp_lanes import (LANES, ColumnChecker, FrameSource, LaneChannel, LaneDrive
 from ngp_model import link
 from ngp_model.chip import ROLE_HEAD, ROLE_MIDDLE, ROLE_SINGLE, ROLE_TAIL
 from ngp_model.frame import Frame
-from test_top import SLACK, bench_test, bring_up, check_counters, check_irq, first_stamp, read_counters, soft
+from test_top import SLACK, bench_test, bring_up, check_irq, first_stamp, read_counters, soft
 
 LINK_COUNTERS = ["CNT_RX_CRC", "CNT_RX_ALIGN", "CNT_RX_LANE_OVF", "CNT_TX_DROP"]
 UP_COUNTERS = ["CNT_UP_MISSING", "CNT_UP_STALE", "CNT_UP_FULL", "CNT_UP_MODE", "CNT_UP_MATCH"]
@@ -254,8 +254,18 @@ def check_columns(checker):
 
 
 async def check_link_counters(bench, model, names=LINK_COUNTERS + UP_COUNTERS):
+    """Counters after stop_in_readout, which cuts the model's last frame.
+
+    CNT_UP_MISSING counts local-only frames sent, so the cut frame is not counted
+    there, while the other upstream counters count at the start of its readout.
+    """
     values = await read_counters(bench, names)
-    soft(bench, check_counters, values, model)
+    expected = dict(model.counters)
+    cut = model.frames[-1]
+    if cut.up_missing and cut.chips == 1:
+        expected["CNT_UP_MISSING"] -= 1
+    wrong = [f"{name}: read {values[name]}, model {expected[name]}" for name in names if values[name] != expected[name]]
+    soft(bench, expect, not wrong, "; ".join(wrong))
     return values
 
 
@@ -263,8 +273,10 @@ def expect(condition, message):
     assert condition, message
 
 
-async def status_bit(bench, bit):
-    return bool(await bench.read(REGS.STATUS) & bit)
+def check_status_running(status):
+    """STATUS while timely upstream frames arrive: aligned and no persistent stale upstream."""
+    assert status & REGS.STATUS_RX_ALIGNED, f"STATUS {status:#x}: RX_ALIGNED clear while frames arrive"
+    assert not status & REGS.STATUS_UP_STALE, f"STATUS {status:#x}: UP_STALE set with every frame on time"
 
 
 # transmit side
@@ -341,21 +353,21 @@ async def summed_run(bench, role, position, mode, frames, channel_options, wide=
     side.feed(upstream, config)
     send_input(bench, run, last)
 
-    await bench.until_tb(run.t_start + config.hold + 64 * 4)
-    aligned = await status_bit(bench, REGS.STATUS_RX_ALIGNED)
+    await bench.until_tb(run.t_start + config.hold + 64 * 12)
+    status = await bench.read(REGS.STATUS)
     await stop_in_readout(bench, run, last)
-    return side, run, last, aligned
+    return side, run, last, status
 
 
 @bench_test(cycles=20000)
 async def test_link_tail_sums(bench):
     options = dict(skew=[0, 32, 11, 25], ppm=-300, bubble_rate=0.01, idle_rate=0.01)
-    side, run, last, aligned = await summed_run(bench, ROLE_TAIL, 3, 1, 20, options)
+    side, run, last, status = await summed_run(bench, ROLE_TAIL, 3, 1, 20, options)
     model = link_model(run, bench, last + 64, side)
     assert len(side.expected.committed) == (last - run.t_start) // 64 + 1, "stimulus: a frame was lost on the lanes"
     assert model.counters["CNT_UP_MATCH"] == (last - run.t_start) // 64 + 1, "stimulus: a frame came too late"
     soft(bench, check_stream, bench.take_packets(), model, run.t_start, last - 64)
-    soft(bench, expect, aligned, "STATUS.RX_ALIGNED clear while frames arrive")
+    soft(bench, check_status_running, status)
     soft(bench, check_columns, side.checker)
     soft(bench, check_idle_only, side.checker)
     await check_link_counters(bench, model)
@@ -376,14 +388,14 @@ async def test_link_middle_sums(bench):
         channel.flip(1, 33, 90, frame=hit["crc"])
         channel.drop(3, 17, frame=hit["slip"])
 
-    side, run, last, aligned = await summed_run(bench, ROLE_MIDDLE, 2, 2, 20, options, wide=True, faults=faults)
+    side, run, last, status = await summed_run(bench, ROLE_MIDDLE, 2, 2, 20, options, wide=True, faults=faults)
     model = link_model(run, bench, last + 64, side)
     local_only = [frame.tick for frame in model.frames if frame.chips == 1]
     assert local_only == [hit["crc"], hit["slip"]], f"stimulus: local-only frames {local_only} in the model"
     assert model.counters["CNT_UP_MATCH"] == (last - run.t_start) // 64 - 1, "stimulus: a frame was lost or late"
     soft(bench, check_columns, side.checker)
     soft(bench, check_tx_frames, side.checker, model, run.t_start, last - 64)
-    soft(bench, expect, aligned, "STATUS.RX_ALIGNED clear while frames arrive")
+    soft(bench, check_status_running, status)
     assert not bench.take_packets(), "beam packets in the middle role"
     await check_link_counters(bench, model)
     soft(bench, check_irq, await bench.check_irq_line(), model)
@@ -421,6 +433,37 @@ async def test_link_upstream_mismatch(bench):
     soft(bench, check_stream, bench.take_packets(), model, run.t_start, last - 64)
     await check_link_counters(bench, model)
     soft(bench, check_irq, await bench.check_irq_line(), model)
+    side.stop()
+
+
+@bench_test(cycles=20000)
+async def test_link_late_upstream(bench):
+    """Upstream frames one hop late, as when the position is set one too low, show as stale."""
+    rng = bench.rng
+    position = 1
+    config = local_config(rng, ROLE_TAIL, position, 0, irq_enable=REGS.IRQ_UP_MISSING)
+    side = Link(bench, position, ppm=-50, bubble_rate=0.01, idle_rate=0.01).start()
+    run = await bring_up(bench, config, random_bank(rng), int(rng.integers(0, 1 << 40)))
+    last = run.t_start + 64 * 24
+
+    # Each frame arrives between two readouts, well clear of both, and none arrives
+    # after the readout of frame last.
+    late = 256 + 16
+    ticks = list(range(run.t_start, last - late - 63, 64))
+    upstream = [upstream_frame(rng, tick, 0, position - 1) for tick in ticks]
+    side.feed(upstream, config, slots=[tick + late for tick in ticks])
+    send_input(bench, run, last)
+    await bench.until_tb(run.t_start + config.hold + READOUT_LAG + 64 * 14)
+    status = await bench.read(REGS.STATUS)
+    await stop_in_readout(bench, run, last)
+
+    assert len(side.expected.committed) == len(ticks), "stimulus: a frame was lost on the lanes"
+    model = link_model(run, bench, last + 64, side)
+    assert model.counters["CNT_UP_MATCH"] == 0 and model.counters["CNT_UP_STALE"] >= 10, \
+        f"stimulus: model counters {model.counters}"
+    soft(bench, check_stream, bench.take_packets(), model, run.t_start, last - 64)
+    soft(bench, expect, status & REGS.STATUS_UP_STALE, f"STATUS {status:#x}: UP_STALE clear with every frame late")
+    await check_link_counters(bench, model)
     side.stop()
 
 
