@@ -16,10 +16,10 @@ LINK_COUNTERS = ["CNT_RX_CRC", "CNT_RX_ALIGN", "CNT_RX_LANE_OVF", "CNT_TX_DROP"]
 UP_COUNTERS = ["CNT_UP_MISSING", "CNT_UP_STALE", "CNT_UP_FULL", "CNT_UP_MODE", "CNT_UP_MATCH"]
 READOUT_LAG = model_lags()["readout_lag"]
 
-# An upstream frame leaves the chip before at about its readout plus one frame of
-# rows, as the transmitter needs the whole frame. We send it that long after the
-# upstream readout, which leaves about 180 cycles of the 256-cycle hop for the
-# lanes, the skew and the receiver.
+# A chip upstream sends a frame about one frame of rows after its readout starts,
+# because its transmitter waits for the whole frame. We send each frame that long
+# after the upstream readout, which leaves about 180 cycles of the 256-cycle hop
+# for the lanes, the skew and the receiver.
 SEND_DELAY = 70
 
 # The model commits each frame this long before the readout of the frame whose time
@@ -86,7 +86,6 @@ class Link:
         self.checker = ColumnChecker()
         self.tx_reset = False
         self.tx_action = None
-        self.tx_log = []
         self.monitor = LaneMonitor(dut.tx_clk, dut.tx_data, dut.tx_ctrl, dut.tx_valid,
                                    reset=lambda: self.tx_reset, sinks=[self._tx_sink])
         self.slots = {}
