@@ -834,11 +834,8 @@ class Bench:
         return packets
 
 
-def run_model(config, t_start_tb, switches, beats, end, epochs=(), prepare=None):
-    """ChipModel of config, enabled at t_start_tb, with switches (arm_tb, tick, bank) and the accepted beats.
-
-    prepare(model), when given, runs just before the model does, for example to add upstream frames.
-    """
+def run_model(config, t_start_tb, switches, beats, end, epochs=()):
+    """ChipModel of config, enabled at t_start_tb, with switches (arm_tb, tick, bank) and the accepted beats."""
     model = config.model()
     model.enable(t_start_tb)
     for epoch in epochs:
@@ -847,7 +844,5 @@ def run_model(config, t_start_tb, switches, beats, end, epochs=(), prepare=None)
     for arm_tb, tick, bank in switches:
         model.arm_switch(arm_tb, tick, bank)
     model.add_beats(beats)
-    if prepare is not None:
-        prepare(model)
     model.run(end)
     return model

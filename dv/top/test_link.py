@@ -163,9 +163,17 @@ class Link:
         self.tx_reset = low
 
 
-def link_model(run, bench, end, link_side, beats=None):
-    beats = bench.model_beats() if beats is None else beats
-    return run_model(run.config, run.load, run.switches, beats, end, run.epochs, link_side.prepare)
+def link_model(run, bench, end, link_side):
+    """The chip model of run with the upstream frames and link events of link_side."""
+    model = run.config.model()
+    model.enable(run.load)
+    assert not run.epochs, "link tests run without epochs"
+    for arm_tb, tick, bank in run.switches:
+        model.arm_switch(arm_tb, tick, bank)
+    model.add_beats(bench.model_beats())
+    link_side.prepare(model)
+    model.run(end)
+    return model
 
 
 async def stop_in_readout(bench, run, last):
