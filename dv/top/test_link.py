@@ -46,12 +46,17 @@ def local_config(rng, role, position, mode, **options):
                   coefs=random_coefs(rng), scales=random_scales(rng), **options)
 
 
-def send_input(bench, run, last):
-    """Full-rate input with sparse flags from just before T_START until well past frame last."""
+def send_input(bench, run, last, gaps=0):
+    """Input with sparse flags from just before T_START until well past frame last, with gaps runs missing."""
     rng = bench.rng
     n = run.config.n
     lead = int(rng.integers(0, 256)) & ~(n - 1)
     stamps = np.arange(first_stamp(bench, lead, n, run), last + 64 + SLACK + lead, n)
+    keep = np.ones(stamps.size, dtype=bool)
+    inside = np.flatnonzero((stamps > run.t_start) & (stamps < last))
+    for start in rng.choice(inside[:-40], gaps, replace=False) if gaps else ():
+        keep[start:start + int(rng.integers(1, 24))] = False
+    stamps = stamps[keep]
     bench.send(stream(rng, stamps, n, lead, random_samples(rng, stamps.size),
                       sparse_flags(rng, stamps.size, 0.002), (1, 120)))
 
@@ -307,6 +312,25 @@ async def test_link_head_frames(bench):
     assert not bench.take_packets(), "beam packets in the head role"
     await check_link_counters(bench, model, LINK_COUNTERS)
     soft(bench, check_irq, await bench.check_irq_line(), model)
+    side.stop()
+
+
+@bench_test(cycles=16000)
+async def test_link_head_frames_mode_3(bench):
+    rng = bench.rng
+    config = local_config(rng, ROLE_HEAD, 0, 3)
+    side = Link(bench, 1).start()
+    run = await bring_up(bench, config, random_bank(rng), int(rng.integers(0, 1 << 40)))
+    last = run.t_start + 64 * 20
+    send_input(bench, run, last, gaps=4)
+    await stop_in_readout(bench, run, last)
+
+    model = link_model(run, bench, last + 64, side)
+    flagged = [frame.tick for frame in model.frames if frame.in_missing]
+    assert 0 < len(flagged) < len(model.frames), f"stimulus: frames {flagged} with the input-missing flag"
+    soft(bench, check_columns, side.checker)
+    soft(bench, check_tx_frames, side.checker, model, run.t_start, last - 64)
+    await check_link_counters(bench, model, LINK_COUNTERS)
     side.stop()
 
 
