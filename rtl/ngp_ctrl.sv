@@ -1,10 +1,9 @@
-// Control: registers, timebase, schedule tags, epochs and interrupts.
+// Control: register file, interrupts, counters, table switch arm and probe.
 //
-// We keep the 64-bit timebase and issue the schedule tag SCHED_LEAD ticks
-// ahead of it, so every unit gets its tick, mode and staged-select bit from
-// one place. Staged settings live here as shadow and active copies; units pick
-// per tag, and the copies merge when the tail reports that the epoch tick has
-// passed. Register reads are registered one cycle after the address handshake.
+// The AXI4-Lite slave decodes every register here and answers refused writes
+// with SLVERR. The timebase, schedule tag, epochs and staged settings sit in
+// ngp_ctrl_time, which takes the decoded writes. Register reads are registered
+// one cycle after the address handshake.
 module ngp_ctrl
   import ngp_pkg::*;
 (
@@ -86,7 +85,6 @@ module ngp_ctrl
   localparam logic [1:0] RESP_SLVERR = 2'b10;
   localparam logic [31:0] ID_VALUE = PKT_MAGIC;
   localparam logic [31:0] VERSION_VALUE = 32'h0001_0000;
-  localparam logic [20:0] SCALE_RESET = 21'h07_0001;
   localparam logic [16:0] PWR_SAMPLES_RESET = 17'd1024;
 
   // Register addresses
@@ -144,43 +142,25 @@ module ngp_ctrl
   localparam int CNT_FRAMES = 16;
   localparam int NUM_COUNTER = 17;
 
-  // Timebase and schedule state
-  logic [TICK_W-1:0] tb_r;
-  logic tb_running_r;
-  logic tb_armed_r;
-  logic [TICK_W-1:0] tb_load_r;
-  logic [TICK_W-1:0] tb_load_lead_r;
-  logic [TICK_W-1:0] tb_epoch_limit_r;
-  logic [31:0] tb_hi_capture_r;
-  logic tb_load_now;
-
+  // Timebase, run state and staged settings
   logic enable_r;
   role_e role_r;
   logic [3:0] position_r;
+  logic [TICK_W-1:0] tb;
+  logic tb_running;
+  logic tb_armed;
+  logic [TICK_W-1:0] tb_load;
   logic running;
-  logic started_r;
-  logic [TICK_W-1:0] start_tick_r;
-  logic [TICK_W-1:0] start_before_r;
-  logic unused_inputs;
-
-  tag_t sched_r;
-  logic sched_run_nxt;
-  logic sched_restart_nxt;
-  logic sched_staged_nxt;
-
-  // Staged settings
-  logic epoch_pending_r;
-  logic [TICK_W-1:0] epoch_tick_r;
-  logic [TICK_W-1:0] epoch_before_r;
-  logic [MODE_W-1:0] mode_active_r;
-  logic [MODE_W-1:0] mode_shadow_r;
-  logic [NUM_ANT-1:0][DELAY_W-1:0] delay_active_r;
-  logic [NUM_ANT-1:0][DELAY_W-1:0] delay_shadow_r;
-  logic [NUM_COEF-1:0][COEF_W-1:0] coef_active_r;
-  logic [NUM_COEF-1:0][COEF_W-1:0] coef_shadow_r;
-  logic [2*NUM_BEAM-1:0][20:0] scale_active_r;
-  logic [2*NUM_BEAM-1:0][20:0] scale_shadow_r;
+  logic epoch_pending;
+  logic [TICK_W-1:0] epoch_tick;
+  logic epoch_arm_ok;
+  logic [MODE_W-1:0] mode_active;
+  logic [MODE_W-1:0] mode_written;
+  logic [NUM_ANT-1:0][DELAY_W-1:0] delay_written;
+  logic [NUM_COEF-1:0][COEF_W-1:0] coef_written;
+  logic [2*NUM_BEAM-1:0][20:0] scale_written;
   logic [16:0] pwr_samples_r;
+  logic [31:0] tb_hi_capture_r;
 
   // Switch, probe, interrupts, counters
   logic [TICK_W-1:0] switch_tick_r;
@@ -232,10 +212,9 @@ module ngp_ctrl
   logic write_delay;
   logic write_farrow;
   logic write_scale;
-  logic epoch_arm_ok;
   logic switch_arm_ok;
   logic ctrl_write_ok;
-  logic [TICK_W-1:0] epoch_candidate;
+  logic unused_inputs;
 
   // Handshakes: a write takes its address and data together, one at a time
   assign o_regs_awready = i_rst_n && !bvalid_r && i_regs_awvalid && i_regs_wvalid;
@@ -272,10 +251,7 @@ module ngp_ctrl
   assign write_scale = write_fire && write_addr[11:8] == ADDR_SCALE_BASE[11:8];
 
   // Write checks
-  assign staged_write_ok = !epoch_pending_r;
-  assign epoch_candidate = epoch_tick_r;
-  assign epoch_arm_ok = tb_running_r && !epoch_pending_r && epoch_candidate[8:0] == '0 &&
-      epoch_candidate >= tb_epoch_limit_r;
+  assign staged_write_ok = !epoch_pending;
   assign switch_arm_ok = !i_switch_pending && !switch_arm_r;
   assign ctrl_write_ok = !enable_r || (write_data[3:2] == role_r && write_data[11:8] == position_r);
 
@@ -328,159 +304,50 @@ module ngp_ctrl
     end
   end
 
-  // Timebase load
-  assign tb_load_now = tb_armed_r && i_sync && !write_tb_arm;
+  // Timebase, schedule and staged settings
+  ngp_ctrl_time u_time (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_sync            (i_sync),
+      .i_enable          (enable_r),
+      .i_write_addr      (write_addr[7:2]),
+      .i_write_data      (write_data),
+      .i_write_tb_load_lo(write_tb_load_lo),
+      .i_write_tb_load_hi(write_tb_load_hi),
+      .i_write_tb_arm    (write_tb_arm),
+      .i_write_epoch_lo  (write_epoch_lo),
+      .i_write_epoch_hi  (write_epoch_hi),
+      .i_write_epoch_arm (write_epoch_arm),
+      .i_write_mode      (write_mode),
+      .i_write_delay     (write_delay),
+      .i_write_farrow    (write_farrow),
+      .i_write_scale     (write_scale),
+      .o_tb              (tb),
+      .o_tb_running      (tb_running),
+      .o_tb_armed        (tb_armed),
+      .o_tb_load         (tb_load),
+      .o_running         (running),
+      .o_start_tick      (o_start_tick),
+      .o_sched           (o_sched),
+      .o_epoch_pending   (epoch_pending),
+      .o_epoch_tick      (epoch_tick),
+      .o_epoch_arm_ok    (epoch_arm_ok),
+      .o_mode_active     (mode_active),
+      .o_mode_shadow     (o_mode_shadow),
+      .o_mode_written    (mode_written),
+      .o_delay_active    (o_delay_active),
+      .o_delay_shadow    (o_delay_shadow),
+      .o_delay_written   (delay_written),
+      .o_coef_active     (o_coef_active),
+      .o_coef_shadow     (o_coef_shadow),
+      .o_coef_written    (coef_written),
+      .o_scale_active    (o_scale_active),
+      .o_scale_shadow    (o_scale_shadow),
+      .o_scale_written   (scale_written),
+      .i_epoch_passed    (i_epoch_passed)
+  );
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      tb_r <= '0;
-      tb_running_r <= 1'b0;
-      tb_armed_r <= 1'b0;
-      tb_load_r <= '0;
-    end else begin
-      if (tb_load_now) begin
-        tb_r <= tb_load_r;
-        tb_running_r <= 1'b1;
-        tb_armed_r <= 1'b0;
-      end else begin
-        if (tb_running_r) begin
-          tb_r <= tb_r + 1'b1;
-        end
-        if (write_tb_arm) begin
-          tb_armed_r <= write_data[0];
-        end
-      end
-      if (write_tb_load_lo) begin
-        tb_load_r[31:0] <= write_data;
-      end
-      if (write_tb_load_hi) begin
-        tb_load_r[63:32] <= write_data;
-      end
-    end
-  end
-
-  // Precomputed sums, kept off the write and load paths
-  always_ff @(posedge i_clk) begin
-    tb_load_lead_r   <= tb_load_r + TICK_W'(SCHED_LEAD);
-    tb_epoch_limit_r <= tb_r + TICK_W'(EPOCH_MIN_LEAD + 1);
-    epoch_before_r   <= epoch_tick_r - 1'b1;
-  end
-
-  // Start tick, taken in the first cycle in which the datapath may run
-  assign running = enable_r && tb_running_r && !tb_load_now;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      started_r <= 1'b0;
-      start_tick_r <= '0;
-      start_before_r <= '0;
-    end else if (!running) begin
-      started_r <= 1'b0;
-    end else if (!started_r) begin
-      started_r <= 1'b1;
-      start_tick_r <= {tb_r[TICK_W-1:9] + (TICK_W - 9)'(START_BOUNDARIES), 9'd0};
-      start_before_r <= {tb_r[TICK_W-1:9] + (TICK_W - 9)'(START_BOUNDARIES - 1), 9'h1FF};
-    end
-  end
-
-  // Schedule tag, SCHED_LEAD ticks ahead of the timebase. epoch_before_r
-  // trails the epoch register by a cycle, which is safe because an arm is
-  // always a later write than the epoch tick it uses.
-  assign sched_run_nxt = running && started_r && sched_r.tick >= start_before_r;
-  assign sched_restart_nxt = (running && started_r && sched_r.tick == start_before_r) ||
-      (epoch_pending_r && sched_r.tick == epoch_before_r);
-  assign sched_staged_nxt = epoch_pending_r && sched_r.tick >= epoch_before_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      sched_r <= '0;
-    end else if (tb_load_now) begin
-      sched_r.valid <= 1'b1;
-      sched_r.run <= 1'b0;
-      sched_r.restart <= 1'b0;
-      sched_r.staged <= 1'b0;
-      sched_r.mode <= mode_active_r;
-      sched_r.tick <= tb_load_lead_r;
-    end else if (tb_running_r) begin
-      sched_r.valid <= 1'b1;
-      sched_r.run <= sched_run_nxt;
-      sched_r.restart <= sched_restart_nxt;
-      sched_r.staged <= sched_staged_nxt;
-      sched_r.mode <= sched_staged_nxt ? mode_shadow_r : mode_active_r;
-      sched_r.tick <= sched_r.tick + 1'b1;
-    end
-  end
-
-  // Epoch arm and merge of the staged settings
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      epoch_pending_r <= 1'b0;
-      epoch_tick_r <= '0;
-    end else begin
-      if (write_epoch_arm && write_data[0] && epoch_arm_ok) begin
-        epoch_pending_r <= 1'b1;
-      end else if (i_epoch_passed) begin
-        epoch_pending_r <= 1'b0;
-      end
-      if (write_epoch_lo && staged_write_ok) begin
-        epoch_tick_r[31:0] <= write_data;
-      end
-      if (write_epoch_hi && staged_write_ok) begin
-        epoch_tick_r[63:32] <= write_data;
-      end
-    end
-  end
-
-  // Shadow writes also set the active copy while the timebase is stopped
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      mode_active_r  <= '0;
-      mode_shadow_r  <= '0;
-      delay_active_r <= '0;
-      delay_shadow_r <= '0;
-      for (int i = 0; i < NUM_COEF; i++) begin
-        coef_active_r[i] <= farrow_reset(i);
-        coef_shadow_r[i] <= farrow_reset(i);
-      end
-      for (int i = 0; i < 2 * NUM_BEAM; i++) begin
-        scale_active_r[i] <= SCALE_RESET;
-        scale_shadow_r[i] <= SCALE_RESET;
-      end
-    end else if (epoch_pending_r) begin
-      if (i_epoch_passed) begin
-        mode_active_r  <= mode_shadow_r;
-        delay_active_r <= delay_shadow_r;
-        coef_active_r  <= coef_shadow_r;
-        scale_active_r <= scale_shadow_r;
-      end
-    end else begin
-      if (write_mode) begin
-        mode_shadow_r <= write_data[MODE_W-1:0];
-        if (!tb_running_r) begin
-          mode_active_r <= write_data[MODE_W-1:0];
-        end
-      end
-      if (write_delay) begin
-        delay_shadow_r[write_addr[5:2]] <= write_data[DELAY_W-1:0];
-        if (!tb_running_r) begin
-          delay_active_r[write_addr[5:2]] <= write_data[DELAY_W-1:0];
-        end
-      end
-      if (write_farrow) begin
-        coef_shadow_r[write_addr[6:2]] <= write_data[COEF_W-1:0];
-        if (!tb_running_r) begin
-          coef_active_r[write_addr[6:2]] <= write_data[COEF_W-1:0];
-        end
-      end
-      if (write_scale) begin
-        scale_shadow_r[write_addr[7:2]] <= write_data[20:0];
-        if (!tb_running_r) begin
-          scale_active_r[write_addr[7:2]] <= write_data[20:0];
-        end
-      end
-    end
-  end
-
+  // Power integration length
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       pwr_samples_r <= PWR_SAMPLES_RESET;
@@ -498,7 +365,7 @@ module ngp_ctrl
     end else begin
       switch_arm_r <= write_switch_arm && write_data[0] && switch_arm_ok;
       if (write_switch_arm && write_data[0] && switch_arm_ok) begin
-        switch_arm_tb_r <= tb_r;
+        switch_arm_tb_r <= tb;
       end
       if (write_switch_lo) begin
         switch_tick_r[31:0] <= write_data;
@@ -621,23 +488,23 @@ module ngp_ctrl
         i_table_valid,
         i_active_bank,
         i_switch_pending,
-        epoch_pending_r,
-        tb_armed_r,
+        epoch_pending,
+        tb_armed,
         running,
-        tb_running_r
+        tb_running
       };
       ADDR_IRQ_STATUS: read_data = 32'(irq_status_r);
       ADDR_IRQ_ENABLE: read_data = 32'(irq_enable_r);
-      ADDR_TB_LOAD_LO: read_data = tb_load_r[31:0];
-      ADDR_TB_LOAD_HI: read_data = tb_load_r[63:32];
-      ADDR_TB_ARM: read_data = {31'd0, tb_armed_r};
-      ADDR_TB_LO: read_data = tb_r[31:0];
+      ADDR_TB_LOAD_LO: read_data = tb_load[31:0];
+      ADDR_TB_LOAD_HI: read_data = tb_load[63:32];
+      ADDR_TB_ARM: read_data = {31'd0, tb_armed};
+      ADDR_TB_LO: read_data = tb[31:0];
       ADDR_TB_HI: read_data = tb_hi_capture_r;
-      ADDR_EPOCH_LO: read_data = epoch_tick_r[31:0];
-      ADDR_EPOCH_HI: read_data = epoch_tick_r[63:32];
+      ADDR_EPOCH_LO: read_data = epoch_tick[31:0];
+      ADDR_EPOCH_HI: read_data = epoch_tick[63:32];
       ADDR_EPOCH_ARM: read_data = '0;
-      ADDR_MODE: read_data = 32'(mode_shadow_r);
-      ADDR_MODE_ACTIVE: read_data = 32'(mode_active_r);
+      ADDR_MODE: read_data = 32'(mode_written);
+      ADDR_MODE_ACTIVE: read_data = 32'(mode_active);
       ADDR_PWR_SAMPLES: read_data = 32'(pwr_samples_r);
       ADDR_SWITCH_LO: read_data = switch_tick_r[31:0];
       ADDR_SWITCH_HI: read_data = switch_tick_r[63:32];
@@ -670,9 +537,9 @@ module ngp_ctrl
       end
       12'b0010_0???_??00: read_data = i_power[read_addr[6:2]];
       12'b0010_10??_??00: read_data = i_flagcnt[read_addr[5:2]];
-      12'b0011_00??_??00: read_data = 32'(delay_shadow_r[read_addr[5:2]]);
-      12'b0100_0???_??00: read_data = 32'(signed'(coef_shadow_r[read_addr[6:2]]));
-      12'b0101_????_??00: read_data = 32'(scale_shadow_r[read_addr[7:2]]);
+      12'b0011_00??_??00: read_data = 32'(delay_written[read_addr[5:2]]);
+      12'b0100_0???_??00: read_data = 32'(signed'(coef_written[read_addr[6:2]]));
+      12'b0101_????_??00: read_data = 32'(scale_written[read_addr[7:2]]);
       12'b0110_????_??00: read_data = i_sat_cnt[read_addr[7:2]];
       default: read_error = 1'b1;
     endcase
@@ -692,7 +559,7 @@ module ngp_ctrl
       rresp_r  <= read_error ? RESP_SLVERR : RESP_OKAY;
       rdata_r  <= read_error ? '0 : read_data;
       if (read_addr == ADDR_TB_LO && !read_error) begin
-        tb_hi_capture_r <= tb_r[63:32];
+        tb_hi_capture_r <= tb[63:32];
       end
     end else if (i_regs_rready) begin
       rvalid_r <= 1'b0;
@@ -707,26 +574,14 @@ module ngp_ctrl
                           i_regs_araddr[1:0]};
 
   // Outputs
-  assign o_tb = tb_r;
-  assign o_tb_running = tb_running_r;
+  assign o_tb = tb;
+  assign o_tb_running = tb_running;
   assign o_running = running;
-  assign o_start_tick = start_tick_r;
-  assign o_sched = sched_r;
   assign o_role = role_r;
   assign o_position = position_r;
-  assign o_epoch_pending = epoch_pending_r;
-  assign o_epoch_tick = epoch_tick_r;
-  assign o_mode_active = mode_active_r;
-  assign o_delay_active = delay_active_r;
-  assign o_coef_active = coef_active_r;
-  assign o_scale_active = scale_active_r;
-
-  // Rows tagged staged can still be in flight when the epoch clears, and the
-  // shadows may be rewritten at once, so they see the merged active copy then
-  assign o_mode_shadow = epoch_pending_r ? mode_shadow_r : mode_active_r;
-  assign o_delay_shadow = epoch_pending_r ? delay_shadow_r : delay_active_r;
-  assign o_coef_shadow = epoch_pending_r ? coef_shadow_r : coef_active_r;
-  assign o_scale_shadow = epoch_pending_r ? scale_shadow_r : scale_active_r;
+  assign o_epoch_pending = epoch_pending;
+  assign o_epoch_tick = epoch_tick;
+  assign o_mode_active = mode_active;
   assign o_pwr_samples = pwr_samples_r;
   assign o_switch_arm = switch_arm_r;
   assign o_switch_tick = switch_tick_r;
@@ -753,29 +608,6 @@ module ngp_ctrl
       o_regs_rvalid && !i_regs_rready |=> o_regs_rvalid);
   a_no_ready_in_reset :
   assert property (@(posedge i_clk) !i_rst_n |-> !o_regs_awready && !o_regs_arready);
-  a_tick_advances :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_sched.valid && !tb_load_now && $past(
-      o_sched.valid
-  ) |-> o_sched.tick == $past(
-      o_sched.tick
-  ) + 1'b1);
-  a_staged_only_pending :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(o_sched.staged) |-> epoch_pending_r);
-  a_no_shadow_change_pending :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) epoch_pending_r && $past(
-      epoch_pending_r
-  ) |-> $stable(
-      mode_shadow_r
-  ) && $stable(
-      coef_shadow_r
-  ) && $stable(
-      scale_shadow_r
-  ) && $stable(
-      delay_shadow_r
-  ));
-  a_run_after_start :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_sched.run |-> o_sched.tick >= start_tick_r);
 `endif
 
 endmodule
