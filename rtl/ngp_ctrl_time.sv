@@ -284,9 +284,12 @@ module ngp_ctrl_time
 
   // Assertions
 `ifndef SYNTHESIS
+  // A load, also one while running, sets the tick of the next cycle
   a_tick_advances :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_sched.valid && !tb_load_now && $past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_sched.valid && $past(
       o_sched.valid
+  ) && !$past(
+      tb_load_now
   ) |-> o_sched.tick == $past(
       o_sched.tick
   ) + 1'b1);
