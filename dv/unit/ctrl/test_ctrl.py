@@ -1,0 +1,777 @@
+"""Unit tests of the control unit against the register map of the specification."""
+
+import cocotb
+
+from ctrl_env import (COUNTERS, EPOCH_ALIGN, EPOCH_MIN_LEAD, EVENTS, IRQ_NAMES, MASK32, OKAY, REGS, SCHED_LEAD,
+                      SLVERR, START_BOUNDARIES, STATUS_INPUTS, ctrl_test, field_of, irq_bit, signed)
+from ngp_model import farrow
+
+ANTENNAS = 16
+COEFS = 32
+SCALES = 64
+DELAY_W = 8
+COEF_W = 18
+SCALE_W = 21
+WEIGHT_W = 18
+
+
+def register_table():
+    """Access, reset value and field mask of every register, by address."""
+    regs = REGS
+    table = {}
+
+    def add(address, access, reset=0, mask=MASK32):
+        table[address] = (access, reset, mask)
+
+    add(regs.ID, "RO", regs.ID_VALUE)
+    add(regs.VERSION, "RO", regs.VERSION_VALUE)
+    add(regs.CTRL, "RW", 0, regs.CTRL_ENABLE | regs.CTRL_ROLE_MASK | regs.CTRL_POSITION_MASK)
+    add(regs.STATUS, "RO")
+    add(regs.IRQ_STATUS, "W1C")
+    add(regs.IRQ_ENABLE, "RW", 0, regs.IRQ_ALL)
+    for name in ("TB_LOAD_LO", "TB_LOAD_HI", "EPOCH_LO", "EPOCH_HI", "SWITCH_LO", "SWITCH_HI",
+                 "PROBE_TICK_LO", "PROBE_TICK_HI"):
+        add(getattr(regs, name), "RW")
+    add(regs.TB_ARM, "ARM")
+    for name in ("TB_LO", "TB_HI", "MODE_ACTIVE", "PROBE_STATE", "PROBE_MU", "PROBE_WX_I", "PROBE_WX_Q",
+                 "PROBE_WY_I", "PROBE_WY_Q"):
+        add(getattr(regs, name), "RO")
+    for name in ("EPOCH_ARM", "SWITCH_ARM", "PROBE_ARM"):
+        add(getattr(regs, name), "WO")
+    add(regs.MODE, "RW", 0, 0x3)
+    add(regs.PWR_SAMPLES, "RW", regs.PWR_SAMPLES_RESET, 0x1FFFF)
+    add(regs.PROBE_SEL, "RW", 0, regs.PROBE_SEL_ANTENNA_MASK | regs.PROBE_SEL_SLOT_MASK)
+    for name in COUNTERS:
+        add(getattr(regs, name), "RO")
+    for p in range(regs.NUM_AP):
+        add(regs.POWER(p), "RO")
+    for a in range(regs.NUM_ANT):
+        add(regs.FLAGCNT(a), "RO")
+        add(regs.COARSE_DELAY(a), "RW", 0, 0xFF)
+    for i, value in enumerate(v for row in farrow.RESET_COEFS for v in row):
+        add(regs.FARROW(i), "FARROW", value & MASK32)
+    for i in range(regs.NUM_SCALE):
+        add(regs.TAIL_SCALE(i), "RW", regs.TAIL_SCALE_RESET, regs.TAIL_SCALE_MULT_MASK | regs.TAIL_SCALE_SHIFT_MASK)
+        add(regs.SAT_CNT(i), "RO")
+    return table
+
+
+def farrow_read(value):
+    return signed(value & ((1 << COEF_W) - 1), COEF_W) & MASK32
+
+
+def reset_coefs():
+    return [v & ((1 << COEF_W) - 1) for row in farrow.RESET_COEFS for v in row]
+
+
+def t_start(tb):
+    return EPOCH_ALIGN * (tb // EPOCH_ALIGN + START_BOUNDARIES)
+
+
+def align_up(value):
+    return -(-value // EPOCH_ALIGN) * EPOCH_ALIGN
+
+
+def port(bench, name):
+    return int(getattr(bench.dut, name).value)
+
+
+def staged_ports(bench, copy):
+    """Mode, delays, coefficients and scales on the active or shadow ports."""
+    return (port(bench, f"mode_{copy}"),
+            [field_of(port(bench, f"delay_{copy}"), a, DELAY_W) for a in range(ANTENNAS)],
+            [field_of(port(bench, f"coef_{copy}"), i, COEF_W) for i in range(COEFS)],
+            [field_of(port(bench, f"scale_{copy}"), i, SCALE_W) for i in range(SCALES)])
+
+
+def random_staged(rng):
+    return (rng.randrange(4), [rng.randrange(256) for _ in range(ANTENNAS)],
+            [rng.randrange(1 << COEF_W) for _ in range(COEFS)],
+            [rng.randrange(1 << SCALE_W) for _ in range(SCALES)])
+
+
+async def write_staged(bench, staged, resp=OKAY):
+    regs = REGS
+    mode, delays, coefs, scales = staged
+    await bench.write(regs.MODE, mode, resp)
+    for a, value in enumerate(delays):
+        await bench.write(regs.COARSE_DELAY(a), value, resp)
+    for i, value in enumerate(coefs):
+        await bench.write(regs.FARROW(i), value, resp)
+    for i, value in enumerate(scales):
+        await bench.write(regs.TAIL_SCALE(i), value, resp)
+
+
+async def read_staged(bench):
+    regs = REGS
+    mode = await bench.read(regs.MODE)
+    delays = [await bench.read(regs.COARSE_DELAY(a)) for a in range(ANTENNAS)]
+    coefs = [await bench.read(regs.FARROW(i)) for i in range(COEFS)]
+    scales = [await bench.read(regs.TAIL_SCALE(i)) for i in range(SCALES)]
+    return mode, delays, coefs, scales
+
+
+def staged_reads(staged):
+    """What the staged registers read back after staged was written."""
+    mode, delays, coefs, scales = staged
+    return mode, delays, [farrow_read(c) for c in coefs], scales
+
+
+def compare_staged(what, got, want):
+    names = ("mode", "coarse delay", "Farrow coefficient", "tail scale")
+    for name, value, expected in zip(names, got, want):
+        if isinstance(value, list):
+            wrong = [i for i, (v, e) in enumerate(zip(value, expected)) if v != e]
+            assert not wrong, f"{what}: {name} {wrong[0]} is {value[wrong[0]]:#x}, expected {expected[wrong[0]]:#x} " \
+                              f"({len(wrong)} differ)"
+        else:
+            assert value == expected, f"{what}: {name} is {value}, expected {expected}"
+
+
+async def check_reset_values(bench, table, skip=()):
+    for address in sorted(table):
+        if address in skip:
+            continue
+        access, reset, _ = table[address]
+        await bench.expect(address, 0 if access == "WO" else reset, f"{REGS.name_of(address)} after reset")
+
+
+async def wait_epoch_free(bench):
+    """Ends any pending epoch from the tail side."""
+    if port(bench, "epoch_pending"):
+        bench.pulse(bench.cycle + 2, epoch_passed=1)
+        await bench.cycles(4)
+
+
+# register map
+
+@ctrl_test(cycles=60000)
+async def test_register_map(bench):
+    regs = REGS
+    rng = bench.random
+    table = register_table()
+    await check_reset_values(bench, table)
+
+    # unmapped addresses, also above the 4 KB map, where the mapped offsets must not alias
+    unmapped = [a for a in range(0, 0x800, 4) if a not in table]
+    unmapped += [rng.randrange(0x800, 0x10000, 4) for _ in range(16)]
+    aliases = [0x1000 | regs.CTRL, 0x8000 | regs.IRQ_ENABLE, 0x1000 | regs.TB_LOAD_LO, 0xF000 | regs.MODE,
+               0x2000 | regs.COARSE_DELAY(3), 0x4000 | regs.FARROW(7), 0x1000 | regs.TAIL_SCALE(9),
+               0x1000 | regs.PWR_SAMPLES, 0x1000 | regs.PROBE_SEL]
+    for address in unmapped + aliases:
+        await bench.read(address, resp=SLVERR)
+    for address in rng.sample(unmapped, 24) + aliases:
+        await bench.write(address, rng.randrange(1 << 32) | 1, resp=SLVERR)
+    await check_reset_values(bench, table)
+
+    # read-only registers refuse writes and keep their value
+    for address, (access, reset, _) in sorted(table.items()):
+        if access == "RO":
+            await bench.write(address, rng.randrange(1 << 32), resp=SLVERR)
+            await bench.expect(address, reset, f"{regs.name_of(address)} after a refused write")
+
+    # read-write registers keep their fields and read zero in reserved bits
+    last = {}
+    for address, (access, _, mask) in sorted(table.items()):
+        values = (MASK32, 0, rng.randrange(1 << 32), rng.randrange(1 << 32))
+        if address == regs.PWR_SAMPLES:
+            values = (65536, 1, MASK32, rng.randrange(2, 65536))
+        for value in values:
+            if access == "RW":
+                if address == regs.CTRL:
+                    value &= ~regs.CTRL_ENABLE
+                await bench.write(address, value)
+                last[address] = value & mask
+                await bench.expect(address, value & mask)
+            elif access == "FARROW":
+                await bench.write(address, value)
+                last[address] = farrow_read(value)
+                await bench.expect(address, farrow_read(value))
+        if address == regs.MODE:
+            await bench.expect(regs.MODE_ACTIVE, last[address], "MODE_ACTIVE with the timebase stopped")
+    for address, (access, _, _) in table.items():
+        if access == "WO":
+            await bench.expect(address, 0)
+
+    # every value again, after all the other writes
+    for address, value in sorted(last.items()):
+        await bench.expect(address, value, f"{regs.name_of(address)} after writes to other registers")
+    assert port(bench, "pwr_samples") == last[regs.PWR_SAMPLES]
+    assert port(bench, "role") == (last[regs.CTRL] & regs.CTRL_ROLE_MASK) >> regs.CTRL_ROLE_SHIFT
+    assert port(bench, "position") == (last[regs.CTRL] & regs.CTRL_POSITION_MASK) >> regs.CTRL_POSITION_SHIFT
+
+    # POWER, FLAGCNT and SAT_CNT are held by the units and read through here
+    power = [rng.randrange(1 << 32) for _ in range(regs.NUM_AP)]
+    flagcnt = [rng.randrange(1 << 32) for _ in range(regs.NUM_ANT)]
+    sat_cnt = [rng.randrange(1 << 32) for _ in range(regs.NUM_SCALE)]
+    bench.dut.power.value = sum(v << (32 * i) for i, v in enumerate(power))
+    bench.dut.flagcnt.value = sum(v << (32 * i) for i, v in enumerate(flagcnt))
+    bench.dut.sat_cnt.value = sum(v << (32 * i) for i, v in enumerate(sat_cnt))
+    await bench.cycles(2)
+    for name, values in (("POWER", power), ("FLAGCNT", flagcnt), ("SAT_CNT", sat_cnt)):
+        for i, value in enumerate(values):
+            await bench.expect(getattr(regs, name)(i), value)
+
+    # STATUS shows each unit's status input on its own bit
+    for name, bit in STATUS_INPUTS.items():
+        getattr(bench.dut, name).value = 1
+        await bench.cycles(2)
+        await bench.expect(regs.STATUS, getattr(regs, f"STATUS_{bit}"), f"STATUS with only {name} high")
+        getattr(bench.dut, name).value = 0
+    await bench.cycles(2)
+    await bench.expect(regs.STATUS, 0)
+
+
+@ctrl_test(cycles=20000)
+async def test_ctrl_role_position(bench):
+    regs = REGS
+    shift_role, shift_position = regs.CTRL_ROLE_SHIFT, regs.CTRL_POSITION_SHIFT
+    value = regs.ROLE_MIDDLE << shift_role | 6 << shift_position
+    await bench.write(regs.CTRL, value)
+    await bench.write(regs.CTRL, value | regs.CTRL_ENABLE)
+    await bench.expect(regs.CTRL, value | regs.CTRL_ENABLE)
+
+    # role and position change only while ENABLE is 0
+    for refused in (regs.ROLE_TAIL << shift_role | 6 << shift_position | regs.CTRL_ENABLE,
+                    regs.ROLE_MIDDLE << shift_role | 7 << shift_position | regs.CTRL_ENABLE,
+                    regs.ROLE_HEAD << shift_role | 6 << shift_position,
+                    regs.ROLE_MIDDLE << shift_role | 2 << shift_position):
+        await bench.write(regs.CTRL, refused, resp=SLVERR)
+        await bench.expect(regs.CTRL, value | regs.CTRL_ENABLE, "CTRL after a refused role or position change")
+        assert port(bench, "role") == regs.ROLE_MIDDLE and port(bench, "position") == 6
+
+    # clearing ENABLE and keeping the rest is accepted
+    await bench.write(regs.CTRL, value)
+    await bench.expect(regs.CTRL, value)
+    await bench.write(regs.CTRL, regs.ROLE_TAIL << shift_role | 15 << shift_position)
+    assert port(bench, "role") == regs.ROLE_TAIL and port(bench, "position") == 15
+    await bench.write(regs.CTRL, regs.ROLE_SINGLE << shift_role)
+    assert port(bench, "role") == regs.ROLE_SINGLE and port(bench, "position") == 0
+
+
+# interrupts
+
+@ctrl_test(cycles=40000)
+async def test_interrupts(bench):
+    regs = REGS
+    rng = bench.random
+    await bench.write(regs.IRQ_ENABLE, 0)
+
+    # each event class on its own bit, or on none
+    for event in EVENTS:
+        bench.pulse(bench.cycle + 2, **{f"ev_{event.port}": rng.randint(1, event.most)})
+        await bench.cycles(4)
+        expected = irq_bit(event.irq) if event.irq else 0
+        await bench.expect(regs.IRQ_STATUS, expected, f"IRQ_STATUS after one {event.port} event")
+        await bench.write(regs.IRQ_STATUS, regs.IRQ_ALL)
+        await bench.expect(regs.IRQ_STATUS, 0)
+    bench.pulse(bench.cycle + 2, switch_late=1)
+    await bench.cycles(4)
+    await bench.expect(regs.IRQ_STATUS, irq_bit("SWITCH_LATE"), "IRQ_STATUS after a late switch")
+    assert port(bench, "irq") == 0, "o_irq high with IRQ_ENABLE zero"
+
+    # W1C: zeros and other bits leave a bit set, a one clears it
+    bench.pulse(bench.cycle + 2, ev_in_late=1, ev_tx_drop=1)
+    await bench.cycles(4)
+    both = irq_bit("IN_LATE") | irq_bit("TX_DROP") | irq_bit("SWITCH_LATE")
+    await bench.expect(regs.IRQ_STATUS, both)
+    await bench.write(regs.IRQ_STATUS, 0)
+    await bench.expect(regs.IRQ_STATUS, both, "IRQ_STATUS after writing 0")
+    await bench.write(regs.IRQ_STATUS, regs.IRQ_ALL & ~both)
+    await bench.expect(regs.IRQ_STATUS, both, "IRQ_STATUS after writing 1 to the clear bits")
+    await bench.write(regs.IRQ_STATUS, irq_bit("TX_DROP"))
+    await bench.expect(regs.IRQ_STATUS, both & ~irq_bit("TX_DROP"), "IRQ_STATUS after clearing TX_DROP")
+    await bench.write(regs.IRQ_STATUS, regs.IRQ_ALL)
+
+    # a new event in the cycle of the clear keeps its bit, and the other cleared bits clear
+    for name in IRQ_NAMES:
+        bench.pulse(bench.cycle + 2, ev_rx_crc=1, switch_late=1)
+        await bench.cycles(4)
+        event = next((e for e in EVENTS if e.irq == name), None)
+        raise_now = {"switch_late": 1} if event is None else {f"ev_{event.port}": 1}
+        bench.on_write = lambda address, data, values=raise_now: values if address == regs.IRQ_STATUS else None
+        access = await bench.write(regs.IRQ_STATUS, regs.IRQ_ALL)
+        bench.on_write = None
+        value = await bench.read(regs.IRQ_STATUS)
+        assert value == irq_bit(name), \
+            f"{name} raised in the cycle of a W1C write to every bit (cycle {access.cycle}): IRQ_STATUS {value:#x}, " \
+            f"expected {irq_bit(name):#x}"
+        await bench.write(regs.IRQ_STATUS, regs.IRQ_ALL)
+
+    # o_irq is the OR of the enabled status bits
+    for name in IRQ_NAMES:
+        others = regs.IRQ_ALL & ~irq_bit(name)
+        await bench.write(regs.IRQ_ENABLE, others)
+        event = next((e for e in EVENTS if e.irq == name), None)
+        bench.pulse(bench.cycle + 2, **({"switch_late": 1} if event is None else {f"ev_{event.port}": 1}))
+        await bench.cycles(5)
+        assert port(bench, "irq") == 0, f"o_irq high with only {name} set and not enabled"
+        await bench.write(regs.IRQ_ENABLE, irq_bit(name))
+        await bench.cycles(3)
+        assert port(bench, "irq") == 1, f"o_irq low with {name} set and enabled"
+        await bench.write(regs.IRQ_STATUS, irq_bit(name))
+        await bench.cycles(3)
+        assert port(bench, "irq") == 0, f"o_irq high after {name} was cleared"
+
+    # random traffic, enables and clears, checked in every cycle by the bench
+    bench.traffic = 0.01
+    for _ in range(150):
+        choice = rng.random()
+        if choice < 0.3:
+            await bench.write(regs.IRQ_ENABLE, rng.randrange(1 << 32))
+        elif choice < 0.6:
+            await bench.write(regs.IRQ_STATUS, rng.randrange(1 << 32))
+        else:
+            await bench.read(regs.IRQ_STATUS)
+        await bench.cycles(rng.randint(0, 12))
+    bench.traffic = 0
+    await bench.cycles(10)
+
+
+# counters
+
+@ctrl_test(cycles=60000)
+async def test_counters(bench):
+    regs = REGS
+    rng = bench.random
+    await bench.write(regs.CTRL, regs.CTRL_ENABLE)
+    await bench.start_timebase(rng.randrange(1 << 48))
+
+    # bursts of one event class in consecutive cycles, at the largest count too
+    for event in EVENTS:
+        before = {name: await bench.read(getattr(regs, name)) for name in COUNTERS}
+        counts = [rng.randint(1, event.most) for _ in range(rng.randint(2, 6))] + [event.most]
+        start = bench.cycle + 2
+        for offset, count in enumerate(counts):
+            bench.pulse(start + offset, **{f"ev_{event.port}": count})
+        await bench.cycles(len(counts) + 4)
+        after = {name: await bench.read(getattr(regs, name)) for name in COUNTERS}
+        expected = dict(before, **{event.counter: before[event.counter] + sum(counts)})
+        wrong = [f"{name} {after[name]} (expected {expected[name]})" for name in COUNTERS
+                 if after[name] != expected[name]]
+        assert not wrong, f"after {len(counts)} {event.port} events in consecutive cycles: {', '.join(wrong)}"
+        for value in (rng.randrange(1 << 32), 0):
+            await bench.write(getattr(regs, event.counter), value, resp=SLVERR)
+        await bench.expect(getattr(regs, event.counter), expected[event.counter], f"{event.counter} after writes")
+
+    # a read in the cycle of an event returns the count before the event
+    for event in EVENTS:
+        address = getattr(regs, event.counter)
+        before = await bench.read(address)
+        bench.on_read = lambda read_address, address=address, event=event: \
+            {f"ev_{event.port}": event.most} if read_address == address else None
+        value = await bench.read(address)
+        bench.on_read = None
+        assert value == before, f"{event.counter} read {value} in the cycle of an event, expected {before}"
+        await bench.cycles(2)
+        await bench.expect(address, before + event.most, f"{event.counter} after the event")
+
+    # random traffic with bursts, every read checked against the events before its cycle
+    bench.traffic = 0.05
+    for _ in range(400):
+        await bench.read(getattr(regs, rng.choice(COUNTERS)))
+        await bench.cycles(rng.randint(0, 3))
+    bench.traffic = 0
+    await bench.cycles(10)
+    for name in COUNTERS:
+        await bench.read(getattr(regs, name))
+
+
+# timebase, start tick and schedule tag
+
+@ctrl_test(cycles=60000)
+async def test_timebase(bench):
+    regs = REGS
+    rng = bench.random
+
+    # load value registers and a sync without an arm
+    load = (rng.randrange(1, 1 << 20) << 32) + (1 << 32) - 3000 - rng.randrange(512)
+    await bench.write64(regs.TB_LOAD_LO, regs.TB_LOAD_HI, load)
+    await bench.expect(regs.TB_LOAD_LO, load & MASK32)
+    await bench.expect(regs.TB_LOAD_HI, load >> 32)
+    bench.pulse(bench.cycle + 2, sync=1)
+    await bench.cycles(5)
+    await bench.expect(regs.STATUS, 0, "STATUS after a sync without an arm")
+    assert port(bench, "tb_running") == 0
+
+    # arm and disarm
+    await bench.write(regs.TB_ARM, regs.ARM)
+    await bench.expect(regs.TB_ARM, 1)
+    await bench.expect(regs.STATUS, regs.STATUS_TB_ARMED)
+    await bench.write(regs.TB_ARM, 0)
+    await bench.expect(regs.TB_ARM, 0)
+    bench.pulse(bench.cycle + 2, sync=1)
+    await bench.cycles(5)
+    await bench.expect(regs.STATUS, 0, "STATUS after a sync with the load disarmed")
+
+    # a sync in the cycle of a TB_ARM write is ignored, the write holds from the next cycle
+    bench.on_write = lambda address, data: {"sync": 1} if address == regs.TB_ARM else None
+    for value, armed in ((regs.ARM, True), (regs.ARM, True), (0, False), (regs.ARM, True)):
+        await bench.write(regs.TB_ARM, value)
+        await bench.cycles(4)
+        await bench.expect(regs.STATUS, regs.STATUS_TB_ARMED if armed else 0,
+                           f"STATUS after TB_ARM {value} and sync in the same cycle")
+        assert port(bench, "tb_running") == 0, f"timebase loaded by a sync in the cycle of TB_ARM {value}"
+    bench.on_write = None
+
+    # load by sync, the timebase reads the load value in the next cycle
+    sync_cycle = bench.cycle + 2
+    bench.pulse(sync_cycle, sync=1)
+    await bench.cycles(9)
+    for offset in range(5):
+        sample = bench.trace[sync_cycle + 1 + offset]
+        assert sample["tb_running"] == 1 and sample["tb"] == load + offset, \
+            f"TB {sample['tb']:#x} {offset + 1} cycles after the sync, expected {load + offset:#x}"
+    assert bench.trace[sync_cycle]["tb_running"] == 0
+    await bench.expect(regs.STATUS, regs.STATUS_TB_RUNNING, "STATUS after the load")
+    await bench.expect(regs.TB_ARM, 0, "TB_ARM after the load")
+
+    # TB_HI holds the upper half captured by the last TB_LO read
+    await bench.expect(regs.TB_HI, 0, "TB_HI before any TB_LO read")
+    for _ in range(2):
+        low = await bench.read_access(regs.TB_LO)
+        high = await bench.read_access(regs.TB_HI)
+        value = high.data << 32 | low.data
+        assert low.tb <= value <= high.tb, \
+            f"TB read as {value:#x} between TB {low.tb:#x} and {high.tb:#x}"
+        await bench.read(0x1000 | regs.TB_LO, resp=SLVERR)
+        await bench.expect(regs.TB_HI, high.data, "TB_HI after a refused read above the map")
+        await bench.until(lambda s: s["tb"] >= ((load >> 32) + 1) << 32, 4000, "carry into TB_HI")
+    low = await bench.read_access(regs.TB_LO)
+    high = await bench.read_access(regs.TB_HI)
+    await bench.cycles(rng.randint(0, 20))
+    await bench.expect(regs.TB_HI, high.data, "TB_HI read twice")
+
+    # sched tag leads the timebase by SCHED_LEAD, and a tick with every cycle
+    for cycle in range(sync_cycle + 1, bench.cycle):
+        sample = bench.trace[cycle]
+        assert sample["sched_valid"] == 1 and sample["sched_tick"] == sample["tb"] + SCHED_LEAD, \
+            f"cycle {cycle}: tag tick {sample['sched_tick']:#x} valid {sample['sched_valid']} at TB {sample['tb']:#x}"
+        assert sample["sched_run"] == 0 and sample["running"] == 0
+
+    # enable: the start tick follows from TB in the first running cycle
+    access = await bench.write(regs.CTRL, regs.CTRL_ENABLE)
+    await bench.cycles(3)
+    first = next(c for c in range(access.cycle, bench.cycle) if bench.trace[c]["running"])
+    start = t_start(bench.trace[first]["tb"])
+    assert port(bench, "start_tick") == start, \
+        f"start tick {port(bench, 'start_tick'):#x} after enable at TB {bench.trace[first]['tb']:#x}, expected {start:#x}"
+    await bench.expect(regs.STATUS, regs.STATUS_TB_RUNNING | regs.STATUS_RUNNING)
+    await bench.until(lambda s: s["sched_tick"] >= start + 40, 3000, "tag of the start tick")
+    check_schedule(bench, first + 2, bench.cycle, start)
+
+    # clearing ENABLE stops at once
+    access = await bench.write(regs.CTRL, 0)
+    await bench.cycles(4)
+    assert bench.trace[access.cycle + 1]["running"] == 0, "RUNNING still high after ENABLE was cleared"
+    assert all(bench.trace[c]["sched_run"] == 0 for c in range(access.cycle + 2, bench.cycle))
+    await bench.expect(regs.STATUS, regs.STATUS_TB_RUNNING)
+
+    # a load while running restarts from the new value
+    await bench.write(regs.CTRL, regs.CTRL_ENABLE)
+    reload = rng.randrange(1 << 63)
+    first_load = await bench.start_timebase(reload)
+    assert bench.trace[first_load]["tb"] == reload, f"TB {bench.trace[first_load]['tb']:#x} after a reload"
+    assert bench.trace[first_load - 1]["running"] == 0, "RUNNING high in the cycle of a reload"
+    first = next(c for c in range(first_load, bench.cycle) if bench.trace[c]["running"])
+    start = t_start(bench.trace[first]["tb"])
+    assert port(bench, "start_tick") == start, f"start tick {port(bench, 'start_tick'):#x} after a reload"
+    await bench.until(lambda s: s["sched_tick"] >= start + 40, 3000, "tag of the new start tick")
+    check_schedule(bench, first + 2, bench.cycle, start)
+
+
+def check_schedule(bench, first, last, start, epoch=None):
+    """Tags from first to last: run from the start tick, restart at it and at the epoch, staged from the epoch."""
+    for cycle in range(first, last):
+        sample = bench.trace[cycle]
+        tick = sample["sched_tick"]
+        assert sample["sched_valid"] and tick == sample["tb"] + SCHED_LEAD, f"cycle {cycle}: tag tick {tick:#x}"
+        assert sample["sched_run"] == (tick >= start), \
+            f"tag of tick {tick:#x}: run {sample['sched_run']} with start tick {start:#x}"
+        restart = tick == start or (epoch is not None and tick == epoch)
+        assert sample["sched_restart"] == restart, f"tag of tick {tick:#x}: restart {sample['sched_restart']}"
+        if epoch is not None:
+            assert sample["sched_staged"] == (tick >= epoch), \
+                f"tag of tick {tick:#x}: staged {sample['sched_staged']} with epoch {epoch:#x}"
+
+
+# epochs and staged settings
+
+@ctrl_test(cycles=80000)
+async def test_epochs(bench):
+    regs = REGS
+    rng = bench.random
+
+    # with the timebase stopped a shadow write also sets the active value
+    before = random_staged(rng)
+    await write_staged(bench, before)
+    compare_staged("active ports with the timebase stopped", staged_ports(bench, "active"), before)
+    await bench.expect(regs.MODE_ACTIVE, before[0])
+    compare_staged("staged registers", await read_staged(bench), staged_reads(before))
+
+    # no arm without a running timebase
+    await bench.write64(regs.EPOCH_LO, regs.EPOCH_HI, 1 << 20)
+    await bench.write(regs.EPOCH_ARM, regs.ARM, resp=SLVERR)
+    assert not await bench.read(regs.STATUS) & regs.STATUS_EPOCH_PENDING
+
+    load = rng.randrange(1 << 40)
+    await bench.start_timebase(load)
+
+    # arms refused for an unaligned, near or past epoch tick
+    for epoch in (align_up(bench.tb + 4 * EPOCH_MIN_LEAD) + rng.randrange(1, EPOCH_ALIGN),
+                  align_up(bench.tb + 100), align_up(bench.tb) - EPOCH_ALIGN, 0):
+        await bench.write64(regs.EPOCH_LO, regs.EPOCH_HI, epoch)
+        await bench.write(regs.EPOCH_ARM, regs.ARM, resp=SLVERR)
+        assert port(bench, "epoch_pending") == 0, f"epoch {epoch:#x} pending after a refused arm"
+
+    # arms near the smallest lead, judged by TB in the cycle of the write
+    seen = set()
+    for attempt in range(12):
+        epoch = align_up(bench.tb + EPOCH_MIN_LEAD + 300)
+        await bench.write64(regs.EPOCH_LO, regs.EPOCH_HI, epoch)
+        target = epoch - EPOCH_MIN_LEAD + (attempt % 7) - 4
+        await bench.until(lambda s: s["tb"] >= target, 1000, "arm time")
+        got, access = await bench.write_resp(regs.EPOCH_ARM, regs.ARM)
+        allowed = epoch >= access.tb + EPOCH_MIN_LEAD
+        assert got == (OKAY if allowed else SLVERR), \
+            f"EPOCH_ARM for {epoch:#x} at TB {access.tb:#x} (lead {epoch - access.tb}) answered {got}"
+        seen.add(allowed)
+        await bench.cycles(2)
+        assert port(bench, "epoch_pending") == allowed
+        await wait_epoch_free(bench)
+    assert seen == {True, False}, "the arms near the smallest lead were all judged alike"
+
+    # shadow writes while running leave the active values
+    after = ((before[0] + 1 + rng.randrange(3)) % 4,) + tuple(
+        [b ^ (1 + rng.randrange(mask)) for b in values]
+        for values, mask in zip(before[1:], ((1 << DELAY_W) - 1, (1 << COEF_W) - 1, (1 << SCALE_W) - 1)))
+    await write_staged(bench, after)
+    compare_staged("staged registers after writes while running", await read_staged(bench), staged_reads(after))
+    compare_staged("active ports after writes while running", staged_ports(bench, "active"), before)
+    await bench.expect(regs.MODE_ACTIVE, before[0], "MODE_ACTIVE after a shadow write while running")
+
+    # arm, then every staged write refused while pending
+    epoch = align_up(bench.tb + EPOCH_MIN_LEAD + rng.randrange(1, 3000))
+    await bench.write64(regs.EPOCH_LO, regs.EPOCH_HI, epoch)
+    await bench.write(regs.EPOCH_ARM, regs.ARM)
+    await bench.expect(regs.STATUS, regs.STATUS_TB_RUNNING | regs.STATUS_EPOCH_PENDING)
+    assert port(bench, "epoch_tick") == epoch
+    await write_staged(bench, random_staged(rng), resp=SLVERR)
+    await bench.write(regs.EPOCH_LO, rng.randrange(1 << 32), resp=SLVERR)
+    await bench.write(regs.EPOCH_HI, rng.randrange(1 << 32), resp=SLVERR)
+    await bench.write(regs.EPOCH_ARM, regs.ARM, resp=SLVERR)
+    compare_staged("staged registers after refused writes", await read_staged(bench), staged_reads(after))
+    await bench.expect(regs.EPOCH_LO, epoch & MASK32)
+    await bench.expect(regs.EPOCH_HI, epoch >> 32)
+    assert port(bench, "epoch_tick") == epoch and port(bench, "epoch_pending") == 1
+
+    # while pending the units see the shadow values for staged rows and the active ones for the rest
+    compare_staged("shadow ports while pending", staged_ports(bench, "shadow"), after)
+    compare_staged("active ports while pending", staged_ports(bench, "active"), before)
+    mark = bench.cycle
+    await bench.until(lambda s: s["sched_tick"] >= epoch + 40, 6000, "tag of the epoch tick")
+    compare_staged("shadow ports while pending", staged_ports(bench, "shadow"), after)
+    for cycle in range(mark, bench.cycle):
+        sample = bench.trace[cycle]
+        tick = sample["sched_tick"]
+        assert sample["sched_staged"] == (tick >= epoch), f"tag of tick {tick:#x}: staged {sample['sched_staged']}"
+        assert sample["sched_restart"] == (tick == epoch), f"tag of tick {tick:#x}: restart {sample['sched_restart']}"
+        mode = after[0] if tick >= epoch else before[0]
+        assert sample["sched_mode"] == mode, f"tag of tick {tick:#x}: mode {sample['sched_mode']}, expected {mode}"
+
+    # the tail reports the epoch passed, and every active value takes its shadow
+    await bench.until(lambda s: s["tb"] >= epoch + 300, 2000, "epoch tick")
+    bench.pulse(bench.cycle + 2, epoch_passed=1)
+    await bench.cycles(4)
+    assert port(bench, "epoch_pending") == 0
+    compare_staged("active ports after the epoch", staged_ports(bench, "active"), after)
+    compare_staged("shadow ports after the epoch", staged_ports(bench, "shadow"), after)
+    await bench.expect(regs.MODE_ACTIVE, after[0])
+    await bench.expect(regs.STATUS, regs.STATUS_TB_RUNNING)
+    assert all(bench.trace[c]["sched_staged"] == 0 for c in range(bench.cycle - 2, bench.cycle))
+    assert bench.trace[bench.cycle - 1]["sched_mode"] == after[0]
+
+    # staged writes are taken again
+    third = random_staged(rng)
+    await write_staged(bench, third)
+    compare_staged("staged registers after the epoch", await read_staged(bench), staged_reads(third))
+    compare_staged("active ports after the epoch", staged_ports(bench, "active"), after)
+
+
+# table switch arm
+
+@ctrl_test(cycles=20000)
+async def test_switch_arm(bench):
+    regs = REGS
+    rng = bench.random
+    await bench.start_timebase(rng.randrange(1 << 50))
+    tick = rng.randrange(1 << 64)
+    await bench.write64(regs.SWITCH_LO, regs.SWITCH_HI, tick)
+    assert port(bench, "switch_tick") == tick
+    await bench.expect(regs.SWITCH_ARM, 0)
+
+    # refused while a switch is pending
+    bench.dut.switch_pending.value = 1
+    await bench.cycles(2)
+    await bench.expect(regs.STATUS, regs.STATUS_TB_RUNNING | regs.STATUS_SWITCH_PENDING)
+    access = await bench.write(regs.SWITCH_ARM, regs.ARM, resp=SLVERR)
+    await bench.cycles(4)
+    assert not any(bench.trace[c]["switch_arm"] for c in range(access.cycle, bench.cycle)), \
+        "switch armed while one was pending"
+    bench.dut.switch_pending.value = 0
+    await bench.cycles(2)
+
+    # writing 0 does not arm, writing 1 arms once
+    access = await bench.write(regs.SWITCH_ARM, 0)
+    await bench.cycles(4)
+    assert not any(bench.trace[c]["switch_arm"] for c in range(access.cycle, bench.cycle))
+    for _ in range(3):
+        access = await bench.write(regs.SWITCH_ARM, regs.ARM)
+        await bench.cycles(4)
+        arms = [c for c in range(access.cycle, bench.cycle) if bench.trace[c]["switch_arm"]]
+        assert len(arms) == 1, f"switch arm high in {len(arms)} cycles after one SWITCH_ARM"
+        assert port(bench, "switch_arm_tb") == access.tb, \
+            f"arm TB {port(bench, 'switch_arm_tb'):#x}, the write was taken at TB {access.tb:#x}"
+        assert port(bench, "switch_tick") == tick
+        await bench.cycles(rng.randint(1, 30))
+    await bench.expect(regs.SWITCH_ARM, 0)
+
+
+# delay probe
+
+async def read_probe(bench):
+    regs = REGS
+    return [await bench.read(a) for a in (regs.PROBE_STATE, regs.PROBE_MU, regs.PROBE_WX_I, regs.PROBE_WX_Q,
+                                          regs.PROBE_WY_I, regs.PROBE_WY_Q)]
+
+
+def random_capture(rng):
+    return {"probe_ctx": rng.randrange(8), "probe_table_valid": rng.randrange(2), "probe_clamped": rng.randrange(2),
+            "probe_offset": rng.randrange(256), "probe_mu": rng.randrange(1 << 16),
+            "probe_wx_re": rng.randrange(1 << WEIGHT_W), "probe_wx_im": rng.randrange(1 << WEIGHT_W),
+            "probe_wy_re": rng.randrange(1 << WEIGHT_W), "probe_wy_im": rng.randrange(1 << WEIGHT_W)}
+
+
+def probe_reads(capture, armed, done):
+    regs = REGS
+    state = capture["probe_offset"] | capture["probe_ctx"] << regs.PROBE_STATE_CTX_SHIFT
+    state |= regs.PROBE_STATE_VALID if capture["probe_table_valid"] else 0
+    state |= regs.PROBE_STATE_CLAMPED if capture["probe_clamped"] else 0
+    state |= regs.PROBE_STATE_ARMED if armed else 0
+    state |= regs.PROBE_STATE_DONE if done else 0
+    return [state, capture["probe_mu"]] + [signed(capture[name], WEIGHT_W) & MASK32
+                                           for name in ("probe_wx_re", "probe_wx_im", "probe_wy_re", "probe_wy_im")]
+
+
+@ctrl_test(cycles=20000)
+async def test_probe(bench):
+    regs = REGS
+    rng = bench.random
+
+    # request fields
+    antenna, slot, tick = rng.randrange(16), rng.randrange(4), rng.randrange(1 << 64)
+    await bench.write(regs.PROBE_SEL, antenna << regs.PROBE_SEL_ANTENNA_SHIFT | slot << regs.PROBE_SEL_SLOT_SHIFT)
+    await bench.write64(regs.PROBE_TICK_LO, regs.PROBE_TICK_HI, tick)
+    assert (port(bench, "probe_antenna"), port(bench, "probe_slot"), port(bench, "probe_tick")) == \
+        (antenna, slot, tick), "probe request fields"
+    assert port(bench, "probe_armed") == 0
+
+    # a capture while not armed changes nothing
+    empty = {name: 0 for name in random_capture(rng)}
+    bench.pulse(bench.cycle + 2, probe_done=1, **random_capture(rng))
+    await bench.cycles(4)
+    assert await read_probe(bench) == probe_reads(empty, False, False), "probe registers changed while not armed"
+
+    # arm, capture, read
+    await bench.write(regs.PROBE_ARM, regs.ARM)
+    assert port(bench, "probe_armed") == 1
+    assert await read_probe(bench) == probe_reads(empty, True, False), "PROBE_STATE after PROBE_ARM"
+    capture = random_capture(rng)
+    bench.pulse(bench.cycle + 2, probe_done=1, **capture)
+    await bench.cycles(4)
+    assert port(bench, "probe_armed") == 0
+    assert await read_probe(bench) == probe_reads(capture, False, True), "probe registers after a capture"
+    bench.pulse(bench.cycle + 2, probe_done=1, **random_capture(rng))
+    await bench.cycles(4)
+    assert await read_probe(bench) == probe_reads(capture, False, True), "probe registers after a second capture"
+
+    # PROBE_ARM clears done and keeps the captured fields, a write of 0 does not arm
+    await bench.write(regs.PROBE_ARM, 0)
+    assert port(bench, "probe_armed") == 0
+    await bench.write(regs.PROBE_ARM, regs.ARM)
+    assert await read_probe(bench) == probe_reads(capture, True, False), "probe registers after a new arm"
+    assert (port(bench, "probe_antenna"), port(bench, "probe_slot"), port(bench, "probe_tick")) == \
+        (antenna, slot, tick)
+
+    # PROBE_ARM in the cycle of a capture: the capture completes, then the probe is armed again
+    capture = random_capture(rng)
+    bench.on_write = lambda address, data: dict(probe_done=1, **capture) if address == regs.PROBE_ARM else None
+    await bench.write(regs.PROBE_ARM, regs.ARM)
+    bench.on_write = None
+    values = await read_probe(bench)
+    expected = probe_reads(capture, True, False)
+    assert port(bench, "probe_armed") == 1 and values[0] & regs.PROBE_STATE_ARMED, "probe not armed again"
+    assert values[1:] == expected[1:] and values[0] & 0x3FFFFFFF == expected[0] & 0x3FFFFFFF, \
+        "probe registers after a capture in the cycle of PROBE_ARM"
+
+
+# core reset
+
+@ctrl_test(cycles=40000)
+async def test_core_reset_mid_traffic(bench):
+    regs = REGS
+    rng = bench.random
+    table = register_table()
+
+    # a running unit with events, a pending epoch, an armed probe and set registers
+    await bench.write(regs.CTRL, regs.ROLE_TAIL << regs.CTRL_ROLE_SHIFT | 3 << regs.CTRL_POSITION_SHIFT)
+    await write_staged(bench, random_staged(rng))
+    await bench.write(regs.CTRL, regs.ROLE_TAIL << regs.CTRL_ROLE_SHIFT | 3 << regs.CTRL_POSITION_SHIFT |
+                      regs.CTRL_ENABLE)
+    await bench.write(regs.IRQ_ENABLE, regs.IRQ_ALL)
+    await bench.write(regs.PWR_SAMPLES, 77)
+    await bench.write64(regs.SWITCH_LO, regs.SWITCH_HI, rng.randrange(1 << 64))
+    await bench.write(regs.PROBE_SEL, 0x3F)
+    await bench.write(regs.PROBE_ARM, regs.ARM)
+    await bench.start_timebase(rng.randrange(1 << 60))
+    epoch = align_up(bench.tb + EPOCH_MIN_LEAD + 100)
+    await bench.write64(regs.EPOCH_LO, regs.EPOCH_HI, epoch)
+    await bench.write(regs.EPOCH_ARM, regs.ARM)
+    bench.traffic = 0.1
+    for _ in range(40):
+        await bench.read(getattr(regs, rng.choice(COUNTERS)))
+        await bench.read(regs.IRQ_STATUS)
+    assert port(bench, "irq") == 1 and port(bench, "epoch_pending") == 1 and port(bench, "running") == 1
+
+    # reset with the events going on, a write presented in reset and a read from its last cycle
+    tasks = {}
+
+    def write():
+        tasks["write"] = cocotb.start_soon(bench.write(regs.IRQ_ENABLE, irq_bit("RX_CRC") | irq_bit("IN_LATE")))
+
+    def read():
+        tasks["read"] = cocotb.start_soon(bench.read_access(regs.ID))
+
+    await bench.reset(rng.randint(4, 10), {3: write, 1: read})
+    read = await tasks["read"]
+    write = await tasks["write"]
+    release = max(bench.reset_cycles) + 1
+    assert read.cycle == release and read.data == regs.ID_VALUE, \
+        f"ID read taken in cycle {read.cycle}, reset ended before cycle {release}, read {read.data:#x}"
+    assert write.cycle == release, f"write taken in cycle {write.cycle}, reset ended before cycle {release}"
+    await bench.expect(regs.IRQ_ENABLE, irq_bit("RX_CRC") | irq_bit("IN_LATE"))
+
+    # counters and interrupts from the events after the reset only, the rest at reset values
+    for name in COUNTERS:
+        await bench.read(getattr(regs, name))
+    await bench.read(regs.IRQ_STATUS)
+    bench.traffic = 0
+    await bench.cycles(8)
+    await check_reset_values(bench, table, skip=[getattr(regs, name) for name in COUNTERS] +
+                             [regs.IRQ_STATUS, regs.IRQ_ENABLE])
+    for name in ("tb_running", "running", "epoch_pending", "sched_valid", "probe_armed", "role", "position",
+                 "switch_arm", "switch_tick", "mode_active"):
+        assert port(bench, name) == 0, f"{name} is {port(bench, name):#x} after the reset"
+    assert port(bench, "pwr_samples") == regs.PWR_SAMPLES_RESET
+    compare_staged("active ports after the reset", staged_ports(bench, "active"),
+                   (0, [0] * ANTENNAS, reset_coefs(), [regs.TAIL_SCALE_RESET] * SCALES))
