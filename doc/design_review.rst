@@ -133,8 +133,9 @@ Second review
      - medium
      - An epoch stays pending until the row tagged with it has left the tail
        scaling stage. Shadow writes and arms are refused meanwhile.
-     - Top-level ``test_epoch_shadow_refused``. The assertion
-       ``a_no_shadow_change_pending`` in ``ngp_ctrl``.
+     - Top-level ``test_epoch_shadow_refused`` and unit ``ctrl``
+       ``test_epochs``. The assertion ``a_no_shadow_change_pending`` in
+       ``ngp_ctrl_time``.
    * - R5
      - New-mode input written at ``(s / N) mod 512`` overwrote old-mode samples
        not yet read, for epochs that are not multiples of 4,096 ticks.

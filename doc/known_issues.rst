@@ -44,14 +44,6 @@ Targets
 Tests and checks
 ================
 
-* The mutants of the control unit (7 of the 30 rows) are run by
-  ``make mutants UNITS=ctrl`` but not in CI, although the top-level tests
-  that catch them now pass. Each needs its own Verilator build of the whole
-  chip, about 12 minutes and several gigabytes each when four run at once,
-  which does not fit the CI machine's memory at one job per core. A smaller
-  bench for the control unit would let them join. Row 19 survives and carries
-  a waiver with its reason (it cannot change any output). The other six
-  were killed.
 * The whole-chip reference model does not model clearing ``ENABLE``, a
   timebase load while running, link lane timing, transmitter drops or the
   time at which a packet is dropped. Tests that touch these check what the
