@@ -1,0 +1,208 @@
+// One receive lane: decode, drop IDLE words and queue the rest in a lane FIFO.
+//
+// Words are decoded as they arrive, so the FIFO holds each word with its ALIGN
+// flag. The FIFO keeps its words in a 1R1W RAM and refills a three-word head
+// queue in flops ahead of the pops, so the search sees registered heads and
+// can pop one word every cycle. A word that arrives while the FIFO holds
+// RX_LANE_DEPTH words after this cycle's pop is an overflow, and the receiver
+// then flushes every lane, this word included.
+module ngp_link_rx_lane
+  import ngp_pkg::*;
+#(
+    parameter int LANE = 0
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_enable,
+
+    // Lane words
+    input logic                   i_valid,
+    input logic                   i_ctrl,
+    input logic [LANE_WORD_W-1:0] i_data,
+
+    // Head for the search
+    output logic                   o_head_valid,
+    output logic                   o_head_align,
+    output logic [            7:0] o_head_seq,
+    output logic [LANE_WORD_W-1:0] o_head_data,
+    input  logic                   i_pop,
+
+    output logic o_overflow,
+    input  logic i_flush
+);
+
+  localparam int QUEUE_DEPTH = 3;
+  localparam int ADDR_W = $clog2(RX_LANE_DEPTH);
+  localparam int OCCUPANCY_W = $clog2(RX_LANE_DEPTH + 1);
+  localparam int QUEUE_COUNT_W = $clog2(QUEUE_DEPTH + 1);
+  localparam int ENTRY_W = LANE_WORD_W + 1;
+  localparam logic [7:0] LANE_INDEX = 8'(LANE);
+
+  typedef struct packed {
+    logic align;
+    logic [LANE_WORD_W-1:0] data;
+  } entry_t;
+
+  typedef logic [ADDR_W-1:0] addr_t;
+
+  // Input and decode
+  logic                       in_valid_r;
+  logic                       in_ctrl_r;
+  logic   [  LANE_WORD_W-1:0] in_data_r;
+  logic                       control_clear;
+  logic                       is_idle;
+  logic                       is_align;
+  logic                       write_r;
+  entry_t                     write_entry_r;
+
+  // Lane FIFO
+  logic                       full;
+  logic                       overflow;
+  logic                       push;
+  logic   [  OCCUPANCY_W-1:0] count_r;
+  addr_t                      write_addr_r;
+  addr_t                      read_addr_r;
+  logic   [  OCCUPANCY_W-1:0] ram_count_r;
+  logic                       ram_read;
+  logic                       landing_r;
+  entry_t                     ram_rdata;
+  entry_t [  QUEUE_DEPTH-1:0] queue_r;
+  logic   [QUEUE_COUNT_W-1:0] queue_count_r;
+  logic   [QUEUE_COUNT_W-1:0] queue_kept;
+  logic                       pop;
+
+  // Input register
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      in_valid_r <= 1'b0;
+    end else begin
+      in_valid_r <= i_valid && i_enable;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    in_ctrl_r <= i_ctrl;
+    in_data_r <= i_data;
+  end
+
+  // Control words. An ALIGN word must carry this lane's index and the
+  // inverted sequence number, and any other control word is data.
+  assign control_clear = in_data_r[LANE_WORD_W-1:32] == '0;
+  assign is_idle = in_ctrl_r && control_clear && in_data_r[31:0] == 32'(LINK_IDLE_CODE);
+  assign is_align = in_ctrl_r && control_clear && in_data_r[7:0] == LINK_ALIGN_CODE &&
+      in_data_r[15:8] == LANE_INDEX && in_data_r[31:24] == ~in_data_r[23:16];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      write_r <= 1'b0;
+    end else begin
+      write_r <= in_valid_r && !is_idle && i_enable;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    write_entry_r.align <= is_align;
+    write_entry_r.data  <= in_data_r;
+  end
+
+  // Occupancy counts every word from the RAM to the head queue
+  assign full = count_r == OCCUPANCY_W'(RX_LANE_DEPTH);
+  assign overflow = write_r && full && !pop;
+  assign push = write_r && (!full || pop);
+  assign pop = i_pop && o_head_valid;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush || !i_enable) begin
+      count_r <= '0;
+      write_addr_r <= '0;
+      read_addr_r <= '0;
+      ram_count_r <= '0;
+      landing_r <= 1'b0;
+    end else begin
+      count_r <= count_r + OCCUPANCY_W'(push) - OCCUPANCY_W'(pop);
+      ram_count_r <= ram_count_r + OCCUPANCY_W'(push) - OCCUPANCY_W'(ram_read);
+      landing_r <= ram_read;
+      if (push) begin
+        write_addr_r <= write_addr_r + 1'b1;
+      end
+      if (ram_read) begin
+        read_addr_r <= read_addr_r + 1'b1;
+      end
+    end
+  end
+
+  // Refill from registered counts only, which keeps the pop out of the RAM
+  // read path. The queue has room for the word in flight and two more.
+  assign ram_read = ram_count_r != '0 && 32'(queue_count_r) + 32'(landing_r) < QUEUE_DEPTH;
+
+  ngp_ram_1r1w #(
+      .DEPTH(RX_LANE_DEPTH),
+      .WIDTH(ENTRY_W)
+  ) u_words (
+      .i_clk  (i_clk),
+      .i_we   (push && i_rst_n),
+      .i_waddr(write_addr_r),
+      .i_wdata(write_entry_r),
+      .i_re   (ram_read && i_rst_n),
+      .i_raddr(read_addr_r),
+      .o_rdata(ram_rdata)
+  );
+
+  // Head queue, the head always in entry 0
+  assign queue_kept = queue_count_r - QUEUE_COUNT_W'(pop);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush || !i_enable) begin
+      queue_count_r <= '0;
+    end else begin
+      queue_count_r <= queue_kept + QUEUE_COUNT_W'(landing_r);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int entry = 0; entry < QUEUE_DEPTH; entry++) begin
+      if (landing_r && QUEUE_COUNT_W'(entry) == queue_kept) begin
+        queue_r[entry] <= ram_rdata;
+      end else if (pop && entry < QUEUE_DEPTH - 1) begin
+        queue_r[entry] <= queue_r[entry+1];
+      end
+    end
+  end
+
+  assign o_head_valid = queue_count_r != '0;
+  assign o_head_align = queue_r[0].align;
+  assign o_head_seq   = queue_r[0].data[23:16];
+  assign o_head_data  = queue_r[0].data;
+  assign o_overflow   = overflow;
+
+  // Assertions
+`ifndef SYNTHESIS
+  a_count_sum :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      32'(count_r) == 32'(ram_count_r) + 32'(landing_r) + 32'(queue_count_r));
+
+  a_count_bounded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(count_r) <= RX_LANE_DEPTH);
+
+  a_queue_bounded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      32'(queue_count_r) + 32'(landing_r) <= QUEUE_DEPTH);
+
+  a_pop_with_head :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pop |-> o_head_valid);
+
+  a_no_write_same_entry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      push && ram_read |-> write_addr_r != read_addr_r);
+
+  a_overflow_only_full :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_overflow |-> full && write_r && !pop);
+
+  a_flushed_on_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_overflow |-> i_flush);
+
+  a_empty_when_disabled :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_enable |=> count_r == '0);
+`endif
+
+endmodule
