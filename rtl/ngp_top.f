@@ -20,6 +20,12 @@ rtl/ngp_table_bank.sv
 rtl/ngp_model_engine.sv
 rtl/ngp_skew_buffer.sv
 rtl/ngp_upstream_buffer.sv
+rtl/ngp_crc32.sv
+rtl/ngp_link_rx_lane.sv
+rtl/ngp_link_rx_search.sv
+rtl/ngp_link_rx_frame.sv
+rtl/ngp_link_rx_events.sv
+rtl/ngp_link_rx.sv
 rtl/ngp_aligner.sv
 rtl/ngp_packet_fifo.sv
 rtl/ngp_tail.sv

@@ -152,13 +152,20 @@ module ngp_top
   logic up_match;
   logic frame_out;
   logic up_stale_status;
-  logic up_ready;
   logic pkt_drop;
   logic pkt_sent;
   logic tail_enable;
   logic tail_tvalid;
 
   // Link domains
+  logic up_valid;
+  up_word_t up_word;
+  logic up_flush;
+  logic up_ready;
+  logic rx_aligned;
+  logic rx_crc;
+  logic rx_align;
+  logic [2:0] rx_lane_ovf;
   logic rx_in_reset;
   logic tx_in_reset;
   logic unused_link;
@@ -220,7 +227,7 @@ module ngp_top
       .i_flagcnt        (flagcnt),
       .i_sat_cnt        (sat_cnt),
       .i_up_stale_status(up_stale_status),
-      .i_rx_aligned     (1'b0),
+      .i_rx_aligned     (rx_aligned),
       .i_rx_in_reset    (rx_in_reset),
       .i_tx_in_reset    (tx_in_reset)
   );
@@ -330,7 +337,28 @@ module ngp_top
       .o_load          (lane_load)
   );
 
-  // Reduction aligner, with the upstream side idle until the link receiver lands
+  // Link receiver
+  ngp_link_rx u_link_rx (
+      .i_rx_clk        (i_rx_clk),
+      .i_rx_rst_n      (i_rx_rst_n),
+      .i_rx_data       (i_rx_data),
+      .i_rx_ctrl       (i_rx_ctrl),
+      .i_rx_valid      (i_rx_valid),
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_role          (role),
+      .i_position      (position),
+      .o_up_valid      (up_valid),
+      .o_up_word       (up_word),
+      .o_up_flush      (up_flush),
+      .i_up_ready      (up_ready),
+      .o_aligned       (rx_aligned),
+      .o_event_crc     (rx_crc),
+      .o_event_align   (rx_align),
+      .o_event_lane_ovf(rx_lane_ovf)
+  );
+
+  // Reduction aligner
   ngp_aligner u_aligner (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
@@ -340,9 +368,9 @@ module ngp_top
       .i_row_tag        (row_tag),
       .i_row            (row),
       .i_frame          (row_frame),
-      .i_up_valid       (1'b0),
-      .i_up_word        ('0),
-      .i_up_flush       (1'b0),
+      .i_up_valid       (up_valid),
+      .i_up_word        (up_word),
+      .i_up_flush       (up_flush),
       .o_up_ready       (up_ready),
       .o_row_tag        (aligned_tag),
       .o_row            (aligned_row),
@@ -392,6 +420,9 @@ module ngp_top
     events.in_ts = in_ts;
     events.underrun = underrun;
     events.clamp = clamp;
+    events.rx_crc = rx_crc;
+    events.rx_align = rx_align;
+    events.rx_lane_ovf = rx_lane_ovf;
     events.up_missing = up_missing;
     events.up_stale = up_stale;
     events.up_full = up_full;
@@ -414,10 +445,10 @@ module ngp_top
       .o_sync ({rx_in_reset, tx_in_reset})
   );
 
-  assign o_tx_data = '0;
-  assign o_tx_ctrl = '0;
-  assign o_tx_valid = '0;
-  assign unused_link = ^{i_rx_clk, i_tx_clk, i_rx_data, i_rx_ctrl, i_rx_valid, up_ready, tb_running};
+  assign o_tx_data   = '0;
+  assign o_tx_ctrl   = '0;
+  assign o_tx_valid  = '0;
+  assign unused_link = ^{i_tx_clk, tb_running};
 
   // Assertions
 `ifndef SYNTHESIS
