@@ -1,0 +1,273 @@
+"""Frame builder, core-side collector and clocks of the link receiver bench."""
+
+import random
+import zlib
+from dataclasses import dataclass, field
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, Timer
+
+from ngp_lanes import FrameSource, LaneChannel, LaneDriver
+from ngp_model import link
+
+RX_PERIOD_PS = 2560
+CORE_PERIOD_PS = 2778
+
+ROLE_SINGLE, ROLE_HEAD, ROLE_MIDDLE, ROLE_TAIL = 0, 1, 2, 3
+UP_HEADER, UP_PAYLOAD, UP_TRAILER, UP_VERDICT = 0, 1, 2, 3
+
+COLUMN_BITS = 512
+COLUMN_MASK = (1 << COLUMN_BITS) - 1
+PAYLOAD_COLUMNS = 48
+CRC_SHIFT = 480
+
+# A frame leaves the aligner every 64 core cycles, 69.4 link cycles
+FRAME_PERIOD_LINK = 70
+
+
+# frames, from the Link section of the interface specification
+
+def header_column(stamp, mode=0, chips=1, up_missing=0, in_missing=0, position=0, reserved=0):
+    return ((stamp & ((1 << 64) - 1)) | (mode & 3) << 64 | (chips & 0x1F) << 66
+            | (up_missing & 1) << 71 | (in_missing & 1) << 72 | (position & 0xF) << 73
+            | reserved << 77)
+
+
+def frame_bytes(columns):
+    """Header, payload and the first 60 trailer bytes, each column as bytes 0 to 63."""
+    data = b"".join(int(c).to_bytes(64, "little") for c in columns[:-1])
+    return data + int(columns[-1]).to_bytes(64, "little")[:60]
+
+
+def build_frame(rng, stamp, sender, chips=None, mode=0, reserved=0, crc_error=False):
+    """The 50 data columns of one frame, with a CRC from zlib."""
+    chips = rng.randint(1, 15) if chips is None else chips
+    columns = [header_column(stamp, mode, chips, rng.getrandbits(1), rng.getrandbits(1), sender,
+                             reserved)]
+    columns += [rng.getrandbits(COLUMN_BITS) for _ in range(PAYLOAD_COLUMNS)]
+    trailer = 0
+    for beam in range(32):
+        trailer |= rng.getrandbits(15) << (15 * beam)
+    columns.append(trailer)
+    crc = zlib.crc32(frame_bytes(columns))
+    # the project model computes the same CRC by its own table
+    assert crc == link.crc32(frame_bytes(columns))
+    if crc_error:
+        crc ^= 1 << rng.randrange(32)
+    columns[-1] = trailer | crc << CRC_SHIFT
+    return columns
+
+
+def frame_good(columns, position):
+    """Receiver checks of the specification for a chip at position."""
+    header = columns[0]
+    chips = (header >> 66) & 0x1F
+    sender = (header >> 73) & 0xF
+    crc_ok = zlib.crc32(frame_bytes(columns)) == (columns[-1] >> CRC_SHIFT) & 0xFFFFFFFF
+    return crc_ok and header >> 77 == 0 and 1 <= chips <= 15 and sender + 1 == position
+
+
+# core side
+
+@dataclass
+class Collector:
+    """Rebuilds frames from the words that cross into the core, and checks their order."""
+
+    position: int
+    sent: dict = field(default_factory=dict)
+    committed: list = field(default_factory=list)
+    released: list = field(default_factory=list)
+    flushed: list = field(default_factory=list)
+    errors: list = field(default_factory=list)
+    words: int = 0
+    crc_events: int = 0
+    align_events: int = 0
+    lane_ovf_events: int = 0
+    aligned_cycles: int = 0
+    open: object = None
+
+    def error(self, message):
+        if len(self.errors) < 20:
+            self.errors.append(message)
+
+    def flush(self):
+        if self.open is not None:
+            self.flushed.append(self.open)
+        self.open = None
+
+    def word(self, kind, seq, commit, data):
+        self.words += 1
+        if kind == UP_HEADER:
+            if self.open is not None:
+                self.error(f"header while the frame of seq {self.open['seq']} is open")
+            self.open = {"seq": seq, "columns": [data]}
+            return
+        if self.open is None:
+            self.error(f"word of kind {kind} outside a frame")
+            return
+        if kind in (UP_PAYLOAD, UP_TRAILER):
+            if seq != self.open["seq"]:
+                self.error(f"column with seq {seq} in frame of seq {self.open['seq']}")
+            expected = UP_TRAILER if len(self.open["columns"]) == PAYLOAD_COLUMNS + 1 else UP_PAYLOAD
+            if kind != expected:
+                self.error(f"kind {kind} at column {len(self.open['columns'])}")
+            self.open["columns"].append(data)
+            return
+        frame, self.open = self.open, None
+        if seq != frame["seq"]:
+            self.error(f"verdict seq {seq} for frame of seq {frame['seq']}")
+        stamp = frame["columns"][0] & ((1 << 64) - 1)
+        if not commit:
+            self.released.append(stamp)
+            return
+        columns = frame["columns"]
+        if len(columns) != 50:
+            self.error(f"commit of a frame with {len(columns)} columns")
+            return
+        if not frame_good(columns, self.position):
+            self.error(f"commit of frame {stamp:#x} that fails the checks")
+        if self.sent.get(stamp) != columns:
+            self.error(f"committed frame {stamp:#x} differs from the frame sent")
+        self.committed.append(stamp)
+
+
+class RxBench:
+    """Clocks, resets, lane traffic and the core-side collector."""
+
+    def __init__(self, dut, seed=1, position=2, role=ROLE_MIDDLE, skew=(0, 0, 0, 0), ppm=0.0,
+                 bubble_rate=0.0, idle_rate=0.0):
+        self.dut = dut
+        self.rng = random.Random(seed)
+        self.position = position
+        self.role = role
+        self.source = FrameSource()
+        self.channel = LaneChannel(seed=seed, skew=list(skew), source=self.source, ppm=ppm,
+                                   bubble_rate=bubble_rate, idle_rate=idle_rate)
+        self.collector = Collector(position)
+        self.driver = None
+        self.ready_low = 0
+        self.ready_rate = 1.0
+        self.core_reset_cycles = 0
+        self.rx_reset_cycles = 0
+        self.core_cycle = 0
+        self.stamp = 0
+        self.frames = []
+
+    async def start(self, core_reset=4, rx_reset=4):
+        dut = self.dut
+        dut.rst_n.value = 0
+        dut.rx_rst_n.value = 0
+        dut.role.value = self.role
+        dut.position.value = self.position
+        dut.up_ready.value = 0
+        dut.rx_valid.value = 0
+        dut.rx_ctrl.value = 0
+        dut.rx_data.value = 0
+        await Timer(1, unit="ns")
+        cocotb.start_soon(Clock(dut.rx_clk, RX_PERIOD_PS, unit="ps").start())
+        await Timer(1, unit="ns")
+        cocotb.start_soon(Clock(dut.clk, CORE_PERIOD_PS, unit="ps").start())
+        self.core_reset_cycles = core_reset
+        self.rx_reset_cycles = rx_reset
+        cocotb.start_soon(self._core_side())
+        cocotb.start_soon(self._rx_reset())
+        # The link runs on through a receive reset, whose words are lost
+        self.driver = LaneDriver(dut.rx_clk, dut.rx_data, dut.rx_ctrl, dut.rx_valid,
+                                 source=self.channel)
+        self.driver.start()
+        await ClockCycles(dut.clk, core_reset + 8)
+
+    async def _rx_reset(self):
+        dut = self.dut
+        while True:
+            await FallingEdge(dut.rx_clk)
+            if self.rx_reset_cycles > 0:
+                dut.rx_rst_n.value = 0
+                self.rx_reset_cycles -= 1
+            else:
+                dut.rx_rst_n.value = 1
+
+    async def _core_side(self):
+        dut = self.dut
+        collector = self.collector
+        while True:
+            await FallingEdge(dut.clk)
+            self.core_cycle += 1
+            if self.core_reset_cycles > 0:
+                dut.rst_n.value = 0
+                self.core_reset_cycles -= 1
+                in_reset = True
+            else:
+                dut.rst_n.value = 1
+                in_reset = False
+            if self.ready_low > 0:
+                self.ready_low -= 1
+                ready = 0
+            else:
+                ready = int(self.rng.random() < self.ready_rate)
+            dut.up_ready.value = ready
+            await ReadOnly()
+            valid = int(dut.up_valid.value)
+            if in_reset:
+                if valid:
+                    collector.error("up_valid high during core reset")
+                collector.flush()
+                continue
+            if int(dut.up_flush.value):
+                collector.flush()
+            if valid and ready:
+                collector.word(int(dut.up_kind.value), int(dut.up_seq.value),
+                               int(dut.up_commit.value), int(dut.up_data.value))
+            collector.crc_events += int(dut.event_crc.value)
+            collector.align_events += int(dut.event_align.value)
+            collector.lane_ovf_events += int(dut.event_lane_ovf.value)
+            collector.aligned_cycles += int(dut.aligned.value)
+
+    # traffic
+
+    def new_frame(self, **options):
+        """Builds the next frame in stamp order and remembers it as sent."""
+        self.stamp += 64
+        sender = options.pop("sender", self.position - 1)
+        columns = build_frame(self.rng, self.stamp, sender, **options)
+        self.collector.sent[self.stamp] = columns
+        self.frames.append(self.stamp)
+        return self.stamp, columns
+
+    def send(self, **options):
+        stamp, columns = self.new_frame(**options)
+        self.source.send(columns, tag=stamp)
+        return stamp
+
+    async def send_paced(self, count, period=FRAME_PERIOD_LINK, burst_chance=0.0, **options):
+        """Sends frames at the aligner's rate, now and then two back to back."""
+        stamps = []
+        for _ in range(count):
+            stamps.append(self.send(**options))
+            if self.rng.random() < burst_chance:
+                stamps.append(self.send(**options))
+                await ClockCycles(self.dut.rx_clk, 2 * period)
+            else:
+                await ClockCycles(self.dut.rx_clk, period)
+        return stamps
+
+    async def drain(self, link_cycles=400):
+        while not self.source.idle:
+            await ClockCycles(self.dut.rx_clk, 10)
+        await ClockCycles(self.dut.rx_clk, link_cycles)
+
+    def check(self, lost=(), crc=0, align=0, lane_ovf=None):
+        """Every frame sent and not listed as lost is committed once, in order."""
+        collector = self.collector
+        assert not collector.errors, collector.errors
+        expected = [stamp for stamp in self.frames if stamp not in set(lost)]
+        assert collector.committed == expected, (
+            f"committed {[hex(s) for s in collector.committed]}, "
+            f"expected {[hex(s) for s in expected]}")
+        assert collector.crc_events == crc, f"CRC events {collector.crc_events}, expected {crc}"
+        assert collector.align_events == align, \
+            f"alignment losses {collector.align_events}, expected {align}"
+        if lane_ovf is not None:
+            assert collector.lane_ovf_events == lane_ovf, \
+                f"lane overflows {collector.lane_ovf_events}, expected {lane_ovf}"
