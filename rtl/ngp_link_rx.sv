@@ -328,26 +328,52 @@ module ngp_link_rx
 
   // Assertions
 `ifndef SYNTHESIS
+  // Simulation may start from random state, so each side's checks start at
+  // its first reset
+  bit rx_checks_on_r;
+  bit core_checks_on_r;
+
+  initial rx_checks_on_r = 1'b0;
+  initial core_checks_on_r = 1'b0;
+
+  always @(posedge i_rx_clk) begin
+    if (!i_rx_rst_n) begin
+      rx_checks_on_r <= 1'b1;
+    end
+  end
+
+  always @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      core_checks_on_r <= 1'b1;
+    end
+  end
+
+  logic rx_checks_off;
+  logic core_checks_off;
+
+  assign rx_checks_off   = !i_rx_rst_n || !rx_checks_on_r;
+  assign core_checks_off = !i_rst_n || !core_checks_on_r;
+
   a_crc_events_apart :
-  assert property (@(posedge i_rx_clk) disable iff (!i_rx_rst_n)
+  assert property (@(posedge i_rx_clk) disable iff (rx_checks_off)
       !(event_check && event_cut && crc_pending_r));
 
   a_skid_never_full :
-  assert property (@(posedge i_rx_clk) disable iff (!skid_rst_n) keep |-> skid_ready);
+  assert property (@(posedge i_rx_clk) disable iff (!skid_rst_n || rx_checks_off) keep |-> skid_ready);
 
   a_header_opens_closed :
-  assert property (@(posedge i_rx_clk) disable iff (!i_rx_rst_n)
+  assert property (@(posedge i_rx_clk) disable iff (rx_checks_off)
       keep && frame_word.kind == UP_HEADER |-> !open_r);
 
   a_words_in_frame :
-  assert property (@(posedge i_rx_clk) disable iff (!i_rx_rst_n)
+  assert property (@(posedge i_rx_clk) disable iff (rx_checks_off)
       keep && frame_word.kind != UP_HEADER |-> open_r);
 
   a_no_up_valid_in_reset :
   assert property (@(posedge i_clk) !i_rst_n |-> !o_up_valid);
 
   a_up_word_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (core_checks_off)
       o_up_valid && !i_up_ready && !o_up_flush |=> o_up_valid && $stable(
       o_up_word
   ));

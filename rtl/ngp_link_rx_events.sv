@@ -129,15 +129,41 @@ module ngp_link_rx_events #(
 
   // Assertions
 `ifndef SYNTHESIS
+  // Simulation may start from random state, so each side's checks start at
+  // its first reset
+  bit rx_checks_on_r;
+  bit core_checks_on_r;
+
+  initial rx_checks_on_r = 1'b0;
+  initial core_checks_on_r = 1'b0;
+
+  always @(posedge i_rx_clk) begin
+    if (!i_rx_rst_n) begin
+      rx_checks_on_r <= 1'b1;
+    end
+  end
+
+  always @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      core_checks_on_r <= 1'b1;
+    end
+  end
+
+  logic rx_checks_off;
+  logic core_checks_off;
+
+  assign rx_checks_off   = !i_rx_rst_n || !rx_checks_on_r;
+  assign core_checks_off = !i_rst_n || !core_checks_on_r;
+
   a_rx_gray_step :
-  assert property (@(posedge i_rx_clk) disable iff (!i_rx_rst_n) $countones(
+  assert property (@(posedge i_rx_clk) disable iff (rx_checks_off) $countones(
       rx_gray_r ^ $past(rx_gray_r)
   ) <= NUM_EVENTS);
 
   // A backlog near the counter range would lose events
   for (genvar index = 0; index < NUM_EVENTS; index++) begin : g_backlog
     a_backlog_small :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n || !active)
+    assert property (@(posedge i_clk) disable iff (core_checks_off || !active)
         count_t'(synced[index] - seen_r[index]) < count_t'(2 ** (COUNT_W - 1)));
   end
 

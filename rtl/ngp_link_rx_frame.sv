@@ -167,17 +167,33 @@ module ngp_link_rx_frame
 
   // Assertions
 `ifndef SYNTHESIS
+  // Simulation may start from random state, so the checks start at the first
+  // reset
+  bit checks_on_r;
+
+  initial checks_on_r = 1'b0;
+
+  always @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      checks_on_r <= 1'b1;
+    end
+  end
+
+  logic checks_off;
+
+  assign checks_off = !i_rst_n || !checks_on_r;
+
   a_verdict_slot_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) verdict_due |-> !stage1_valid_r);
+  assert property (@(posedge i_clk) disable iff (checks_off) verdict_due |-> !stage1_valid_r);
 
   a_crc_in_step :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) verdict_due |-> crc_valid);
+  assert property (@(posedge i_clk) disable iff (checks_off) verdict_due |-> crc_valid);
 
   a_release_alone :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_release |-> !data_column);
+  assert property (@(posedge i_clk) disable iff (checks_off) i_release |-> !data_column);
 
   a_trailer_then_verdict :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (checks_off)
       o_valid && o_word.kind == UP_TRAILER |=> o_valid && o_word.kind == UP_VERDICT);
 `endif
 

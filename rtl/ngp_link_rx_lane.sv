@@ -177,32 +177,48 @@ module ngp_link_rx_lane
 
   // Assertions
 `ifndef SYNTHESIS
+  // Simulation may start from random state, so the checks start at the first
+  // reset
+  bit checks_on_r;
+
+  initial checks_on_r = 1'b0;
+
+  always @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      checks_on_r <= 1'b1;
+    end
+  end
+
+  logic checks_off;
+
+  assign checks_off = !i_rst_n || !checks_on_r;
+
   a_count_sum :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (checks_off)
       32'(count_r) == 32'(ram_count_r) + 32'(landing_r) + 32'(queue_count_r));
 
   a_count_bounded :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(count_r) <= RX_LANE_DEPTH);
+  assert property (@(posedge i_clk) disable iff (checks_off) 32'(count_r) <= RX_LANE_DEPTH);
 
   a_queue_bounded :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (checks_off)
       32'(queue_count_r) + 32'(landing_r) <= QUEUE_DEPTH);
 
   a_pop_with_head :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pop |-> o_head_valid);
+  assert property (@(posedge i_clk) disable iff (checks_off) i_pop |-> o_head_valid);
 
   a_no_write_same_entry :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (checks_off)
       push && ram_read |-> write_addr_r != read_addr_r);
 
   a_overflow_only_full :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_overflow |-> full && write_r && !pop);
+  assert property (@(posedge i_clk) disable iff (checks_off) o_overflow |-> full && write_r && !pop);
 
   a_flushed_on_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_overflow |-> i_flush);
+  assert property (@(posedge i_clk) disable iff (checks_off) o_overflow |-> i_flush);
 
   a_empty_when_disabled :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_enable |=> count_r == '0);
+  assert property (@(posedge i_clk) disable iff (checks_off) !i_enable |=> count_r == '0);
 `endif
 
 endmodule

@@ -198,21 +198,37 @@ module ngp_link_rx_search
 
   // Assertions
 `ifndef SYNTHESIS
+  // Simulation may start from random state, so the checks start at the first
+  // reset
+  bit checks_on_r;
+
+  initial checks_on_r = 1'b0;
+
+  always @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      checks_on_r <= 1'b1;
+    end
+  end
+
+  logic checks_off;
+
+  assign checks_off = !i_rst_n || !checks_on_r;
+
   a_pop_present :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_pop & ~i_head_valid) == '0);
+  assert property (@(posedge i_clk) disable iff (checks_off) (o_pop & ~i_head_valid) == '0);
 
   // Never aligned on, or taking, ALIGN heads with different numbers
   a_aligned_same_seq :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (checks_off)
       lock || (take && align_column) |-> all_valid && all_align && same_seq);
 
   a_take_whole_column :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (checks_off)
       state_r == ALIGNED && o_pop != '0 |-> o_pop == '1 && all_valid);
 
   // With all four heads present the search always pops a lane
   a_search_progress :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_enable)
+  assert property (@(posedge i_clk) disable iff (checks_off || !i_enable)
       state_r == SEARCH && all_valid |-> o_pop != '0);
 
   // Bounded relock. With every head ALIGN, each cycle pops the lanes behind.
@@ -230,18 +246,18 @@ module ngp_link_rx_search
   end
 
   a_relock_bounded :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_enable)
+  assert property (@(posedge i_clk) disable iff (checks_off || !i_enable)
       32'(align_run_r) <= 3 * SEQ_HALF);
 
   a_loss_to_search :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_enable) loss |=> state_r == SEARCH);
+  assert property (@(posedge i_clk) disable iff (checks_off || !i_enable) loss |=> state_r == SEARCH);
 
   a_no_take_on_hold :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (checks_off)
       state_r == ALIGNED && i_hold |-> o_pop == '0);
 
   a_index_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (checks_off)
       index_r < TRAILER_INDEX && (place_r == PLACE_FRAME || index_r == '0));
 `endif
 

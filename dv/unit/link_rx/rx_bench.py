@@ -136,14 +136,18 @@ class RxBench:
     """Clocks, resets, lane traffic and the core-side collector."""
 
     def __init__(self, dut, seed=1, position=2, role=ROLE_MIDDLE, skew=(0, 0, 0, 0), ppm=0.0,
-                 bubble_rate=0.0, idle_rate=0.0):
+                 bubble_rate=0.0, idle_rate=0.0, direct=False):
         self.dut = dut
         self.rng = random.Random(seed)
         self.position = position
         self.role = role
         self.source = FrameSource()
-        self.channel = LaneChannel(seed=seed, skew=list(skew), source=self.source, ppm=ppm,
-                                   bubble_rate=bubble_rate, idle_rate=idle_rate)
+        self.channel = LaneChannel(seed=seed, skew=None if skew is None else list(skew),
+                                   source=self.source, ppm=ppm, bubble_rate=bubble_rate,
+                                   idle_rate=idle_rate)
+        # direct: the source drives the lanes with no channel between, so a
+        # column reaches the pins in the cycle the source gives it
+        self.direct = direct
         self.collector = Collector(position)
         self.driver = None
         self.ready_low = 0
@@ -174,7 +178,7 @@ class RxBench:
         cocotb.start_soon(self._rx_reset())
         # The link runs on through a receive reset, whose words are lost
         self.driver = LaneDriver(dut.rx_clk, dut.rx_data, dut.rx_ctrl, dut.rx_valid,
-                                 source=self.channel)
+                                 source=self.source if self.direct else self.channel)
         self.driver.start()
         await ClockCycles(dut.clk, core_reset + 8)
 
@@ -185,8 +189,13 @@ class RxBench:
             if self.rx_reset_cycles > 0:
                 dut.rx_rst_n.value = 0
                 self.rx_reset_cycles -= 1
-            else:
+            elif self.rx_reset_cycles == 0:
                 dut.rx_rst_n.value = 1
+
+    def set_rx_reset(self, active):
+        """Drives the receive reset now, for a caller at the falling edge, and holds it."""
+        self.rx_reset_cycles = -1 if active else 0
+        self.dut.rx_rst_n.value = 0 if active else 1
 
     async def _core_side(self):
         dut = self.dut
@@ -264,7 +273,10 @@ class RxBench:
         expected = [stamp for stamp in self.frames if stamp not in set(lost)]
         assert collector.committed == expected, (
             f"committed {[hex(s) for s in collector.committed]}, "
-            f"expected {[hex(s) for s in expected]}")
+            f"expected {[hex(s) for s in expected]}, released "
+            f"{[hex(s) for s in collector.released]}, flushed {len(collector.flushed)}, events "
+            f"CRC {collector.crc_events} align {collector.align_events} "
+            f"overflow {collector.lane_ovf_events}")
         assert collector.crc_events == crc, f"CRC events {collector.crc_events}, expected {crc}"
         assert collector.align_events == align, \
             f"alignment losses {collector.align_events}, expected {align}"

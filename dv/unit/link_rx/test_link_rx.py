@@ -1,9 +1,36 @@
-"""Tests of the link receiver."""
+"""Tests of the link receiver.
+
+Frames come from the bench's own builder (zlib CRC) through the shared lane
+channel, and the words that cross into the core are rebuilt into frames and
+compared with the frames sent. The frames each fault must cost, and the
+counter events it must raise, follow from the Receiver section of the
+interface specification and the rules of the search model.
+"""
 
 import cocotb
+from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly
 
-from rx_bench import RxBench
+from rx_bench import FRAME_PERIOD_LINK, ROLE_HEAD, ROLE_MIDDLE, ROLE_SINGLE, ROLE_TAIL, RxBench
 
+ALIGN_SEQ_BIT = 16
+CTRL_BIT = 128
+
+
+async def fault_run(dut, place, skew=(0, 0, 0, 0), frames=5, hit=2, **bench_options):
+    """Sends frames with a fault placed on frame number hit (from 0). Returns the bench."""
+    bench = RxBench(dut, skew=skew, **bench_options)
+    await bench.start()
+    for number in range(frames):
+        stamp, columns = bench.new_frame()
+        if number == hit:
+            place(bench.channel, stamp)
+        bench.source.send(columns, tag=stamp)
+        await ClockCycles(dut.rx_clk, FRAME_PERIOD_LINK)
+    await bench.drain()
+    return bench
+
+
+# clean links
 
 @cocotb.test()
 async def test_clean_link(dut):
@@ -14,3 +41,334 @@ async def test_clean_link(dut):
     await bench.drain()
     bench.check(lane_ovf=0)
     assert bench.collector.aligned_cycles > 0
+
+
+async def jitter_run(dut, seed, ppm):
+    bench = RxBench(dut, seed=seed, skew=None, ppm=ppm, bubble_rate=0.03, idle_rate=0.03)
+    await bench.start()
+    dut._log.info(f"lane skew {bench.channel.skew}, ppm {ppm}")
+    await bench.send_paced(30, burst_chance=0.2)
+    await bench.drain()
+    bench.check(lane_ovf=0)
+    assert max(bench.channel.skew) > 0
+
+
+@cocotb.test()
+async def test_skew_and_jitter_slow_sender(dut):
+    """Random skew of 0 to 32 link cycles, idle insertion and deletion, valid bubbles and a
+    slow transmitter clock lose nothing, also with two frames back to back."""
+    await jitter_run(dut, seed=3, ppm=-300.0)
+
+
+@cocotb.test()
+async def test_skew_and_jitter_fast_sender(dut):
+    """The same with a fast transmitter clock and other skews."""
+    await jitter_run(dut, seed=4, ppm=300.0)
+
+
+# the design review case of a corrupted ALIGN sequence number
+
+@cocotb.test()
+async def test_align_seq_corrupt_zero_skew(dut):
+    """A corrupted ALIGN sequence number on one lane, no skew, loses only that frame."""
+    bench = await fault_run(
+        dut, lambda channel, stamp: channel.flip(2, 0, ALIGN_SEQ_BIT + 3, frame=stamp))
+    bench.check(lost=[bench.frames[2]], align=1, crc=0, lane_ovf=0)
+
+
+@cocotb.test()
+async def test_align_seq_corrupt_late_lane(dut):
+    """The same with lane 3 32 link cycles late, corrupted on the late lane and on an early
+    one in turn. Only the frame it hit is lost."""
+    bench = await fault_run(
+        dut, lambda channel, stamp: channel.flip(3, 0, ALIGN_SEQ_BIT, frame=stamp),
+        skew=(0, 0, 0, 32))
+    bench.check(lost=[bench.frames[2]], align=1, crc=0, lane_ovf=0)
+
+
+@cocotb.test()
+async def test_align_seq_corrupt_early_lane(dut):
+    """Lane 3 32 link cycles late and the corrupted ALIGN on lane 0."""
+    bench = await fault_run(
+        dut, lambda channel, stamp: channel.flip(0, 0, ALIGN_SEQ_BIT + 7, frame=stamp),
+        skew=(0, 0, 0, 32))
+    bench.check(lost=[bench.frames[2]], align=1, crc=0, lane_ovf=0)
+
+
+# design review faults on one lane
+
+@cocotb.test()
+async def test_align_control_bit(dut):
+    """A flipped control bit on one lane's ALIGN word makes it data and costs that frame."""
+    bench = await fault_run(
+        dut, lambda channel, stamp: channel.flip(1, 0, CTRL_BIT, frame=stamp), skew=(5, 0, 17, 9))
+    bench.check(lost=[bench.frames[2]], align=1, crc=0, lane_ovf=0)
+
+
+@cocotb.test()
+async def test_dropped_data_word(dut):
+    """A data word lost mid-frame on one lane: that lane reaches the next ALIGN a column
+    early, so the trailer column is an alignment loss and the frame is released."""
+    bench = await fault_run(dut, lambda channel, stamp: channel.drop(2, 20, frame=stamp),
+                            skew=(3, 30, 0, 12))
+    bench.check(lost=[bench.frames[2]], align=1, crc=0, lane_ovf=0)
+
+
+@cocotb.test()
+async def test_inserted_data_word(dut):
+    """An extra data word mid-frame on one lane: the frame fails its CRC, and the next ALIGN
+    column is an alignment loss that the search recovers from before the next frame."""
+    bench = await fault_run(dut, lambda channel, stamp: channel.insert(1, 20, frame=stamp),
+                            skew=(0, 32, 8, 20))
+    bench.check(lost=[bench.frames[2]], align=1, crc=1, lane_ovf=0)
+
+
+@cocotb.test()
+async def test_repeated_data_word(dut):
+    """A word sent twice on one lane (a slip forward) costs the frame it hit."""
+    bench = await fault_run(dut, lambda channel, stamp: channel.repeat(0, 33, frame=stamp))
+    bench.check(lost=[bench.frames[2]], align=1, crc=1, lane_ovf=0)
+
+
+@cocotb.test()
+async def test_lane_slip_mid_frame(dut):
+    """A lane that loses three words mid-frame loses alignment: the frame is released and
+    counted as an alignment loss, not as a CRC error."""
+    bench = await fault_run(dut, lambda channel, stamp: channel.drop(1, 25, length=3, frame=stamp),
+                            skew=(10, 0, 32, 4))
+    bench.check(lost=[bench.frames[2]], align=1, crc=0, lane_ovf=0)
+
+
+@cocotb.test()
+async def test_lanes_up_at_different_times(dut):
+    """Lanes that come up at different times: once all four carry words, the receiver
+    aligns and every later frame is committed. It was never aligned, so no loss counts.
+    The lane that is up first waits at its ALIGN head and holds about 60 words."""
+    bench = RxBench(dut, skew=(0, 4, 9, 2))
+    dark = [10, 30, 45, 0]
+    for lane, cycles in enumerate(dark):
+        bench.channel.darken(lane, cycles)
+    await bench.start()
+    await bench.send_paced(6)
+    await bench.drain()
+    up = max(dark) + 2 + max(bench.channel.skew)
+    lost = [stamp for stamp in bench.frames if bench.source.starts[stamp] <= up]
+    dut._log.info(f"frame starts {sorted(bench.source.starts.values())}, all lanes up by {up}")
+    bench.check(lost=lost, align=0, crc=0, lane_ovf=0)
+
+
+@cocotb.test()
+async def test_bit_errors(dut):
+    """Random bit errors cost at most the frames whose words they hit, and no frame with a
+    hit word is ever committed."""
+    bench = RxBench(dut, seed=11, skew=(6, 0, 21, 13))
+    bench.channel.ber = 6e-6
+    await bench.start()
+    await bench.send_paced(40)
+    await bench.drain()
+    hit_columns = {index for kind, lane, index in bench.channel.applied}
+    hit = set()
+    for stamp in bench.frames:
+        first = bench.source.starts[stamp] - 1
+        if any(first <= index <= first + 50 for index in hit_columns):
+            hit.add(stamp)
+    collector = bench.collector
+    dut._log.info(f"{len(bench.channel.applied)} bit errors, {len(hit)} frames hit, "
+                  f"{len(collector.committed)} committed, CRC {collector.crc_events}, "
+                  f"align {collector.align_events}")
+    assert bench.channel.applied, "no bit error was placed"
+    assert not collector.errors, collector.errors
+    assert set(collector.committed) >= set(bench.frames) - hit
+    assert collector.committed == [s for s in bench.frames if s in set(collector.committed)]
+    assert collector.crc_events <= len(hit)
+    assert collector.lane_ovf_events == 0
+
+
+# lane FIFO overflow and a dark lane
+
+@cocotb.test()
+async def test_lane_overflow(dut):
+    """A lane that goes dark while aligned: the other lanes fill, overflow and are flushed,
+    which also loses the alignment. When the lane is back, frames are committed again."""
+    bench = RxBench(dut)
+    await bench.start()
+    await bench.send_paced(3)
+    bench.channel.darken(2, 420)
+    dark_start = bench.source.cycle
+    await bench.send_paced(6)
+    await bench.send_paced(3)
+    await bench.drain()
+    collector = bench.collector
+    # Lane 2 loses the words the channel delivers in its dark cycles, two
+    # cycles after the source sent them. Frames with such a word are lost.
+    # When the lane is back, the lanes that were flushed last still hold up to
+    # 128 older words, which the search pops before it can lock.
+    dark_end = dark_start + 420
+    starts = bench.source.starts
+    hit = [s for s in bench.frames if starts[s] + 50 + 2 > dark_start and starts[s] + 2 <= dark_end]
+    relock = [s for s in bench.frames if dark_end < starts[s] + 2 <= dark_end + 2 * 128]
+    lost = [s for s in bench.frames if s not in collector.committed]
+    dut._log.info(f"lane overflows {collector.lane_ovf_events}, hit {[hex(s) for s in hit]}, "
+                  f"lost {[hex(s) for s in lost]}")
+    assert set(hit) <= set(lost)
+    assert set(lost) <= set(hit) | set(relock)
+    # three lanes fill at the same rate, so they overflow together, every time
+    assert collector.lane_ovf_events >= 3 and collector.lane_ovf_events % 3 == 0
+    bench.check(lost=lost, align=1, crc=0)
+
+
+# frame checks
+
+@cocotb.test()
+async def test_bad_crc(dut):
+    """A frame sent with a wrong CRC and a frame with a flipped payload bit are released and
+    counted as CRC errors. The frames around them are committed."""
+    bench = RxBench(dut, skew=(0, 7, 0, 3))
+    await bench.start()
+    bench.send()
+    await ClockCycles(dut.rx_clk, FRAME_PERIOD_LINK)
+    bad = bench.send(crc_error=True)
+    await ClockCycles(dut.rx_clk, FRAME_PERIOD_LINK)
+    stamp, columns = bench.new_frame()
+    bench.channel.flip(3, 30, 77, frame=stamp)
+    bench.source.send(columns, tag=stamp)
+    await ClockCycles(dut.rx_clk, FRAME_PERIOD_LINK)
+    await bench.send_paced(2)
+    await bench.drain()
+    bench.check(lost=[bad, stamp], crc=2, align=0, lane_ovf=0)
+
+
+@cocotb.test()
+async def test_bad_header(dut):
+    """Frames with a good CRC and a reserved bit set, no chips, 16 chips, or a sender that is
+    not the chip one position up are released and counted. Chips of 1 and 15 pass."""
+    bench = RxBench(dut, position=5)
+    await bench.start()
+    bad = []
+    cases = [dict(chips=1), dict(reserved=1), dict(chips=15), dict(chips=0),
+             dict(reserved=1 << 434), dict(chips=16), dict(sender=5), dict(sender=3),
+             dict(sender=4, chips=7)]
+    for options in cases:
+        stamp = bench.send(**options)
+        if options.get("reserved") or options.get("chips") in (0, 16) \
+                or options.get("sender", 4) != 4:
+            bad.append(stamp)
+        await ClockCycles(dut.rx_clk, FRAME_PERIOD_LINK)
+    await bench.drain()
+    bench.check(lost=bad, crc=len(bad), align=0, lane_ovf=0)
+
+
+# backpressure from the core
+
+@cocotb.test()
+async def test_crossing_full(dut):
+    """With the core side not ready for 120 cycles the crossing FIFO fills, the lanes wait
+    and nothing is lost. Afterwards a random ready also loses nothing. The lanes then hold
+    about 75 words beside the 32 words of skew."""
+    bench = RxBench(dut, skew=(0, 32, 16, 8))
+    await bench.start()
+    await bench.send_paced(2)
+    bench.ready_low = 120
+    await bench.send_paced(4)
+    bench.ready_rate = 0.95
+    await bench.send_paced(8)
+    await bench.drain(800)
+    bench.check(lane_ovf=0)
+
+
+# resets of one domain
+
+@cocotb.test()
+async def test_rx_reset_mid_frame(dut):
+    """A receive reset in the middle of a frame: that frame is never committed, and the
+    next frame, whose ALIGN column is on the lanes in the first cycle after the reset, is
+    received and committed."""
+    bench = RxBench(dut, direct=True)
+    await bench.start()
+    await bench.send_paced(2)
+    cut, columns = bench.new_frame()
+    bench.source.send(columns, tag=cut)
+    next_stamp, next_columns = bench.new_frame()
+    state = {"reset_at": None}
+
+    def tap(cycle, entries):
+        source = bench.source
+        if source.started == cut:
+            state["reset_at"] = cycle + 25
+        if cycle == state["reset_at"]:
+            bench.set_rx_reset(True)
+            source.send(next_columns, tag=next_stamp)
+        elif source.started == next_stamp:
+            # this column is the ALIGN of the next frame, driven now with the
+            # reset released, so the first cycle out of reset carries it
+            bench.set_rx_reset(False)
+
+    bench.driver.tap = tap
+    await ClockCycles(dut.rx_clk, 200)
+    assert state["reset_at"] is not None
+    bench.driver.tap = None
+    await bench.send_paced(3)
+    await bench.drain()
+    bench.check(lost=[cut], crc=0, align=0, lane_ovf=0)
+
+
+@cocotb.test()
+async def test_core_reset_mid_frame(dut):
+    """A core reset while a frame crosses: no mixed frame reaches the core, up_valid is low
+    in the reset, the receiver stays aligned, and frames commit again after the flush. The
+    core side is ready from the first cycle after the reset."""
+    bench = RxBench(dut, skew=(0, 12, 0, 25))
+    await bench.start()
+    await bench.send_paced(3)
+    stamp, columns = bench.new_frame()
+    bench.source.send(columns, tag=stamp)
+    while bench.collector.open is None:
+        await FallingEdge(dut.clk)
+    await ClockCycles(dut.clk, 20)
+    await FallingEdge(dut.clk)
+    reset_start = bench.source.cycle
+    cut = bench.collector.open["columns"][0] & ((1 << 64) - 1)
+    bench.core_reset_cycles = 30
+    while bench.core_reset_cycles > 0:
+        await FallingEdge(dut.clk)
+    await FallingEdge(dut.clk)
+    await ReadOnly()
+    assert int(dut.rst_n.value) == 1 and int(dut.up_ready.value) == 1
+    reset_end = bench.source.cycle
+    await ClockCycles(dut.clk, 4)
+    assert int(dut.aligned.value) == 1, "the receiver lost alignment in a core reset"
+    await bench.send_paced(5)
+    await bench.drain()
+    # Beside the frame cut at the core, a frame whose header reaches the
+    # receiver while the flush runs is dropped whole. Every other frame commits.
+    flush_cycles = 40
+    at_risk = [cut] + [s for s in bench.frames
+                       if reset_start - 60 < bench.source.starts[s] < reset_end + flush_cycles]
+    lost = [s for s in bench.frames if s not in bench.collector.committed]
+    dut._log.info(f"cut {cut:#x}, at risk {[hex(s) for s in at_risk]}, lost {[hex(s) for s in lost]}")
+    assert cut in lost, "the frame cut by the core reset was committed"
+    assert set(lost) <= set(at_risk), f"lost {lost} outside the reset window {at_risk}"
+    bench.check(lost=lost, crc=0, align=0, lane_ovf=0)
+
+
+# roles
+
+@cocotb.test()
+async def test_roles_ignore_lanes(dut):
+    """In the single and head roles the lanes are ignored: nothing crosses, the receiver
+    never aligns and no event is raised. In the tail role frames are committed again."""
+    bench = RxBench(dut, role=ROLE_SINGLE, skew=(1, 0, 3, 0))
+    await bench.start()
+    ignored = await bench.send_paced(3)
+    dut.role.value = ROLE_HEAD
+    ignored += await bench.send_paced(3)
+    await bench.drain(100)
+    assert bench.collector.words == 0
+    assert bench.collector.aligned_cycles == 0
+    dut.role.value = ROLE_TAIL
+    # the frame whose ALIGN is on the lanes when the role changes may be lost
+    await ClockCycles(dut.rx_clk, 8)
+    await bench.send_paced(4)
+    await bench.drain()
+    bench.check(lost=ignored, crc=0, align=0, lane_ovf=0)
+    dut.role.value = ROLE_MIDDLE
