@@ -30,33 +30,45 @@ module ngp_link_rx_frame
 );
 
   localparam int CRC_LSB = COLUMN_W - CRC_W;
+  localparam logic [CRC_W-1:0] CRC_POLY = 32'hEDB8_8320;
+
+  // The CRC state after CRC_W zero bits
+  function automatic logic [CRC_W-1:0] zero_steps(logic [CRC_W-1:0] state);
+    logic [CRC_W-1:0] result;
+    result = state;
+    for (int count = 0; count < CRC_W; count++) begin
+      result = (result >> 1) ^ (result[0] ? CRC_POLY : '0);
+    end
+    return result;
+  endfunction
 
   // Frame state
-  logic         [      7:0] seq_r;
-  logic                     header_ok_r;
-  link_header_t             header;
-  logic                     header_ok;
-  logic                     unused_header;
-  logic                     data_column;
+  logic         [         7:0] seq_r;
+  logic                        header_ok_r;
+  link_header_t                header;
+  logic                        header_ok;
+  logic                        unused_header;
+  logic                        data_column;
 
   // Word stages
-  logic                     word_valid;
-  up_word_t                 word;
-  logic                     stage1_valid_r;
-  up_word_t                 stage1_word_r;
-  logic                     stage2_valid_r;
-  up_word_t                 stage2_word_r;
+  logic                        word_valid;
+  up_word_t                    word;
+  logic                        stage1_valid_r;
+  up_word_t                    stage1_word_r;
+  logic                        stage2_valid_r;
+  up_word_t                    stage2_word_r;
 
   // CRC and verdict
-  logic                     crc_valid;
-  logic         [CRC_W-1:0] crc;
-  logic         [CRC_W-1:0] crc_field_r;
-  logic         [      1:0] trailer_age_r;
-  logic                     verdict_due;
-  logic                     verdict_commit;
-  logic         [      7:0] verdict_seq_r;
-  logic                     verdict_header_ok_r;
-  logic                     event_check_r;
+  logic                        crc_valid;
+  logic         [   CRC_W-1:0] crc;
+  logic         [COLUMN_W-1:0] crc_data;
+  logic         [   CRC_W-1:0] expected_state_r;
+  logic         [         1:0] trailer_age_r;
+  logic                        verdict_due;
+  logic                        verdict_commit;
+  logic         [         7:0] verdict_seq_r;
+  logic                        verdict_header_ok_r;
+  logic                        event_check_r;
 
   assign data_column = i_column_valid && !i_column_align;
 
@@ -75,7 +87,7 @@ module ngp_link_rx_frame
       header_ok_r <= header_ok;
     end
     if (i_column_trailer) begin
-      crc_field_r <= i_column_data[COLUMN_W-1:CRC_LSB];
+      expected_state_r <= zero_steps(~i_column_data[COLUMN_W-1:CRC_LSB]);
       verdict_seq_r <= seq_r;
       verdict_header_ok_r <= header_ok_r;
     end
@@ -102,14 +114,20 @@ module ngp_link_rx_frame
     end
   end
 
-  // CRC over the header, the payload and the first 60 bytes of the trailer
+  // CRC over the header, the payload and the first 60 bytes of the trailer.
+  // The trailer goes in as a full column with its CRC field zeroed, which
+  // gives the state of the 60-byte CRC after 32 more zero bits, and we take
+  // the expected field through the same 32 steps. This keeps the short-column
+  // select, which reaches every data term of the CRC, off the clock path.
+  assign crc_data = i_column_trailer ? {{CRC_W{1'b0}}, i_column_data[CRC_LSB-1:0]} : i_column_data;
+
   ngp_crc32 u_crc (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_valid(data_column),
       .i_first(i_column_header),
-      .i_short(i_column_trailer),
-      .i_data (i_column_data),
+      .i_short(1'b0),
+      .i_data (crc_data),
       .o_valid(crc_valid),
       .o_crc  (crc)
   );
@@ -123,7 +141,7 @@ module ngp_link_rx_frame
   end
 
   assign verdict_due = trailer_age_r[1];
-  assign verdict_commit = crc == crc_field_r && verdict_header_ok_r;
+  assign verdict_commit = ~crc == expected_state_r && verdict_header_ok_r;
 
   // The verdict enters stage 2 in the cycle after the trailer has left it.
   // The column after a trailer never makes a word, because a data column
