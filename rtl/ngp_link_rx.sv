@@ -37,7 +37,7 @@ module ngp_link_rx
   localparam int SKID_DEPTH = 16;
   localparam int SKID_COUNT_W = $clog2(SKID_DEPTH + 1);
   localparam int CROSSING_DEPTH_LOG2 = 5;
-  localparam int NUM_EVENTS = 2 + NUM_LINK_LANE;
+  localparam int NUM_EVENTS = 3;
 
   // Words still on their way from the lane heads when the take stops: the
   // column register, two word stages, the filter stage and one cycle of the
@@ -98,7 +98,6 @@ module ngp_link_rx
   logic                                          rd_valid;
   logic                                          aligned_sync;
   logic     [   NUM_EVENTS-1:0]                  core_events;
-  logic     [              2:0]                  lane_ovf_count;
 
   // Role and position change only while the chip is stopped. Their
   // synchronizer is not reset, so that the lanes take words from the first
@@ -156,8 +155,8 @@ module ngp_link_rx
     );
   end
 
-  // An overflow of any lane flushes all four, so that no stale word of a
-  // quiet lane is later compared with fresh ones
+  // An overflow of any lane flushes all four and counts once. Flushing only
+  // the full lane would leave the others behind it for good on a busy link.
   assign flush_lanes = |overflow;
 
   // Search
@@ -309,22 +308,15 @@ module ngp_link_rx
   ) u_events (
       .i_rx_clk  (i_rx_clk),
       .i_rx_rst_n(i_rx_rst_n),
-      .i_rx_event({overflow, event_loss, event_crc}),
+      .i_rx_event({flush_lanes, event_loss, event_crc}),
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
       .o_event   (core_events)
   );
 
-  always_comb begin
-    lane_ovf_count = '0;
-    for (int lane = 0; lane < NUM_LINK_LANE; lane++) begin
-      lane_ovf_count += 3'(core_events[2+lane]);
-    end
-  end
-
   assign o_event_crc = core_events[0];
   assign o_event_align = core_events[1];
-  assign o_event_lane_ovf = lane_ovf_count;
+  assign o_event_lane_ovf = 3'(core_events[2]);
 
   // Assertions
 `ifndef SYNTHESIS

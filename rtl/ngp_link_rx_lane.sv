@@ -5,7 +5,9 @@
 // queue in flops ahead of the pops, so the search sees registered heads and
 // can pop one word every cycle. A word that arrives while the FIFO holds
 // RX_LANE_DEPTH words after this cycle's pop is an overflow, and the receiver
-// then flushes every lane, this word included.
+// then flushes every lane, this word included. A lane that writes nothing for
+// QUIET_LIMIT cycles flushes itself, so a dark lane keeps no stale words
+// until the sequence numbers wrap around to them.
 module ngp_link_rx_lane
   import ngp_pkg::*;
 #(
@@ -32,6 +34,8 @@ module ngp_link_rx_lane
 );
 
   localparam int QUEUE_DEPTH = 3;
+  localparam int QUIET_LIMIT = 256;
+  localparam int QUIET_W = $clog2(QUIET_LIMIT);
   localparam int ADDR_W = $clog2(RX_LANE_DEPTH);
   localparam int OCCUPANCY_W = $clog2(RX_LANE_DEPTH + 1);
   localparam int QUEUE_COUNT_W = $clog2(QUEUE_DEPTH + 1);
@@ -70,6 +74,9 @@ module ngp_link_rx_lane
   logic   [QUEUE_COUNT_W-1:0] queue_count_r;
   logic   [QUEUE_COUNT_W-1:0] queue_kept;
   logic                       pop;
+  logic                       flush;
+  logic   [      QUIET_W-1:0] quiet_r;
+  logic                       dark;
 
   // Input register
   always_ff @(posedge i_clk) begin
@@ -111,8 +118,21 @@ module ngp_link_rx_lane
   assign push = write_r && (!full || pop);
   assign pop = i_pop && o_head_valid;
 
+  // Quiet lane. A working lane writes an ALIGN word at least every 64
+  // cycles, and one that lost an ALIGN within 128.
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_flush || !i_enable) begin
+    if (!i_rst_n || write_r || !i_enable) begin
+      quiet_r <= '0;
+    end else if (quiet_r != '1) begin
+      quiet_r <= quiet_r + 1'b1;
+    end
+  end
+
+  assign dark  = quiet_r == '1 && !write_r;
+  assign flush = i_flush || dark;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || flush || !i_enable) begin
       count_r <= '0;
       write_addr_r <= '0;
       read_addr_r <= '0;
@@ -152,7 +172,7 @@ module ngp_link_rx_lane
   assign queue_kept = queue_count_r - QUEUE_COUNT_W'(pop);
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_flush || !i_enable) begin
+    if (!i_rst_n || flush || !i_enable) begin
       queue_count_r <= '0;
     end else begin
       queue_count_r <= queue_kept + QUEUE_COUNT_W'(landing_r);

@@ -91,15 +91,18 @@ module ngp_link_rx_search
     end
   end
 
-  // A lane is behind when another lane's number is ahead of it by 1 to 128.
-  // Counting 128 both ways leaves no tie in which nothing pops.
+  // A lane is behind when another lane's number is ahead of it by 1 to 127.
+  // Heads exactly 128 apart stall the search until the full lane overflows
+  // and every lane is flushed. Counting 128 as behind both ways would pop
+  // both lanes at every ALIGN instead, and on an idle link the full lane
+  // would never catch up.
   always_comb begin
     for (int lane = 0; lane < NUM_LINK_LANE; lane++) begin
       behind[lane] = 1'b0;
       for (int other = 0; other < NUM_LINK_LANE; other++) begin
         logic [7:0] ahead;
         ahead = i_head_seq[other] - i_head_seq[lane];
-        behind[lane] |= ahead != '0 && 32'(ahead) <= SEQ_HALF;
+        behind[lane] |= ahead != '0 && 32'(ahead) < SEQ_HALF;
       end
     end
   end
@@ -226,10 +229,21 @@ module ngp_link_rx_search
   assert property (@(posedge i_clk) disable iff (checks_off)
       state_r == ALIGNED && o_pop != '0 |-> o_pop == '1 && all_valid);
 
-  // With all four heads present the search always pops a lane
+  // With all four heads present the search always pops a lane, except on
+  // ALIGN heads split exactly half the sequence range
+  logic half_split;
+
+  assign half_split = all_valid && all_align && !same_seq && behind == '0;
+
   a_search_progress :
   assert property (@(posedge i_clk) disable iff (checks_off || !i_enable)
-      state_r == SEARCH && all_valid |-> o_pop != '0);
+      state_r == SEARCH && all_valid && !half_split |-> o_pop != '0);
+
+  a_half_split_only :
+  assert property (@(posedge i_clk) disable iff (checks_off || !i_enable)
+      half_split |-> i_head_seq[0] - i_head_seq[1] inside {8'd0, 8'd128} &&
+      i_head_seq[0] - i_head_seq[2] inside {8'd0, 8'd128} &&
+      i_head_seq[0] - i_head_seq[3] inside {8'd0, 8'd128});
 
   // Bounded relock. With every head ALIGN, each cycle pops the lanes behind.
   // On a link whose ALIGN numbers step by one per column, the lanes meet
