@@ -2,6 +2,7 @@
 
 import random
 import zlib
+from collections import deque
 from dataclasses import dataclass, field
 
 import cocotb
@@ -24,6 +25,11 @@ CRC_SHIFT = 480
 
 # A frame leaves the aligner every 64 core cycles, 69.4 link cycles
 FRAME_PERIOD_LINK = 70
+
+# Relock bound of the search model after the last fault, and the cycles the
+# aligned status takes into the core
+RELOCK_LINK_CYCLES = 400
+SYNC_CYCLES = 3
 
 
 # frames, from the Link section of the interface specification
@@ -68,6 +74,19 @@ def frame_good(columns, position):
     return crc_ok and header >> 77 == 0 and 1 <= chips <= 15 and sender + 1 == position
 
 
+class ScriptedSource:
+    """Lane entries given cycle by cycle, then the columns of a frame source."""
+
+    def __init__(self, source):
+        self.source = source
+        self.script = deque()
+
+    def next_column(self):
+        if self.script:
+            return self.script.popleft()
+        return self.source.next_column()
+
+
 # core side
 
 @dataclass
@@ -86,6 +105,23 @@ class Collector:
     lane_ovf_events: int = 0
     aligned_cycles: int = 0
     open: object = None
+    cycle: int = 0
+    aligned_since: object = None
+    unaligned_since: object = None
+    longest_unaligned: int = 0
+
+    def sample_aligned(self, aligned):
+        """Longest run of core cycles without alignment, once the receiver first aligned."""
+        self.cycle += 1
+        if aligned:
+            if self.unaligned_since is not None:
+                self.longest_unaligned = max(self.longest_unaligned,
+                                             self.cycle - self.unaligned_since)
+            self.unaligned_since = None
+            if self.aligned_since is None:
+                self.aligned_since = self.cycle
+        elif self.aligned_since is not None and self.unaligned_since is None:
+            self.unaligned_since = self.cycle
 
     def error(self, message):
         if len(self.errors) < 20:
@@ -146,8 +182,10 @@ class RxBench:
                                    source=self.source, ppm=ppm, bubble_rate=bubble_rate,
                                    idle_rate=idle_rate)
         # direct: the source drives the lanes with no channel between, so a
-        # column reaches the pins in the cycle the source gives it
+        # column reaches the pins in the cycle the source gives it. The script
+        # comes first, for words that differ from lane to lane.
         self.direct = direct
+        self.scripted = ScriptedSource(self.source)
         self.collector = Collector(position)
         self.driver = None
         self.ready_low = 0
@@ -178,7 +216,7 @@ class RxBench:
         cocotb.start_soon(self._rx_reset())
         # The link runs on through a receive reset, whose words are lost
         self.driver = LaneDriver(dut.rx_clk, dut.rx_data, dut.rx_ctrl, dut.rx_valid,
-                                 source=self.source if self.direct else self.channel)
+                                 source=self.scripted if self.direct else self.channel)
         self.driver.start()
         await ClockCycles(dut.clk, core_reset + 8)
 
@@ -232,6 +270,7 @@ class RxBench:
             collector.align_events += int(dut.event_align.value)
             collector.lane_ovf_events += int(dut.event_lane_ovf.value)
             collector.aligned_cycles += int(dut.aligned.value)
+            collector.sample_aligned(int(dut.aligned.value))
 
     # traffic
 
@@ -266,10 +305,16 @@ class RxBench:
             await ClockCycles(self.dut.rx_clk, 10)
         await ClockCycles(self.dut.rx_clk, link_cycles)
 
-    def check(self, lost=(), crc=0, align=0, lane_ovf=None):
-        """Every frame sent and not listed as lost is committed once, in order."""
+    def check(self, lost=(), crc=0, align=0, lane_ovf=None, relock=RELOCK_LINK_CYCLES):
+        """Every frame sent and not listed as lost is committed once, in order, and after a
+        loss the receiver is aligned again within relock link cycles."""
         collector = self.collector
         assert not collector.errors, collector.errors
+        if relock is not None:
+            limit = relock * RX_PERIOD_PS // CORE_PERIOD_PS + SYNC_CYCLES
+            assert collector.unaligned_since is None, "not aligned at the end"
+            assert collector.longest_unaligned <= limit, \
+                f"unaligned for {collector.longest_unaligned} core cycles, limit {limit}"
         expected = [stamp for stamp in self.frames if stamp not in set(lost)]
         assert collector.committed == expected, (
             f"committed {[hex(s) for s in collector.committed]}, "

@@ -188,8 +188,9 @@ async def test_bit_errors(dut):
 
 @cocotb.test()
 async def test_lane_overflow(dut):
-    """A lane that goes dark while aligned: the other lanes fill, overflow and are flushed,
-    which also loses the alignment. When the lane is back, frames are committed again."""
+    """A lane that goes dark while aligned: the other lanes fill, overflow and all four are
+    flushed, which also loses the alignment. When the lane is back, frames are committed
+    again."""
     bench = RxBench(dut)
     await bench.start()
     await bench.send_paced(3)
@@ -212,9 +213,10 @@ async def test_lane_overflow(dut):
                   f"lost {[hex(s) for s in lost]}")
     assert set(hit) <= set(lost)
     assert set(lost) <= set(hit) | set(relock)
-    # three lanes fill at the same rate, so they overflow together, every time
-    assert collector.lane_ovf_events >= 3 and collector.lane_ovf_events % 3 == 0
-    bench.check(lost=lost, align=1, crc=0)
+    # every overflow flushes all four lanes and counts once; the lanes refill
+    # in at least 128 cycles
+    assert 1 <= collector.lane_ovf_events <= 420 // 128 + 1
+    bench.check(lost=lost, align=1, crc=0, relock=420 + 400)
 
 
 # frame checks
