@@ -374,3 +374,122 @@ async def test_roles_ignore_lanes(dut):
     await bench.drain()
     bench.check(lost=ignored, crc=0, align=0, lane_ovf=0)
     dut.role.value = ROLE_MIDDLE
+
+
+# cases from the counterexamples and covers of the search model
+
+@cocotb.test()
+async def test_model_all_lanes_lose_frame_align(dut):
+    """Model cover C1: when every lane loses a frame's ALIGN word, the frame follows an
+    idle ALIGN column and is committed with that column's sequence number."""
+    bench = RxBench(dut, skew=(0, 9, 3, 20))
+    await bench.start()
+    await bench.send_paced(2)
+    # two idle ALIGN columns go out before the next frame
+    await ClockCycles(dut.rx_clk, 150)
+    stamp, columns = bench.new_frame()
+    for lane in range(4):
+        bench.channel.drop(lane, 0, frame=stamp)
+    bench.source.send(columns, tag=stamp)
+    await ClockCycles(dut.rx_clk, FRAME_PERIOD_LINK)
+    await bench.send_paced(2)
+    await bench.drain()
+    bench.check(crc=0, align=0, lane_ovf=0)
+
+
+@cocotb.test()
+async def test_model_word_before_align(dut):
+    """Model counterexample C2: a data word inserted in front of a frame's ALIGN on one
+    lane makes that column a loss. Nothing is popped at the loss, so the search finds the
+    same ALIGN column and the frame, which the fault did not touch, is committed."""
+    bench = await fault_run(dut, lambda channel, stamp: channel.insert(1, 0, frame=stamp),
+                            skew=(4, 0, 11, 32))
+    bench.check(lost=[], align=1, crc=0, lane_ovf=0)
+
+
+@cocotb.test()
+async def test_model_late_lane_back_to_back(dut):
+    """Model counterexample C3 at full size: lane 3 32 cycles late, its ALIGN corrupted and
+    the next frame back to back. The early lanes hold 32 + 51 + 2 words and more for the
+    pipeline, under 128, so only the frame hit is lost."""
+    bench = RxBench(dut, skew=(0, 0, 0, 32))
+    await bench.start()
+    await bench.send_paced(2)
+    stamp, columns = bench.new_frame()
+    bench.channel.flip(3, 0, ALIGN_SEQ_BIT + 2, frame=stamp)
+    bench.source.send(columns, tag=stamp)
+    bench.send()
+    bench.send()
+    await ClockCycles(dut.rx_clk, 3 * FRAME_PERIOD_LINK)
+    await bench.send_paced(2)
+    await bench.drain()
+    bench.check(lost=[stamp], align=1, crc=0, lane_ovf=0)
+
+
+@cocotb.test()
+async def test_model_heads_half_range_apart(dut):
+    """Model counterexample C5: lane 0 holds 124 ALIGN words from 0 up while the other lanes
+    show ALIGN 128, and the link is idle. Neither side is behind, so the search waits while
+    the idle ALIGN columns fill lane 0, which overflows at its 129th word. All lanes are
+    flushed and the receiver aligns at the next ALIGN column. Popping both sides instead
+    would pop one word at every idle ALIGN and never align on an idle link."""
+    from ngp_lanes import align_word
+
+    bench = RxBench(dut, direct=True)
+    script = bench.scripted.script
+    script.extend([[None] * 4] * 24)
+    for sequence in range(124):
+        script.append([(align_word(0, sequence), 1), None, None, None])
+    script.append([None] + [(align_word(lane, 128), 1) for lane in (1, 2, 3)])
+    bench.source.sequence = 129
+    await bench.start()
+    # five idle ALIGN columns fill lane 0 and the sixth is the first after the flush
+    await ClockCycles(dut.rx_clk, 124 + 6 * 64 + 40)
+    assert int(dut.aligned.value) == 1, "not aligned after the half-range split"
+    await bench.send_paced(3)
+    await bench.drain()
+    bench.check(crc=0, align=0, lane_ovf=1)
+
+
+@cocotb.test()
+async def test_model_dark_lane_busy_link(dut):
+    """Model counterexample C6: a lane dark while frames come back to back. Each overflow
+    flushes all four lanes, so once the lane is back every lane restarts at the same point
+    of the stream and the receiver realigns while frames keep coming."""
+    bench = RxBench(dut, skew=(7, 0, 19, 2))
+    await bench.start()
+    await bench.send_paced(2)
+    bench.channel.darken(1, 300)
+    dark_start = bench.source.cycle
+    for _ in range(10):
+        bench.send()
+    await ClockCycles(dut.rx_clk, 10 * 51)
+    await bench.send_paced(6)
+    await bench.drain()
+    collector = bench.collector
+    starts = bench.source.starts
+    dark_end = dark_start + 300
+    hit = [s for s in bench.frames if starts[s] + 52 > dark_start and starts[s] + 2 <= dark_end]
+    relock = [s for s in bench.frames if dark_end < starts[s] + 2 <= dark_end + 400]
+    lost = [s for s in bench.frames if s not in collector.committed]
+    dut._log.info(f"overflows {collector.lane_ovf_events}, hit {[hex(s) for s in hit]}, "
+                  f"lost {[hex(s) for s in lost]}")
+    assert set(hit) <= set(lost) <= set(hit) | set(relock)
+    assert collector.lane_ovf_events >= 1
+    bench.check(lost=lost, align=1, crc=0, relock=300 + 400)
+
+
+@cocotb.test()
+async def test_model_long_dark_idle_link(dut):
+    """Model counterexample C7: a lane dark for 2,000 cycles on an idle link. The other lanes
+    keep their ALIGN words, the dark lane flushes itself after 256 quiet cycles, and when
+    it is back the receiver realigns and frames are committed."""
+    bench = RxBench(dut, skew=(0, 5, 0, 12))
+    await bench.start()
+    await bench.send_paced(2)
+    await bench.drain(100)
+    bench.channel.darken(2, 2000)
+    await ClockCycles(dut.rx_clk, 2000)
+    await bench.send_paced(4)
+    await bench.drain()
+    bench.check(crc=0, align=1, lane_ovf=0, relock=2000 + 400)
