@@ -1,11 +1,4 @@
-"""Tests of the link receiver.
-
-Frames come from the bench's own builder (zlib CRC) through the shared lane
-channel, and the words that cross into the core are rebuilt into frames and
-compared with the frames sent. The frames each fault must cost, and the
-counter events it must raise, follow from the Receiver section of the
-interface specification and the rules of the search model.
-"""
+"""Tests of the link receiver, with frames from the bench's own builder."""
 
 import cocotb
 from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly
