@@ -87,6 +87,114 @@ class ScriptedSource:
         return self.source.next_column()
 
 
+# word-level receiver model, from the Receiver section of the specification and
+# the rules of the search model
+
+IDLE_WORD = 0x07
+ALIGN_CODE = 0x78
+SEQ_WINDOW = 128
+
+
+def decode_word(lane, word, ctrl):
+    """("IDLE",), ("ALIGN", seq) or ("DATA",) for a word on a lane."""
+    if ctrl and word == IDLE_WORD:
+        return ("IDLE",)
+    seq = (word >> 16) & 0xFF
+    if ctrl and word >> 32 == 0 and word & 0xFF == ALIGN_CODE and (word >> 8) & 0xFF == lane \
+            and (word >> 24) & 0xFF == ~seq & 0xFF:
+        return ("ALIGN", seq)
+    return ("DATA",)
+
+
+class RxModel:
+    """Lane FIFOs without a limit, the search and the frame checks, one word at a time.
+
+    The outcome depends on the words alone, not on when they arrive, as long as no
+    lane FIFO overflows and no lane is quiet for 256 cycles, so a bench that keeps
+    to that can compare frames and counts with the design exactly.
+    """
+
+    def __init__(self, position):
+        self.position = position
+        self.fifos = [deque() for _ in range(4)]
+        self.aligned = False
+        self.place = "outside"
+        self.seq = None
+        self.frame = None
+        self.committed = []
+        self.released = 0
+        self.crc_events = 0
+        self.align_events = 0
+        self.most_words = 0
+
+    def feed(self, entries):
+        for lane, entry in enumerate(entries):
+            if entry is None:
+                continue
+            word, ctrl = int(entry[0]), int(entry[1])
+            kind = decode_word(lane, word, ctrl)
+            if kind[0] != "IDLE":
+                self.fifos[lane].append((kind, word))
+        self.most_words = max(self.most_words, max(len(f) for f in self.fifos))
+        while self._step():
+            pass
+
+    def _pop_all(self):
+        return [fifo.popleft() for fifo in self.fifos]
+
+    def _step(self):
+        if not self.aligned:
+            return self._search()
+        if not all(self.fifos):
+            return False
+        kinds = [fifo[0][0] for fifo in self.fifos]
+        aligns = [kind for kind in kinds if kind[0] == "ALIGN"]
+        if len(aligns) == 4 and len({kind[1] for kind in aligns}) == 1:
+            self._pop_all()
+            if self.place == "frame":
+                self.released += 1
+                self.crc_events += 1
+            self.place, self.seq, self.frame = "header", aligns[0][1], None
+            return True
+        if not aligns and self.place != "outside":
+            column = sum(word << (128 * lane) for lane, (_, word) in enumerate(self._pop_all()))
+            self.frame = [column] if self.place == "header" else self.frame + [column]
+            self.place = "frame"
+            if len(self.frame) == 50:
+                if frame_good(self.frame, self.position):
+                    self.committed.append(self.frame[0] & ((1 << 64) - 1))
+                else:
+                    self.released += 1
+                    self.crc_events += 1
+                self.place, self.frame = "outside", None
+            return True
+        # alignment loss, the column stays for the search
+        self.align_events += 1
+        if self.place == "frame":
+            self.released += 1
+        self.place, self.frame, self.aligned = "outside", None, False
+        return True
+
+    def _search(self):
+        data = [fifo for fifo in self.fifos if fifo and fifo[0][0][0] != "ALIGN"]
+        if data:
+            for fifo in data:
+                fifo.popleft()
+            return True
+        if not all(self.fifos):
+            return False
+        seqs = [fifo[0][0][1] for fifo in self.fifos]
+        if len(set(seqs)) == 1:
+            self._pop_all()
+            self.aligned, self.place, self.seq = True, "header", seqs[0]
+            return True
+        behind = [lane for lane in range(4)
+                  if any(0 < (other - seqs[lane]) % 256 < SEQ_WINDOW for other in seqs)]
+        for lane in behind:
+            self.fifos[lane].popleft()
+        return bool(behind)
+
+
 # core side
 
 @dataclass

@@ -486,3 +486,85 @@ async def test_model_long_dark_idle_link(dut):
     await bench.send_paced(4)
     await bench.drain()
     bench.check(crc=0, align=1, lane_ovf=0, relock=2000 + 400)
+
+
+# random faults against the word-level model
+
+FAULT_KINDS = ("flip", "drop", "insert", "repeat")
+
+
+async def fault_campaign(dut, seed, frames=40, faults=14):
+    """Random skew, jitter and single-word faults, anywhere in a frame or the idle gap
+    behind it. Frames, CRC and alignment counts must equal those of the word model fed with
+    the very words driven on the lanes."""
+    from rx_bench import RxModel
+
+    bench = RxBench(dut, seed=seed, skew=None, ppm=-120.0, bubble_rate=0.02, idle_rate=0.02)
+    rng = bench.rng
+    model = RxModel(bench.position)
+    # the first ALIGN column comes after the resets, so the model and the design see the
+    # same words from the start
+    bench.source.since_align = 0
+    await bench.start()
+    bench.driver.tap = lambda cycle, entries: model.feed(entries)
+    hit = sorted(rng.sample(range(2, frames), faults))
+    placed = []
+    for number in range(frames):
+        stamp, columns = bench.new_frame()
+        if number in hit:
+            kind = rng.choice(FAULT_KINDS)
+            lane = rng.randrange(4)
+            index = rng.randrange(FRAME_PERIOD_LINK - 2)
+            if kind == "flip":
+                bench.channel.flip(lane, index, rng.randrange(129), frame=stamp)
+            elif kind == "drop":
+                bench.channel.drop(lane, index, frame=stamp)
+            elif kind == "insert":
+                bench.channel.insert(lane, index, ctrl=rng.getrandbits(1), frame=stamp)
+            else:
+                bench.channel.repeat(lane, index, frame=stamp)
+            placed.append((kind, lane, index, hex(stamp)))
+        bench.source.send(columns, tag=stamp)
+        await ClockCycles(dut.rx_clk, FRAME_PERIOD_LINK)
+    await bench.drain()
+    collector = bench.collector
+    dut._log.info(f"skew {bench.channel.skew}, faults {placed}")
+    dut._log.info(f"model: {len(model.committed)} committed, {model.released} released, "
+                  f"CRC {model.crc_events}, align {model.align_events}, "
+                  f"most words in a lane {model.most_words}")
+    assert len(bench.channel.applied) >= faults
+    # the model holds for runs without overflow, with room for the design's pipeline
+    assert model.most_words < 100, "the campaign came near an overflow, which the model lacks"
+    assert not collector.errors, collector.errors
+    assert collector.committed == model.committed, (
+        f"design committed {[hex(s) for s in collector.committed]}, "
+        f"model {[hex(s) for s in model.committed]}")
+    assert len(collector.released) == model.released
+    assert collector.crc_events == model.crc_events
+    assert collector.align_events == model.align_events
+    assert collector.lane_ovf_events == 0
+    assert len(model.committed) < frames
+
+
+@cocotb.test()
+async def test_fault_campaign_a(dut):
+    """Fourteen random faults on forty frames, first seed."""
+    await fault_campaign(dut, seed=21)
+
+
+@cocotb.test()
+async def test_fault_campaign_b(dut):
+    """Fourteen random faults on forty frames, second seed."""
+    await fault_campaign(dut, seed=22)
+
+
+@cocotb.test()
+async def test_fault_campaign_c(dut):
+    """Twenty random faults on forty frames, third seed."""
+    await fault_campaign(dut, seed=23, faults=20)
+
+
+@cocotb.test()
+async def test_fault_campaign_d(dut):
+    """Twenty random faults on forty frames, fourth seed."""
+    await fault_campaign(dut, seed=24, faults=20)
