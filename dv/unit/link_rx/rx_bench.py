@@ -8,6 +8,7 @@ from dataclasses import dataclass, field
 import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, Timer
+from cocotb.utils import get_sim_time
 
 from ngp_lanes import FrameSource, LaneChannel, LaneDriver
 from ngp_model import link
@@ -217,6 +218,7 @@ class Collector:
     aligned_since: object = None
     unaligned_since: object = None
     longest_unaligned: int = 0
+    commit_times: dict = field(default_factory=dict)
 
     def sample_aligned(self, aligned):
         """Longest run of core cycles without alignment, once the receiver first aligned."""
@@ -274,6 +276,7 @@ class Collector:
         if self.sent.get(stamp) != columns:
             self.error(f"committed frame {stamp:#x} differs from the frame sent")
         self.committed.append(stamp)
+        self.commit_times[stamp] = get_sim_time("ns")
 
 
 class RxBench:

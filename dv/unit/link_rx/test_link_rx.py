@@ -27,13 +27,29 @@ async def fault_run(dut, place, skew=(0, 0, 0, 0), frames=5, hit=2, **bench_opti
 
 @cocotb.test()
 async def test_clean_link(dut):
-    """Frames over lanes with no skew are all committed, with no events."""
-    bench = RxBench(dut)
+    """Frames over lanes with no skew are all committed, with no events. The verdict of
+    each frame reaches the core within 40 link cycles of its trailer on the lanes."""
+    from cocotb.utils import get_sim_time
+
+    bench = RxBench(dut, direct=True)
     await bench.start()
+    trailer_times = {}
+
+    def tap(cycle, entries):
+        started = bench.source.starts
+        for stamp, start in started.items():
+            if bench.source.cycle == start + 50:
+                trailer_times[stamp] = get_sim_time("ns")
+
+    bench.driver.tap = tap
     await bench.send_paced(6)
     await bench.drain()
     bench.check(lane_ovf=0)
     assert bench.collector.aligned_cycles > 0
+    latency = [(bench.collector.commit_times[s] - trailer_times[s]) * 1000 / 2560
+               for s in bench.frames]
+    dut._log.info(f"trailer to verdict in the core, link cycles: {[round(x, 1) for x in latency]}")
+    assert max(latency) < 40
 
 
 async def jitter_run(dut, seed, ppm):
