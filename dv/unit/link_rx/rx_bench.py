@@ -383,6 +383,14 @@ class RxBench:
             collector.aligned_cycles += int(dut.aligned.value)
             collector.sample_aligned(int(dut.aligned.value))
 
+    async def watch_occupancy(self):
+        """Largest lane FIFO occupancy, read from the lanes' word counts."""
+        self.most_words = 0
+        lanes = [self.dut.dut.g_lane[lane].u_lane.count_r for lane in range(4)]
+        while True:
+            await FallingEdge(self.dut.rx_clk)
+            self.most_words = max([self.most_words] + [int(count.value) for count in lanes])
+
     # traffic
 
     def new_frame(self, **options):
@@ -433,9 +441,11 @@ class RxBench:
             f"{[hex(s) for s in collector.released]}, flushed {len(collector.flushed)}, events "
             f"CRC {collector.crc_events} align {collector.align_events} "
             f"overflow {collector.lane_ovf_events}")
-        assert collector.crc_events == crc, f"CRC events {collector.crc_events}, expected {crc}"
-        assert collector.align_events == align, \
-            f"alignment losses {collector.align_events}, expected {align}"
+        if crc is not None:
+            assert collector.crc_events == crc, f"CRC events {collector.crc_events}, expected {crc}"
+        if align is not None:
+            assert collector.align_events == align, \
+                f"alignment losses {collector.align_events}, expected {align}"
         if lane_ovf is not None:
             assert collector.lane_ovf_events == lane_ovf, \
                 f"lane overflows {collector.lane_ovf_events}, expected {lane_ovf}"

@@ -584,3 +584,170 @@ async def test_fault_campaign_c(dut):
 async def test_fault_campaign_d(dut):
     """Twenty random faults on forty frames, fourth seed."""
     await fault_campaign(dut, seed=24, faults=20)
+
+
+# real-size sequences of the search model's counterexamples, frames back to back
+
+# Occupancy of the model's cycle model in the worst single fault, and the words
+# the design holds on top of it between a write and the pop it allows
+MODEL_PEAK_WORDS = 85
+PIPELINE_WORDS = 6
+
+
+async def back_to_back_run(dut, place, skew=(0, 0, 0, 0), hit=2, frames=6):
+    """Two paced frames, then frames back to back with the fault on frame number hit."""
+    bench = RxBench(dut, skew=skew)
+    await bench.start()
+    cocotb.start_soon(bench.watch_occupancy())
+    await bench.send_paced(2)
+    for number in range(2, frames):
+        stamp, columns = bench.new_frame()
+        if number == hit:
+            place(bench.channel, stamp)
+        bench.source.send(columns, tag=stamp)
+    await ClockCycles(dut.rx_clk, (frames - 2) * 51)
+    await bench.send_paced(2)
+    await bench.drain()
+    dut._log.info(f"most words in a lane FIFO {bench.most_words}")
+    return bench
+
+
+@cocotb.test()
+async def test_c2a_word_before_align(dut):
+    """C2a: an X word on lane 2 between frame 10's trailer and frame 11's ALIGN. The column
+    (A, A, X, A) is a loss, and frames 10 and 11 both commit."""
+    bench = await back_to_back_run(dut, lambda channel, stamp: channel.insert(2, 0, frame=stamp),
+                                   hit=3)
+    bench.check(align=1, crc=0, lane_ovf=0)
+
+
+@cocotb.test()
+async def test_c2b_dropped_payload(dut):
+    """C2b: lane 1 drops P19 of frame 10. The loss shows at the trailer column, frame 10 is
+    released and frame 11 commits."""
+    bench = await back_to_back_run(dut, lambda channel, stamp: channel.drop(1, 21, frame=stamp))
+    bench.check(lost=[bench.frames[2]], align=1, crc=0, lane_ovf=0)
+
+
+@cocotb.test()
+async def test_c2c_inserted_before_payload(dut):
+    """C2c: a word inserted before P19 on lane 1. The CRC fails, the next ALIGN column is a
+    loss, and frame 11 commits."""
+    bench = await back_to_back_run(dut, lambda channel, stamp: channel.insert(1, 21, frame=stamp))
+    bench.check(lost=[bench.frames[2]], align=1, crc=1, lane_ovf=0)
+
+
+@cocotb.test()
+async def test_c4_repeated_payload(dut):
+    """C2d and C4: lane 2 sends P19 twice. Every column is still data, so only the CRC
+    catches the frame. It is released, the column (A, A, T, A) is a loss, and frame 11
+    commits."""
+    bench = await back_to_back_run(dut, lambda channel, stamp: channel.repeat(2, 21, frame=stamp))
+    bench.check(lost=[bench.frames[2]], align=1, crc=1, lane_ovf=0)
+
+
+@cocotb.test()
+async def test_c3_late_lane_corrupt_align(dut):
+    """C3: lane 2 32 cycles late, its ALIGN of frame 10 with bit 16 flipped, frames back to
+    back. Only frame 10 is lost, and the early lanes stay within the model's peak of 85
+    words plus the design's pipeline."""
+    bench = await back_to_back_run(
+        dut, lambda channel, stamp: channel.flip(2, 0, ALIGN_SEQ_BIT, frame=stamp),
+        skew=(0, 0, 32, 0))
+    bench.check(lost=[bench.frames[2]], align=1, crc=0, lane_ovf=0)
+    assert bench.most_words <= MODEL_PEAK_WORDS + PIPELINE_WORDS
+
+
+@cocotb.test()
+async def test_c3_mirror_early_lane_corrupt_align(dut):
+    """C3 mirrored: lane 2 on time and corrupted, the others 32 cycles late."""
+    bench = await back_to_back_run(
+        dut, lambda channel, stamp: channel.flip(2, 0, ALIGN_SEQ_BIT, frame=stamp),
+        skew=(32, 32, 0, 32))
+    bench.check(lost=[bench.frames[2]], align=1, crc=0, lane_ovf=0)
+    assert bench.most_words <= MODEL_PEAK_WORDS + PIPELINE_WORDS
+
+
+@cocotb.test()
+async def test_c8_forged_align_one_ahead(dut):
+    """C8, accepted: lane 2's ALIGN of frame 10 replaced by a valid ALIGN one number ahead.
+    Two faults in one word make it look like the next frame's ALIGN, and frames 10 and 11
+    are lost, as the search model's analysis gives."""
+    from ngp_lanes import align_word
+
+    bench = RxBench(dut)
+    await bench.start()
+    await bench.send_paced(2)
+    # frame 10's ALIGN carries the source's next number, so the forged one is that plus one
+    stamp, columns = bench.new_frame()
+    forged = align_word(2, bench.source.sequence + 1)
+    bench.channel.drop(2, 0, frame=stamp)
+    bench.channel.insert(2, 1, word=forged, ctrl=1, frame=stamp)
+    bench.source.send(columns, tag=stamp)
+    for _ in range(3):
+        bench.send()
+    await ClockCycles(dut.rx_clk, 4 * 51)
+    await bench.send_paced(2)
+    await bench.drain()
+    bench.check(lost=bench.frames[2:4], crc=None, align=None, lane_ovf=None)
+
+
+@cocotb.test()
+async def test_c8_forged_align_looks_behind(dut):
+    """C8, accepted: a forged ALIGN whose number looks 56 behind costs only frame 10."""
+    from ngp_lanes import align_word
+
+    bench = RxBench(dut)
+    await bench.start()
+    await bench.send_paced(2)
+    stamp, columns = bench.new_frame()
+    forged = align_word(2, bench.source.sequence + 200)
+    bench.channel.drop(2, 0, frame=stamp)
+    bench.channel.insert(2, 1, word=forged, ctrl=1, frame=stamp)
+    bench.source.send(columns, tag=stamp)
+    for _ in range(3):
+        bench.send()
+    await ClockCycles(dut.rx_clk, 4 * 51)
+    await bench.send_paced(2)
+    await bench.drain()
+    bench.check(lost=[stamp], crc=None, align=None, lane_ovf=None)
+
+
+@cocotb.test()
+async def test_c7_stale_lane_never_aligns(dut):
+    """C7 at real size on an idle link: lanes 0, 2 and 3 go dark at 1,000 cycles while
+    lane 1 keeps 127 idle ALIGN words, lane 1 goes dark at 9,128, the others are back at
+    9,228 and lane 1 at 29,128. Lane 1 flushes its stale words after 256 quiet cycles, so
+    the receiver never locks before lane 1 is back, and it relocks within 400 cycles then.
+    Without that flush the numbers wrap and it would lock on lane 1's stale ALIGN."""
+    bench = RxBench(dut)
+    await bench.start()
+    start = bench.source.cycle
+    locks = []
+    state = {"last": 0}
+
+    async def watch_locks():
+        while True:
+            await FallingEdge(dut.rx_clk)
+            aligned = int(dut.dut.u_search.state_r.value)
+            if aligned and not state["last"]:
+                locks.append(bench.source.cycle - start)
+            state["last"] = aligned
+
+    cocotb.start_soon(watch_locks())
+
+    async def at(cycle):
+        await ClockCycles(dut.rx_clk, cycle - (bench.source.cycle - start))
+
+    await at(1000)
+    for lane in (0, 2, 3):
+        bench.channel.darken(lane, 9228 - 1000)
+    await at(9128)
+    bench.channel.darken(1, 29128 - 9128)
+    await at(29128 + 400)
+    dut._log.info(f"locks at link cycles {locks}, overflows {bench.collector.lane_ovf_events}")
+    assert not [cycle for cycle in locks if 9128 <= cycle < 29128], locks
+    assert [cycle for cycle in locks if 29128 <= cycle <= 29128 + 400], locks
+    await bench.send_paced(2)
+    await bench.drain()
+    bench.check(crc=0, align=1, lane_ovf=None, relock=None)
