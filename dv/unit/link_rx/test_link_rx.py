@@ -75,7 +75,7 @@ async def test_skew_and_jitter_fast_sender(dut):
     await jitter_run(dut, seed=4, ppm=300.0)
 
 
-# the design review case of a corrupted ALIGN sequence number
+# a corrupted ALIGN sequence number
 
 @cocotb.test()
 async def test_align_seq_corrupt_zero_skew(dut):
@@ -104,7 +104,7 @@ async def test_align_seq_corrupt_early_lane(dut):
     bench.check(lost=[bench.frames[2]], align=1, crc=0, lane_ovf=0)
 
 
-# design review faults on one lane
+# faults on one lane
 
 @cocotb.test()
 async def test_align_control_bit(dut):
