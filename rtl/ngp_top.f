@@ -5,6 +5,7 @@ rtl/ngp_ram_1r1w.sv
 rtl/ngp_fifo.sv
 rtl/ngp_cdc_fifo.sv
 rtl/ngp_tag_delay.sv
+rtl/ngp_ctrl_time.sv
 rtl/ngp_ctrl.sv
 rtl/ngp_ingest_write.sv
 rtl/ngp_ingest_stats.sv
@@ -20,6 +21,12 @@ rtl/ngp_table_bank.sv
 rtl/ngp_model_engine.sv
 rtl/ngp_skew_buffer.sv
 rtl/ngp_upstream_buffer.sv
+rtl/ngp_crc32.sv
+rtl/ngp_link_rx_lane.sv
+rtl/ngp_link_rx_search.sv
+rtl/ngp_link_rx_frame.sv
+rtl/ngp_link_rx_events.sv
+rtl/ngp_link_rx.sv
 rtl/ngp_aligner.sv
 rtl/ngp_packet_fifo.sv
 rtl/ngp_tail.sv
