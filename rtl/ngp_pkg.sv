@@ -186,6 +186,8 @@ package ngp_pkg;
   localparam int ALIGN_INTERVAL = 64;
   localparam int RX_LANE_DEPTH = 128;
   localparam int MAX_LANE_SKEW = 32;
+  localparam int CRC_W = 32;
+  localparam int CRC_SHORT_BYTES = 60;
   localparam logic [7:0] LINK_IDLE_CODE = 8'h07;
   localparam logic [7:0] LINK_ALIGN_CODE = 8'h78;
 
