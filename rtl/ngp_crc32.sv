@@ -141,16 +141,31 @@ module ngp_crc32
   assign o_crc   = ~state2_r;
 
   // Assertions
-`ifndef SYNTHESIS
   if (SHORT_BYTES < 1 || SHORT_BYTES > COLUMN_W / 8) begin : g_short_check
     $error("ngp_crc32 needs SHORT_BYTES within one column");
   end
 
+`ifndef SYNTHESIS
+  // Simulation may start from random state, so the checks start at the first
+  // reset.
+  bit   checks_on_r;
+  logic checks_off;
+
+  initial checks_on_r = 1'b0;
+
+  always @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      checks_on_r <= 1'b1;
+    end
+  end
+
+  assign checks_off = !i_rst_n || !checks_on_r;
+
   a_valid_follows :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |=> ##1 o_valid);
+  assert property (@(posedge i_clk) disable iff (checks_off) i_valid |=> ##1 o_valid);
 
   a_known_inputs :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> !$isunknown(
+  assert property (@(posedge i_clk) disable iff (checks_off) i_valid |-> !$isunknown(
       {i_first, i_short}
   ));
 `endif
