@@ -201,6 +201,22 @@ package ngp_pkg;
     logic [TICK_W-1:0] stamp;
   } link_header_t;
 
+  // Frame descriptor, core to link transmit domain, written at a frame's last
+  // row. A cancel entry stands for a frame cut at the aligner after `words` of
+  // its columns had gone into the transmit FIFO.
+  localparam int TX_FRAME_WORDS = PAYLOAD_COLUMNS + 1;
+
+  typedef struct packed {
+    logic cancel;
+    logic [$clog2(TX_FRAME_WORDS+1)-1:0] words;
+    logic [3:0] position;
+    logic input_missing;
+    logic upstream_missing;
+    logic [4:0] chips;
+    logic [MODE_W-1:0] mode;
+    logic [TICK_W-1:0] stamp;
+  } link_tx_desc_t;
+
   // Probe request and capture
   typedef struct packed {
     logic armed;

@@ -23,4 +23,7 @@ rtl/ngp_upstream_buffer.sv
 rtl/ngp_aligner.sv
 rtl/ngp_packet_fifo.sv
 rtl/ngp_tail.sv
+rtl/ngp_crc32.sv
+rtl/ngp_link_tx_framer.sv
+rtl/ngp_link_tx.sv
 rtl/ngp_top.sv
