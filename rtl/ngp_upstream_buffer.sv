@@ -40,7 +40,6 @@ module ngp_upstream_buffer
     output logic o_stale_status
 );
 
-  localparam int PAYLOAD_COLUMNS = 48;
   localparam int SLOT_COLUMNS = PAYLOAD_COLUMNS + 1;
   localparam int DEPTH = UP_SLOTS * SLOT_COLUMNS;
   localparam int ADDR_W = $clog2(DEPTH);
