@@ -3,8 +3,9 @@
 // Control issues the schedule tag and holds the registers; the beamformer turns
 // input samples into rows of beam sums, fed with delays and weights by the model
 // engine; the aligner holds the rows for the chain position and adds upstream
-// frames; the tail requantizes them into beam packets. Each consumer of the
-// schedule gets the tag through a fixed delay, set from the unit latencies.
+// frames; the tail requantizes them into beam packets, and the link transmitter
+// sends them to the next chip. Each consumer of the schedule gets the tag
+// through a fixed delay, set from the unit latencies.
 module ngp_top
   import ngp_pkg::*;
 (
@@ -155,6 +156,7 @@ module ngp_top
   logic up_ready;
   logic pkt_drop;
   logic pkt_sent;
+  logic tx_drop;
   logic tail_enable;
   logic tail_tvalid;
 
@@ -398,11 +400,12 @@ module ngp_top
     events.up_mode = up_mode;
     events.up_match = up_match;
     events.frame_out = frame_out;
+    events.tx_drop = tx_drop;
     events.pkt_drop = pkt_drop;
     events.pkt_sent = pkt_sent;
   end
 
-  // Link domains: reset state seen in the core, transmitter idle
+  // Link domains: reset state seen in the core
   ngp_sync #(
       .WIDTH      (2),
       .STAGES     (2),
@@ -414,10 +417,24 @@ module ngp_top
       .o_sync ({rx_in_reset, tx_in_reset})
   );
 
-  assign o_tx_data = '0;
-  assign o_tx_ctrl = '0;
-  assign o_tx_valid = '0;
-  assign unused_link = ^{i_rx_clk, i_tx_clk, i_rx_data, i_rx_ctrl, i_rx_valid, up_ready, tb_running};
+  assign unused_link = ^{i_rx_clk, i_rx_data, i_rx_ctrl, i_rx_valid, up_ready, tb_running};
+
+  // Link transmitter
+  ngp_link_tx u_link_tx (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_role    (role),
+      .i_position(position),
+      .i_row_tag (aligned_tag),
+      .i_row     (aligned_row),
+      .i_frame   (aligned_frame),
+      .o_tx_drop (tx_drop),
+      .i_tx_clk  (i_tx_clk),
+      .i_tx_rst_n(i_tx_rst_n),
+      .o_tx_data (o_tx_data),
+      .o_tx_ctrl (o_tx_ctrl),
+      .o_tx_valid(o_tx_valid)
+  );
 
   // Assertions
 `ifndef SYNTHESIS
