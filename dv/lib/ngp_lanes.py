@@ -499,11 +499,12 @@ class LaneChannel:
             if entry is None:
                 continue
             words = [(int(entry[0]), int(entry[1]))]
+            original = classify(*words[0])[0]
             for fault in self.faults:
                 if fault.lane != lane or fault.index is None \
                         or not fault.index <= index < fault.index + fault.length:
                     continue
-                self.applied.append((fault.kind, lane, index))
+                self.applied.append((fault.kind, lane, index, original))
                 if fault.kind == "flip":
                     word, ctrl = words[-1]
                     words[-1] = (word, ctrl ^ 1) if fault.bit == LANE_BITS else (word ^ 1 << fault.bit, ctrl)
@@ -517,7 +518,7 @@ class LaneChannel:
                 word, ctrl = words[-1]
                 for bit in range(LANE_BITS + 1):
                     if self.random.random() < self.ber:
-                        self.applied.append(("ber", lane, index))
+                        self.applied.append(("ber", lane, index, None))
                         word, ctrl = (word, ctrl ^ 1) if bit == LANE_BITS else (word ^ 1 << bit, ctrl)
                 words[-1] = (word, ctrl)
             self.queues[lane].extend(words)
@@ -596,6 +597,7 @@ class LaneDriver:
         self.task = None
         self.driven = None
         self.tap = None
+        self.hook = None
 
     def start(self):
         import cocotb
@@ -635,6 +637,8 @@ class LaneDriver:
         while True:
             await edge
             self.cycle += 1
+            if self.hook is not None:
+                self.hook(self.cycle)
             if self.source is None or (self.hold is not None and self.hold()):
                 entries = quiet
             else:
