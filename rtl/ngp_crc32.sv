@@ -4,6 +4,11 @@
 // byte 0 first. The data term of a column is formed in the first stage and
 // the state is stepped in the second, so the feedback path holds only the
 // 32x32 state matrix. A short column covers its first SHORT_BYTES bytes.
+//
+// A short column is taken as a whole one with its last bytes zero, whose term
+// is the full term minus that of the last bytes. The state step then takes the
+// term back over the zero bits with the inverse step matrix. The short flag
+// thus stays off the XOR trees.
 module ngp_crc32
   import ngp_pkg::*;
 #(
@@ -20,6 +25,7 @@ module ngp_crc32
 );
 
   localparam int SHORT_BITS = 8 * SHORT_BYTES;
+  localparam int TAIL_BITS = COLUMN_W - SHORT_BITS;
   localparam logic [CRC_W-1:0] POLY = 32'hEDB8_8320;
   localparam logic [CRC_W-1:0] INIT = '1;
 
@@ -29,6 +35,14 @@ module ngp_crc32
   // One step with a zero data bit
   function automatic logic [CRC_W-1:0] step(logic [CRC_W-1:0] state);
     return (state >> 1) ^ (state[0] ? POLY : '0);
+  endfunction
+
+  // Inverse of one step. The top bit after a step is the bit that left
+  // at the bottom, because the polynomial has its top bit set.
+  function automatic logic [CRC_W-1:0] unstep(logic [CRC_W-1:0] state);
+    logic [CRC_W-2:0] low;
+    low = state[CRC_W-2:0] ^ (state[CRC_W-1] ? POLY[CRC_W-2:0] : '0);
+    return {low, state[CRC_W-1]};
   endfunction
 
   // Row j holds the data bits that reach state bit j after a message of the
@@ -65,6 +79,22 @@ module ngp_crc32
     return matrix;
   endfunction
 
+  // The same for steps taken back
+  function automatic state_matrix_t unstep_matrix(int bits);
+    state_matrix_t matrix;
+    logic [CRC_W-1:0] column;
+    for (int col = 0; col < CRC_W; col++) begin
+      column = CRC_W'(1) << col;
+      for (int count = 0; count < bits; count++) begin
+        column = unstep(column);
+      end
+      for (int row = 0; row < CRC_W; row++) begin
+        matrix[row][col] = column[row];
+      end
+    end
+    return matrix;
+  endfunction
+
   function automatic logic [CRC_W-1:0] apply(state_matrix_t matrix, logic [CRC_W-1:0] state);
     logic [CRC_W-1:0] result;
     for (int row = 0; row < CRC_W; row++) begin
@@ -74,9 +104,9 @@ module ngp_crc32
   endfunction
 
   localparam data_matrix_t DATA_FULL = data_matrix(COLUMN_W);
-  localparam data_matrix_t DATA_SHORT = data_matrix(SHORT_BITS);
   localparam state_matrix_t STATE_FULL = state_matrix(COLUMN_W);
   localparam state_matrix_t STATE_SHORT = state_matrix(SHORT_BITS);
+  localparam state_matrix_t UNSTEP_TAIL = unstep_matrix(TAIL_BITS);
   localparam logic [CRC_W-1:0] INIT_FULL = apply(STATE_FULL, INIT);
   localparam logic [CRC_W-1:0] INIT_SHORT = apply(STATE_SHORT, INIT);
 
@@ -84,6 +114,8 @@ module ngp_crc32
   logic             first1_r;
   logic             short1_r;
   logic [CRC_W-1:0] term1_r;
+  logic [CRC_W-1:0] term_tail;
+  logic [CRC_W-1:0] term_full;
   logic [CRC_W-1:0] term;
   logic             valid2_r;
   logic [CRC_W-1:0] state2_r;
@@ -92,8 +124,10 @@ module ngp_crc32
   // Stage 1: data term
   always_comb begin
     for (int row = 0; row < CRC_W; row++) begin
-      term[row] = ^(i_data & (i_short ? DATA_SHORT[row] : DATA_FULL[row]));
+      term_full[row] = ^(i_data & DATA_FULL[row]);
+      term_tail[row] = ^(i_data[COLUMN_W-1:SHORT_BITS] & DATA_FULL[row][COLUMN_W-1:SHORT_BITS]);
     end
+    term = i_short ? term_full ^ term_tail : term_full;
   end
 
   always_ff @(posedge i_clk) begin
@@ -115,9 +149,9 @@ module ngp_crc32
   // Stage 2: state step
   always_comb begin
     if (first1_r) begin
-      state_nxt = (short1_r ? INIT_SHORT : INIT_FULL) ^ term1_r;
+      state_nxt = short1_r ? INIT_SHORT ^ apply(UNSTEP_TAIL, term1_r) : INIT_FULL ^ term1_r;
     end else if (short1_r) begin
-      state_nxt = apply(STATE_SHORT, state2_r) ^ term1_r;
+      state_nxt = apply(STATE_SHORT, state2_r) ^ apply(UNSTEP_TAIL, term1_r);
     end else begin
       state_nxt = apply(STATE_FULL, state2_r) ^ term1_r;
     end
@@ -141,8 +175,8 @@ module ngp_crc32
   assign o_crc   = ~state2_r;
 
   // Assertions
-  if (SHORT_BYTES < 1 || SHORT_BYTES > COLUMN_W / 8) begin : g_short_check
-    $error("ngp_crc32 needs SHORT_BYTES within one column");
+  if (SHORT_BYTES < 1 || SHORT_BYTES >= COLUMN_W / 8) begin : g_short_check
+    $error("ngp_crc32 needs a short column shorter than a whole one");
   end
 
 `ifndef SYNTHESIS
