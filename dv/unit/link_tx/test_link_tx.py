@@ -9,6 +9,7 @@ import numpy as np
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, Timer
 
+from ngp_lanes import ColumnChecker
 from ngp_model import link
 from ngp_model.frame import Frame
 
@@ -257,7 +258,8 @@ class LinkTxBench:
         self.drops = []
         self.row_cycles = {}
         self.monitor = LinkMonitor()
-        self.tx_time_ps = []
+        self.checker = ColumnChecker()
+        self.checker_in_reset = True
 
     # frames
 
@@ -327,8 +329,25 @@ class LinkTxBench:
             await FallingEdge(dut.tx_clk)
             dut.tx_rst_n.value = self.tx_rst_n
             await Timer(1, unit="ps")
-            self.monitor.feed(self.tx_rst_n, read(dut.tx_valid), read(dut.tx_ctrl),
-                              read(dut.tx_data))
+            valid, ctrl, data = read(dut.tx_valid), read(dut.tx_ctrl), read(dut.tx_data)
+            self.monitor.feed(self.tx_rst_n, valid, ctrl, data)
+            self.feed_checker(valid, ctrl, data)
+
+    def feed_checker(self, valid, ctrl, data):
+        """Feeds the shared column checker too, restarted after each transmit reset."""
+        if not self.tx_rst_n:
+            self.checker_in_reset = True
+            return
+        if self.checker_in_reset:
+            self.checker.restart()
+            self.checker_in_reset = False
+        entries = []
+        for lane in range(LANES):
+            if (valid >> lane) & 1:
+                entries.append(((data >> (LANE_BITS * lane)) & LANE_MASK, (ctrl >> lane) & 1))
+            else:
+                entries.append(None)
+        self.checker.feed(entries)
 
     async def core_step(self):
         """One core cycle: inputs for the next rising edge, then the drop output."""
@@ -399,6 +418,11 @@ class LinkTxBench:
         """
         monitor = self.monitor
         assert not monitor.errors, "lane errors:\n" + "\n".join(monitor.errors)
+        checker = self.checker
+        assert not checker.errors, "column checker:\n" + "\n".join(checker.errors[:20])
+        assert [f.columns for f in checker.frames] == [c for _, c in monitor.frames], (
+            "the column checker decoded other frames")
+        assert all(f.crc_ok for f in checker.frames)
         slots = self.frames_by_tick()
         complete = self.complete_frames()
 
@@ -521,6 +545,8 @@ async def test_idle_align_only(dut):
         await bench.stop()
         monitor = bench.monitor
         assert not monitor.errors, "\n".join(monitor.errors)
+        assert not bench.checker.errors, "\n".join(bench.checker.errors[:20])
+        assert bench.checker.data_columns == 0 and bench.checker.longest_gap == ALIGN_INTERVAL
         assert monitor.data_columns == 0, f"{monitor.data_columns} data columns"
         assert not monitor.frames and not bench.drops
         assert monitor.align_columns >= monitor.cycle // ALIGN_INTERVAL - 1
