@@ -8,6 +8,7 @@ import cocotb
 import numpy as np
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, Timer
+from cocotb.utils import get_sim_time
 
 from ngp_lanes import ColumnChecker
 from ngp_model import link
@@ -260,6 +261,8 @@ class LinkTxBench:
         self.monitor = LinkMonitor()
         self.checker = ColumnChecker()
         self.checker_in_reset = True
+        self.last_row_ns = {}
+        self.align_ns = {}
 
     # frames
 
@@ -330,7 +333,12 @@ class LinkTxBench:
             dut.tx_rst_n.value = self.tx_rst_n
             await Timer(1, unit="ps")
             valid, ctrl, data = read(dut.tx_valid), read(dut.tx_ctrl), read(dut.tx_data)
+            frames = len(self.monitor.frames)
             self.monitor.feed(self.tx_rst_n, valid, ctrl, data)
+            if len(self.monitor.frames) > frames:
+                header = self.monitor.frames[-1][1][0]
+                span = (DATA_COLUMNS + 1) * self.link_period / 1000
+                self.align_ns[header & TICK_MASK] = get_sim_time("ns") - span
             self.feed_checker(valid, ctrl, data)
 
     def feed_checker(self, valid, ctrl, data):
@@ -366,6 +374,8 @@ class LinkTxBench:
             dut.row.value = pack_row(frame.rows[index])
             if live:
                 self.row_cycles.setdefault(frame.tick, []).append((cycle, self.rst_n))
+                if index == ROWS - 1:
+                    self.last_row_ns[frame.tick] = get_sim_time("ns")
         else:
             dut.row.value = self.rng.getrandbits(ROW_BITS)
         if frame is not None and index == ROWS - 1:
@@ -563,6 +573,8 @@ async def test_full_rate_no_drop(dut):
     await bench.run()
     sent, dropped = bench.check()
     assert len(sent) == 120 and not dropped
+    delays = [bench.align_ns[t] - bench.last_row_ns[t] for t in sent]
+    dut._log.info(f"last row in to ALIGN column out: {min(delays):.1f} to {max(delays):.1f} ns")
     # 51 link columns per frame, the rest IDLE or ALIGN
     assert bench.monitor.data_columns == DATA_COLUMNS * 120
 
