@@ -5,17 +5,17 @@ module ngp_tb_link_tx
 (
     input  logic                                 clk,
     input  logic                                 rst_n,
-    input  logic        [                   1:0] role,
-    input  logic        [                   3:0] position,
-    input  logic        [       $bits(tag_t)-1:0] row_tag,
-    input  logic        [              ROW_W-1:0] row,
-    input  logic        [$bits(frame_info_t)-1:0] frame,
+    input  logic [                          1:0] role,
+    input  logic [                          3:0] position,
+    input  logic [             $bits(tag_t)-1:0] row_tag,
+    input  logic [                    ROW_W-1:0] row,
+    input  logic [      $bits(frame_info_t)-1:0] frame,
     output logic                                 tx_drop,
     input  logic                                 tx_clk,
     input  logic                                 tx_rst_n,
-    output logic        [NUM_LINK_LANE*LANE_WORD_W-1:0] tx_data,
-    output logic        [        NUM_LINK_LANE-1:0] tx_ctrl,
-    output logic        [        NUM_LINK_LANE-1:0] tx_valid
+    output logic [NUM_LINK_LANE*LANE_WORD_W-1:0] tx_data,
+    output logic [            NUM_LINK_LANE-1:0] tx_ctrl,
+    output logic [            NUM_LINK_LANE-1:0] tx_valid
 );
 
   ngp_link_tx dut (
