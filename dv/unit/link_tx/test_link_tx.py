@@ -602,10 +602,11 @@ async def test_aligner_stop_mid_frame(dut):
 async def test_core_reset_mid_frame(dut):
     """Core resets at random points under traffic. No partial or mixed frame goes out,
     frames cut by a reset are never sent or counted, rows are presented from the first
-    cycle after each reset, and a frame that starts then is dropped and counted."""
+    cycle after each reset, and a frame that starts then is dropped and counted. A
+    frame already on the lanes when the core is reset goes out whole."""
     bench = LinkTxBench(dut, SEED + 10, role=ROLE_MIDDLE, position=4)
     await bench.start()
-    bench.add_frames(40)
+    bench.add_frames(48)
     resets = []
     at = 3 * ROWS
     for _ in range(5):
@@ -615,12 +616,17 @@ async def test_core_reset_mid_frame(dut):
     # first cycle after the reset
     boundary = (at // ROWS + 4) * ROWS
     resets.append((boundary - 5, 5))
+    # One reset comes while a frame is on the lanes, which must still go out whole
+    on_lanes_end = boundary + 6 * ROWS - 1
+    resets.append((on_lanes_end + 20, 4))
     await bench.run(core_resets=resets)
     complete = bench.complete_frames()
     clear = bench.frames_clear_of(resets, complete)
     first_after = FIRST_TICK + boundary
+    on_lanes = FIRST_TICK + on_lanes_end - (ROWS - 1)
     lose = [t for t in complete if t not in clear]
-    sent, dropped = bench.check(must_send=clear, must_drop=[first_after], may_lose=lose)
+    sent, dropped = bench.check(must_send=clear + [on_lanes], must_drop=[first_after],
+                                may_lose=lose)
     cut = [tick for tick, rows in bench.row_cycles.items() if len(rows) == ROWS and
            not all(rst for _, rst in rows)]
     assert cut, "no frame was cut by a core reset"
