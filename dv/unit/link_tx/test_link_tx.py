@@ -643,7 +643,7 @@ async def test_tx_reset_mid_frame(dut):
     counted or were already in the FIFO."""
     bench = LinkTxBench(dut, SEED + 11, role=ROLE_HEAD, position=0)
     await bench.start()
-    bench.add_frames(40)
+    bench.add_frames(48)
     resets = []
     at = 3 * ROWS
     for _ in range(6):
