@@ -30,4 +30,6 @@ rtl/ngp_link_rx.sv
 rtl/ngp_aligner.sv
 rtl/ngp_packet_fifo.sv
 rtl/ngp_tail.sv
+rtl/ngp_link_tx_framer.sv
+rtl/ngp_link_tx.sv
 rtl/ngp_top.sv
