@@ -840,38 +840,93 @@ least significant byte in bits ``[487:480]``.
 Transmitter
 -----------
 
-Aligner rows go through a 4-to-3 gearbox into a clock-crossing FIFO of at least
-two frames. The framer starts a frame only when the whole frame is in the FIFO
-and sends it back to back. When it has no frame it sends IDLE columns, and an
-ALIGN column at least every 64 link cycles. A frame that does not fit in the
-FIFO is dropped whole and counted (``CNT_TX_DROP``, ``TX_DROP``). A frame cut by
-a reset on either side is never sent. Nothing pushes back on the aligner.
 The transmitter sends frames in the head and middle roles only. In the other
 roles it sends IDLE and ALIGN columns.
+
+Aligner rows go through a 4-to-3 gearbox into a clock-crossing FIFO of 128
+columns, and the trailer with the frame's count sums follows the 48 payload
+columns. The header fields cross in a small descriptor FIFO that is written at
+the frame's last row. On the transmit side a frame is copied into a local store
+of 64 columns, and it starts only when its descriptor and all 49 of its columns
+are there. It is then sent back to back: the ALIGN column, the header, the
+payload and the trailer with the CRC. So a frame once started always goes out
+whole, even when the core is reset in the middle of it. The time from a frame's
+last row at the aligner to its ALIGN column on the lanes is about 30 ns.
+
+When it has no frame to send, the transmitter sends IDLE columns, and an ALIGN
+column when 64 link cycles have passed since the last ALIGN column. Each frame
+also starts with an ALIGN column, so ALIGN columns are never more than 64 link
+cycles apart. After a link transmit reset the lanes carry IDLE columns from the
+first cycle, and the first ALIGN column follows within five link cycles with
+sequence number 0.
+
+The transmitter takes room in the crossing FIFO for a frame at the frame's
+second row. A frame that finds no room then, or whose writing is cut by a reset
+of the link transmit domain, is dropped whole and counted once in
+``CNT_TX_DROP`` (``TX_DROP``), a few core cycles after its last row. A frame
+that the aligner does not complete (a core reset or a stop in the middle of
+it) is neither sent nor counted. Nothing pushes back on the aligner. At one
+frame every 69.44 link cycles the FIFO never fills in any mode.
 
 Receiver
 --------
 
-Each lane writes its non-IDLE words into a lane FIFO of 128 words, so a PCS
-that inserts or deletes idles does not disturb alignment. A column is taken
-when all four lane FIFOs hold a word. While searching, a lane whose head is not
-ALIGN is popped on its own. When all heads are ALIGN but the sequence numbers
-differ, the lanes that are behind, compared within a window of 128 modulo 256,
-are popped, until all four heads are ALIGN with the same sequence number. Then
-the receiver is aligned. A lane FIFO that overflows is flushed and counted
-(``CNT_RX_LANE_OVF``), and the search goes on. A column in which some but not
-all heads are ALIGN, or in which the sequence numbers differ, while aligned is
-an alignment loss (``CNT_RX_ALIGN``, ``RX_ALIGN``). The frame in progress is
-dropped and the receiver searches again, so a slipped, corrupted or lost word
-on one lane costs the frame it hit. The receiver handles a lane skew of up to 32
-link cycles.
+Each lane decodes its words and writes every non-IDLE word into a lane FIFO of
+128 words, so a PCS that inserts or deletes idles does not disturb alignment.
+An ALIGN word counts only on the lane its index names. A word that fails the
+ALIGN form (inverted sequence number, lane index or zero bits) is a data word.
+The receiver pops at most one word per lane per link cycle.
 
-A frame is committed to the upstream buffer only if its CRC is right and its
-header is valid: reserved bits zero, chips summed 1 to 15, and the sender's
-position one less than this chip's. Otherwise its space is released and the
-error is counted (``CNT_RX_CRC``, ``RX_CRC``). A frame that finds the upstream
-buffer full is dropped and counted (``CNT_UP_FULL``). The receiver works in the
-middle and tail roles and ignores the lanes in the others.
+While searching, every lane whose head is a data word is popped on its own.
+When all four heads are ALIGN and their sequence numbers are equal, the
+receiver is aligned and takes that column. Otherwise every lane that is behind
+is popped, lane ``l`` being behind when another lane ``m`` has
+``(seq[m] - seq[l]) mod 256`` from 1 to 127. All heads are compared before any
+lane pops. Heads exactly 128 apart therefore hold until a lane FIFO
+overflows.
+
+While aligned, a column is taken when all four lane FIFOs hold a word. The data
+column after an ALIGN column is a frame header, and the 50th data column after
+it is the trailer. A frame takes the sequence number of its ALIGN column.
+Sequence numbers of successive ALIGN columns are not compared, so a
+transmitter reset costs nothing. An ALIGN column with equal sequence numbers
+inside a frame releases that frame (``CNT_RX_CRC``). A column in which some but
+not all heads are ALIGN, a column whose sequence numbers differ, or a data
+column outside a frame is an alignment loss (``CNT_RX_ALIGN``, ``RX_ALIGN``).
+On a loss the frame in progress is released and the receiver searches again,
+starting on the same column, which is not popped.
+
+A word that arrives at a lane FIFO holding 128 words after that cycle's pop is
+an overflow. All four lane FIFOs are then flushed, the arriving word included,
+and ``CNT_RX_LANE_OVF`` counts one. While aligned, an overflow is also an
+alignment loss. Flushing every lane, not only the one that overflowed, keeps a
+stale ALIGN word of a quiet lane from being matched with fresh ones later. For
+the same reason a lane that writes no word for 256 link cycles has its FIFO
+flushed, which is not counted.
+
+A single corrupted, dropped, inserted or repeated word on one lane costs at
+most the frame it hit, with lane skew up to 32 link cycles, and the receiver is
+aligned again within 400 link cycles after the last fault. The search and
+these rules were model-checked, as the link receiver search document describes
+(Link receiver lane alignment, section Rules for the specification).
+
+A frame is committed to the upstream buffer only if its ALIGN column and all
+its data columns were taken while aligned, its CRC is right and its header is
+valid: reserved bits zero, chips summed 1 to 15, and the sender's position one
+less than this chip's. Every frame whose header reached the core ends with a
+verdict, commit or release. A released frame's space is freed. A CRC or header
+error is counted in ``CNT_RX_CRC`` (``RX_CRC``), and a frame cut by an
+alignment loss only in ``CNT_RX_ALIGN``. A frame that finds the upstream buffer
+full is dropped and counted (``CNT_UP_FULL``). When the receive crossing FIFO
+is full the receiver stops taking columns and the lane FIFOs hold the words,
+so a long stop ends in an overflow.
+
+Receive events reach the core through gray-coded counters, so events in
+consecutive link cycles are all counted. Events are not counted while the
+receive domain is in reset or in the first five core cycles after a core reset.
+``STATUS.RX_ALIGNED`` is the search state, two core cycles late. The receiver
+works in the middle and tail roles. In the single and head roles it ignores the
+lanes, holds its lane FIFOs empty and shows ``STATUS.RX_ALIGNED`` as 0.
 
 Tail output
 ===========
@@ -1186,7 +1241,7 @@ Counters
      - receiver alignment losses
    * - ``0x11C``
      - ``CNT_RX_LANE_OVF``
-     - lane FIFO overflows
+     - lane FIFO overflows, one per flush of all four lanes
    * - ``0x120``
      - ``CNT_UP_MISSING``
      - local-only frames sent with the upstream-missing flag
@@ -1204,7 +1259,8 @@ Counters
      - upstream frames added
    * - ``0x134``
      - ``CNT_TX_DROP``
-     - frames dropped by the transmitter
+     - aligner frames of the head and middle roles that the transmitter did
+       not take whole
    * - ``0x138``
      - ``CNT_PKT_DROP``
      - beam packets dropped at the tail
@@ -1331,9 +1387,18 @@ are committed again. ``STATUS.RX_IN_RESET`` is high while the reset is seen in
 the core domain.
 
 A reset of the link transmit domain alone drops every frame in the transmit
-crossing FIFO. Frames that arrive from the aligner while the transmitter is in
-reset are dropped whole and counted in ``CNT_TX_DROP``. ``STATUS.TX_IN_RESET``
-is high while the reset is seen in the core domain.
+crossing FIFO without counting those that were already whole. Frames that
+arrive from the aligner while the transmitter is in reset are dropped whole and
+counted in ``CNT_TX_DROP``. After a reset of either side the crossing FIFO
+restarts only after a handshake of a few tens of cycles, so a frame whose first
+row comes earlier (in the first cycle after a core reset, say) is dropped and
+counted too. ``STATUS.TX_IN_RESET`` is high while the reset is seen in the core
+domain.
+
+After a core reset the receiver drops whole every frame whose header arrives
+while the crossing is being flushed or the core is in reset. After a reset of
+the link receive domain alone, a frame whose ALIGN column arrives in the first
+cycle after the reset is received.
 
 Errors
 ======

@@ -8,8 +8,8 @@ popping the four FIFOs together. To find which words belong to one column,
 it searches for ALIGN words that carry the same sequence number on all four
 lanes, and from then on it takes one column whenever every FIFO holds a word.
 We checked the search, the loss of alignment and the recovery from lane
-faults with a Murphi model (``dv/murphi/link_rx_search.m``) before the RTL was
-written, and several rules below came out of that.
+faults with a Murphi model (``dv/murphi/link_rx_search.m``), and several rules
+below came out of that.
 
 Normal operation
 ----------------
@@ -266,8 +266,8 @@ the choice below.
 Rules for the specification
 ---------------------------
 
-The following text is proposed for the Receiver section of the interface
-specification, in place of its first paragraph.
+The Receiver section of the interface specification states these rules. This
+is the text it was taken from.
 
   Each lane decodes its words and writes every non-IDLE word into a lane FIFO
   of 128 words, so a PCS that inserts or deletes idles does not disturb
