@@ -226,6 +226,7 @@ def main():
     parser.add_argument("--count", type=int, default=30)
     parser.add_argument("--seed", default="nagpur-bf")
     parser.add_argument("--add", action="store_true", help="add rows to a table that already has some")
+    parser.add_argument("--units", nargs="+", help="draw from these units of units.txt only")
     args = parser.parse_args()
 
     # Existing rows are kept as they are
@@ -247,6 +248,8 @@ def main():
         if not entry.strip() or entry.startswith("#"):
             continue
         unit, bench, *patterns = entry.split()
+        if args.units and unit not in args.units:
+            continue
         files = sorted({path for pattern in patterns for path in ROOT.glob(pattern)})
         if not files:
             missing.append(unit)
@@ -264,7 +267,8 @@ def main():
     print(f"{len(pool['control'])} control and {len(pool['datapath'])} datapath lines")
 
     # Half control, half datapath, at most a quarter of the draw from one unit
-    limit = max(1, args.count // 4)
+    # A draw for named units shares the rows out evenly between them
+    limit = -(-args.count // len(args.units)) if args.units else max(1, args.count // 4)
     per_unit, drawn = {}, []
     for kind, wanted in (("control", args.count // 2), ("datapath", args.count - args.count // 2)):
         picked = 0
