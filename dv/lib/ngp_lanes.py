@@ -55,6 +55,12 @@ def classify(word, ctrl):
     return ("DATA",)
 
 
+def classify_on_lane(word, ctrl, lane):
+    """As classify, with an ALIGN word whose index names another lane read as data."""
+    kind = classify(word, ctrl)
+    return ("DATA",) if kind[0] == "ALIGN" and kind[1] != lane else kind
+
+
 def is_idle(entry):
     return entry is not None and entry[1] and entry[0] == IDLE_CODE
 
@@ -123,16 +129,21 @@ def with_crc(columns):
 # receiver
 
 class LaneReceiver:
-    """Lane FIFOs, alignment search and frame assembly of the link receiver, word by word.
+    """Lane FIFOs, alignment search and frame assembly of the link receiver, cycle by cycle.
 
-    Feed it one entry per lane and link cycle, (word, ctrl) or None for no valid word.
-    fifo_words=None gives FIFOs without limit, which suits a plain decoder.
+    Feed it one entry per lane and link cycle, (word, ctrl) or None for no valid
+    word. In each cycle it first pops (at most one word per lane), then writes the
+    cycle's words. fifo_words=None gives FIFOs without limit, which suits a plain
+    decoder.
     """
+
+    QUIET_CYCLES = 256
 
     def __init__(self, fifo_words=128, position=None):
         self.fifo_words = fifo_words
         self.position = position
         self.fifos = [deque() for _ in range(LANES)]
+        self.quiet = [0] * LANES
         self.aligned = False
         self.frame = None
         self.sequence = None
@@ -140,94 +151,98 @@ class LaneReceiver:
         self.frames = []
         self.committed = []
         self.rejected = []
+        self.released = []
         self.align_columns = []
         self.align_losses = []
         self.overflows = []
-        self.stray_columns = 0
-        self.cut_frames = 0
+        self.quiet_flushes = []
 
     @property
     def counters(self):
-        return {"CNT_RX_CRC": len(self.rejected), "CNT_RX_ALIGN": len(self.align_losses),
+        return {"CNT_RX_CRC": len(self.rejected) + len(self.released), "CNT_RX_ALIGN": len(self.align_losses),
                 "CNT_RX_LANE_OVF": len(self.overflows)}
 
     def reset(self):
         for fifo in self.fifos:
             fifo.clear()
+        self.quiet = [0] * LANES
         self.aligned = False
         self.frame = None
 
     def feed(self, entries):
         self.cycle += 1
-        for lane, entry in enumerate(entries):
-            if entry is None or is_idle(entry):
-                continue
-            fifo = self.fifos[lane]
-            if self.fifo_words is not None and len(fifo) >= self.fifo_words:
-                fifo.clear()
-                self.overflows.append((self.cycle, lane))
-                self._drop_frame()
-                self.aligned = False
-            fifo.append((int(entry[0]), int(entry[1])))
-        self._run()
+        if self.aligned:
+            self._take()
+        else:
+            self._search()
+        self._write(entries)
 
     def feed_columns(self, columns):
         for entries in columns:
             self.feed(entries)
 
-    def _drop_frame(self):
-        if self.frame is not None:
-            self.cut_frames += 1
-        self.frame = None
+    def _heads(self):
+        return [classify_on_lane(*fifo[0], lane) if fifo else None for lane, fifo in enumerate(self.fifos)]
 
-    def _run(self):
-        while True:
-            if not self.aligned:
-                if not self._search():
-                    return
-            elif all(self.fifos):
-                self._take()
-            else:
-                return
+    def _lose(self, what):
+        self.align_losses.append((self.cycle, what))
+        self.frame = None
+        self.aligned = False
+
+    def _write(self, entries):
+        overflow = False
+        for lane, entry in enumerate(entries):
+            if entry is None or is_idle(entry):
+                self.quiet[lane] += 1
+                if self.quiet[lane] == self.QUIET_CYCLES:
+                    if self.fifos[lane]:
+                        self.quiet_flushes.append((self.cycle, lane))
+                    self.fifos[lane].clear()
+                continue
+            self.quiet[lane] = 0
+            if self.fifo_words is not None and len(self.fifos[lane]) >= self.fifo_words:
+                overflow = True
+            self.fifos[lane].append((int(entry[0]), int(entry[1])))
+        if overflow:
+            for fifo in self.fifos:
+                fifo.clear()
+            self.overflows.append(self.cycle)
+            if self.aligned:
+                self._lose("overflow")
 
     def _search(self):
-        """One search step. Returns True while it made progress."""
-        moved = False
-        for fifo in self.fifos:
-            while fifo and classify(*fifo[0])[0] != "ALIGN":
-                fifo.popleft()
-                moved = True
-        if not all(self.fifos):
-            return False
-        sequences = [classify(*fifo[0])[2] for fifo in self.fifos]
-        if len(set(sequences)) == 1:
+        heads = self._heads()
+        aligns = {lane: head[2] for lane, head in enumerate(heads) if head is not None and head[0] == "ALIGN"}
+        if len(aligns) == LANES and len(set(aligns.values())) == 1:
             self.aligned = True
-            return True
-        for fifo, sequence in zip(self.fifos, sequences):
-            if any(behind(sequence, other) for other in sequences):
-                fifo.popleft()
-                moved = True
-        return moved
+            self._take()
+            return
+        for lane, head in enumerate(heads):
+            if head is None:
+                continue
+            if head[0] != "ALIGN" or any(behind(aligns[lane], other) for other in aligns.values()):
+                self.fifos[lane].popleft()
 
     def _take(self):
+        if not all(self.fifos):
+            return
         heads = [fifo[0] for fifo in self.fifos]
-        kinds = [classify(*head) for head in heads]
+        kinds = self._heads()
         aligns = [kind for kind in kinds if kind[0] == "ALIGN"]
         if aligns and (len(aligns) < LANES or len({kind[2] for kind in aligns}) > 1):
-            self.align_losses.append((self.cycle, [kind[0] for kind in kinds]))
-            self._drop_frame()
-            self.aligned = False
+            self._lose([kind[0] for kind in kinds])
+            return
+        if not aligns and self.frame is None:
+            self._lose("data outside a frame")
             return
         for fifo in self.fifos:
             fifo.popleft()
         if aligns:
-            self._drop_frame()
+            if self.frame:
+                self.released.append((self.cycle, self.sequence, len(self.frame)))
             self.sequence = aligns[0][2]
             self.align_columns.append((self.cycle, self.sequence))
             self.frame = []
-            return
-        if self.frame is None:
-            self.stray_columns += 1
             return
         self.frame.append(join_words(word for word, _ in heads))
         if len(self.frame) == DATA_COLUMNS:

@@ -6,7 +6,7 @@ import numpy as np
 from ngp_env import (ANTENNAS, REGS, Config, check_stream, model_lags, random_bank, random_coefs,
                      random_samples, random_scales, run_model, sparse_flags, stream)
 from ngp_lanes import (LANES, ColumnChecker, FrameSource, LaneChannel, LaneDriver, LaneMonitor, LaneReceiver,
-                       with_crc)
+                       classify, with_crc)
 from ngp_model import link
 from ngp_model.chip import ROLE_HEAD, ROLE_MIDDLE, ROLE_SINGLE, ROLE_TAIL
 from ngp_model.frame import Frame
@@ -686,6 +686,23 @@ async def test_link_rx_reset(bench):
     side.stop()
 
 
+def check_after_tx_reset(cycles):
+    """IDLE columns from the first cycle after a transmit reset, then ALIGN with sequence 0 within five cycles."""
+    kinds = []
+    for entries in cycles:
+        if any(entry is None for entry in entries):
+            kinds.append("invalid")
+            continue
+        kind = {classify(*entry)[0] for entry in entries}
+        kinds.append(kind.pop() if len(kind) == 1 else "mixed")
+        if kinds[-1] == "ALIGN":
+            sequences = {classify(*entry)[2] for entry in entries}
+            assert sequences == {0}, f"first ALIGN column after the transmit reset has sequence numbers {sequences}"
+            break
+    assert "ALIGN" in kinds[:5] and set(kinds[:-1]) <= {"IDLE"}, \
+        f"columns after the transmit reset: {kinds}, expected IDLE from the first cycle and ALIGN within five"
+
+
 @bench_test(cycles=20000)
 async def test_link_tx_reset(bench):
     rng = bench.rng
@@ -707,8 +724,8 @@ async def test_link_tx_reset(bench):
             side.set_tx_reset(False)
             marks["high"] = cycle
             marks["high_tb"] = bench.tb
-        elif "high" in marks and cycle == marks["high"] + 1:
-            marks["first"] = entries
+        elif "high" in marks and marks["high"] < cycle <= marks["high"] + 8:
+            marks.setdefault("after", []).append(entries)
 
     side.tx_action = action
     await bench.until_tb(run.t_start + 64 * 6)
@@ -717,14 +734,14 @@ async def test_link_tx_reset(bench):
         await bench.cycles(4)
     await bench.cycles(40)
     in_reset = await bench.read(REGS.STATUS)
-    while "first" not in marks:
+    while len(marks.get("after", ())) < 8:
         await bench.cycles(4)
     await bench.cycles(40)
     after_reset = await bench.read(REGS.STATUS)
     await stop_in_readout(bench, run, last)
 
-    # frames missing on the lanes: one run around the reset, and every frame read out
-    # after the reset ended is sent
+    # Frames missing on the lanes are one run around the reset. A frame read out once
+    # the crossing FIFO has restarted, a few tens of cycles after the reset, is sent.
     model = link_model(run, bench, last + 64, side)
     sent = [frame.tick for frame in side.checker.frames]
     wanted = list(range(run.t_start, last, 64))
@@ -732,7 +749,7 @@ async def test_link_tx_reset(bench):
     bench.log.info("transmit reset at TB %d to %d: frames %s not sent", marks["low_tb"], marks["high_tb"], gone)
     soft(bench, check_columns, side.checker)
     assert gone and gone == list(range(gone[0], gone[-1] + 1, 64)), f"frames not sent: {gone}"
-    late = [tick for tick in gone if tick + READOUT_LAG >= marks["high_tb"] + 8]
+    late = [tick for tick in gone if tick + READOUT_LAG >= marks["high_tb"] + 100]
     assert not late, f"frames {late} read out after the transmit reset ended were not sent"
     during = [tick for tick in gone if marks["low_tb"] + 8 <= tick + READOUT_LAG
               and tick + READOUT_LAG + 64 <= marks["high_tb"]]
@@ -741,9 +758,7 @@ async def test_link_tx_reset(bench):
     differing = [frame.tick for frame in side.checker.frames
                  if frame.tick in expected and frame.columns != expected[frame.tick]]
     soft(bench, expect, not differing, f"frames {differing[:4]} differ from the model around the transmit reset")
-    first = marks["first"]
-    soft(bench, expect, all(entry is not None for entry in first),
-         f"lanes valid {[int(e is not None) for e in first]} in the first cycle after the transmit reset")
+    soft(bench, check_after_tx_reset, marks["after"])
     soft(bench, expect, in_reset & REGS.STATUS_TX_IN_RESET, f"STATUS {in_reset:#x} during the transmit reset")
     soft(bench, expect, not after_reset & REGS.STATUS_TX_IN_RESET, f"STATUS {after_reset:#x} after the transmit reset")
     drops = await bench.read(REGS.CNT_TX_DROP)
