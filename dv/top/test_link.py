@@ -384,7 +384,7 @@ async def summed_run(bench, role, position, mode, frames, channel_options, wide=
     side.feed(upstream, config)
     send_input(bench, run, last)
 
-    await bench.until_tb(run.t_start + config.hold + 64 * 12)
+    await bench.until_tb(run.t_start + config.hold + 64 * 4)
     status = await bench.read(REGS.STATUS)
     await stop_in_readout(bench, run, last)
     return side, run, last, status
