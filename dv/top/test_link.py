@@ -716,7 +716,7 @@ async def test_link_tx_reset(bench):
 
     def action(cycle, entries):
         frame = side.checker.frame
-        if "low" not in marks and frame is not None and len(frame) == 20 and side.checker.frames:
+        if "armed" in marks and "low" not in marks and frame is not None and len(frame) == 20:
             side.set_tx_reset(True)
             marks["low"] = cycle
             marks["low_tb"] = bench.tb
@@ -729,6 +729,7 @@ async def test_link_tx_reset(bench):
 
     side.tx_action = action
     await bench.until_tb(run.t_start + 64 * 6)
+    marks["armed"] = True
     while "low" not in marks:
         assert bench.tb < run.t_start + 64 * 16, "no frame on the transmit lanes to reset into"
         await bench.cycles(4)
