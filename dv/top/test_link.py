@@ -150,7 +150,8 @@ class Link:
             slot = self.slots.get((frame.columns[0], frame.columns[-1]))
             commit_tb = None if slot is None else model.readout_tb(slot) - COMMIT_MARGIN
             model.receive(frame.columns, commit_tb)
-        model.add_link_events(len(self.expected.align_losses), len(self.expected.overflows))
+        model.add_link_events(len(self.expected.align_losses), len(self.expected.overflows),
+                              released=len(self.expected.released))
 
     # transmit side
 
@@ -524,7 +525,7 @@ async def test_link_bad_frames(bench):
                           irq_enable=REGS.IRQ_RX_CRC | REGS.IRQ_RX_ALIGN | REGS.IRQ_UP_MISSING)
     side = Link(bench, position, ppm=200, bubble_rate=0.01, idle_rate=0.01).start()
     run = await bring_up(bench, config, random_bank(rng), int(rng.integers(0, 1 << 40)))
-    last = run.t_start + 64 * 40
+    last = run.t_start + 64 * 50
     upstream = [upstream_frame(rng, tick, 0, position - 1) for tick in range(run.t_start, last + 1, 64)]
 
     # one fault every third frame, so that each hit frame has good neighbours
@@ -532,7 +533,9 @@ async def test_link_bad_frames(bench):
     columns = {}
     faults = {}
     plan = ["payload bit", "slip back", "slip forward", "ALIGN control bit", "chips 0", "chips 16", "position",
-            "reserved", "trailer bit", "extra word", "data control bit", "keep-alive ALIGN"]
+            "reserved", "trailer bit", "extra word", "data control bit", "keep-alive ALIGN", "ALIGN lane index",
+            "IDLE bit", "lost columns", "sequence restart"]
+    restarts = set()
     for number, kind in enumerate(plan):
         frame = upstream[2 + 3 * number]
         tick = frame.tick
@@ -557,6 +560,25 @@ async def test_link_bad_frames(bench):
             channel.flip(lane, int(rng.integers(2, 50)), 128, frame=tick)
         elif kind == "keep-alive ALIGN":
             channel.flip(lane, 64, 128, frame=tick)
+        elif kind == "ALIGN lane index":
+            channel.flip(lane, 0, 8 + int(rng.integers(0, 8)), frame=tick)
+        elif kind == "IDLE bit":
+            channel.flip(lane, 56, int(rng.integers(8, 128)), frame=tick)
+        elif kind == "lost columns":
+            for each in range(LANES):
+                channel.drop(each, 30, length=10, frame=tick)
+        elif kind == "sequence restart":
+            restarts.add(tick)
+
+    # the sequence restarts after a frame, as after a reset of the upstream transmitter
+    def action(cycle):
+        for tick in list(restarts):
+            start = side.source.starts.get(tick)
+            if start is not None and side.source.cycle - start == 55:
+                side.source.sequence = (side.source.sequence + 101) % 256
+                restarts.discard(tick)
+
+    side.rx_action = action
     side.feed(upstream, config, columns)
     send_input(bench, run, last)
     await stop_in_readout(bench, run, last)
@@ -564,7 +586,8 @@ async def test_link_bad_frames(bench):
     # stimulus: each fault costs its own frame, except those that a receiver must ride through
     committed = {frame.tick for frame in side.expected.committed}
     lost = sorted(tick for tick in range(run.t_start, last + 1, 64) if tick not in committed)
-    wanted = sorted(tick for tick, kind in faults.items() if kind not in ("data control bit", "keep-alive ALIGN"))
+    survived = ("data control bit", "keep-alive ALIGN", "IDLE bit", "sequence restart")
+    wanted = sorted(tick for tick, kind in faults.items() if kind not in survived)
     assert lost == wanted, f"stimulus: frames {lost} lost on the lanes, expected {wanted}"
     bench.log.info("faults: %s", [(kind, tick) for tick, kind in sorted(faults.items())])
     bench.log.info("expected receiver counters %s", side.expected.counters)

@@ -158,6 +158,7 @@ class ChipModel:
         self.beats = []
         self.upstream = []
         self.rejected = []
+        self.released = 0
         self.link_events = dict.fromkeys(["CNT_RX_ALIGN", "CNT_RX_LANE_OVF", "CNT_TX_DROP"], 0)
 
     # configuration
@@ -238,8 +239,12 @@ class ChipModel:
             self.rejected.append((frame, reason))
         return reason
 
-    def add_link_events(self, align_losses=0, overflows=0, tx_drops=0):
-        """Link events that the model does not derive itself, from the lane-level model or the test."""
+    def add_link_events(self, align_losses=0, overflows=0, tx_drops=0, released=0):
+        """Link events that the model does not derive itself, from the lane-level model or the test.
+
+        released counts frames cut short by an ALIGN column, which CNT_RX_CRC counts too.
+        """
+        self.released += released
         self.link_events["CNT_RX_ALIGN"] += align_losses
         self.link_events["CNT_RX_LANE_OVF"] += overflows
         self.link_events["CNT_TX_DROP"] += tx_drops
@@ -517,7 +522,7 @@ class ChipModel:
                            if counters[counter]}
         if any(s.late for s in self.switches if s.accepted):
             self.irq_status.add("SWITCH_LATE")
-        counters["CNT_RX_CRC"] = len(self.rejected)
+        counters["CNT_RX_CRC"] = len(self.rejected) + self.released
         counters.update(self.link_events)
         for name, counter in (("RX_CRC", "CNT_RX_CRC"), ("RX_ALIGN", "CNT_RX_ALIGN"), ("TX_DROP", "CNT_TX_DROP")):
             if counters[counter]:
