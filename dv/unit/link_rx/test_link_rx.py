@@ -175,7 +175,7 @@ async def test_bit_errors(dut):
     await bench.start()
     await bench.send_paced(40)
     await bench.drain()
-    hit_columns = {index for kind, lane, index in bench.channel.applied}
+    hit_columns = {index for kind, lane, index, *_ in bench.channel.applied}
     hit = set()
     for stamp in bench.frames:
         first = bench.source.starts[stamp] - 1
