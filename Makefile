@@ -138,7 +138,7 @@ $(BUILD)/model/%.ok: $(MODEL_DIR)/%.m
 
 # Mutants: deliberate test bugs from dv/mutants/table.csv, each run on a copy.
 # MUTANT_UNITS lists the units whose own tests pass, which CI runs.
-MUTANT_UNITS := wrappers phasor model_engine branch_filter ingest beam_lane aligner tail ctrl
+MUTANT_UNITS := wrappers phasor model_engine branch_filter ingest beam_lane aligner tail ctrl link_tx link_rx
 UNITS ?=
 
 mutants:
