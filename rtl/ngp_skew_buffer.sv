@@ -1,7 +1,7 @@
 // Skew buffer: local rows wait here for the hold of the chain position.
 //
 // Every row is read back exactly i_hold + SKEW_LAT cycles after it came in,
-// so the buffer is a delay line over a single-port RAM with double-width
+// so the buffer is a delay line over single-port RAMs with double-width
 // words, written in odd cycles and read in even ones. We do not store the
 // tick but rebuild it from the input tick, and trust it only when the input
 // ran without a gap for the whole delay. Frame fields come with the last row
@@ -33,6 +33,15 @@ module ngp_skew_buffer
   localparam int RUN_LEN_W = HOLD_W + 1;
   localparam int FLUSH_W = HOLD_W + 1;
 
+  // The RAM is built as RAM_GROUPS narrower RAMs, each holding a slice of both
+  // rows of a pair, so that each gets its own copy of the address and phase
+  localparam int RAM_GROUPS = 5;
+  localparam int SLICE_W = ENTRY_W / RAM_GROUPS;
+
+  if (ENTRY_W % RAM_GROUPS != 0) begin : g_group_check
+    $error("RAM_GROUPS must divide the entry width");
+  end
+
   // Rows of the old run can still arrive for SCHED_LEAD plus the beamformer
   // latency after a stop, and the next start tick is at least 1024 ticks
   // away. We flush for the hold plus 512 cycles, which covers the first and
@@ -57,10 +66,8 @@ module ngp_skew_buffer
 
   // Input stage
   entry_t                      in_r;
-  entry_t                      even_r;
   logic   [        HOLD_W-1:0] row_index_r;
-  logic                        write_slot;
-  logic   [        PAIR_W-1:0] read_pair;
+  logic   [        PAIR_W-1:0] pair_addr_nxt;
 
   // Tick rebuild
   logic                        prev_valid_r;
@@ -79,10 +86,6 @@ module ngp_skew_buffer
   logic                        flushing;
 
   // RAM
-  logic   [     2*ENTRY_W-1:0] ram_wdata;
-  logic   [     2*ENTRY_W-1:0] ram_rdata;
-  entry_t                      ram_even;
-  entry_t                      ram_odd;
   entry_t                      out_entry;
 
   // Frame fields
@@ -122,31 +125,54 @@ module ngp_skew_buffer
     in_r.side.restart <= i_tag.restart;
     in_r.side.staged <= i_tag.staged;
     in_r.side.mode <= i_tag.mode;
-    if (!row_index_r[0]) begin
-      even_r <= in_r;
-    end
   end
 
   // Pairs are written in odd cycles and read in even ones. The read fetches
   // the pair whose even row leaves in the next cycle, i_hold + 3 rows back.
-  assign write_slot = row_index_r[0];
-  assign read_pair  = row_index_r[HOLD_W-1:1] - hold_r[HOLD_W-1:1] - 1'b1;
-  assign ram_wdata  = {in_r, even_r};
+  // We form the address of the next cycle from i_hold, which hold_r takes in
+  // that cycle, so the macros see it straight from a register.
+  assign pair_addr_nxt = row_index_r[0] ? row_index_r[HOLD_W-1:1] - i_hold[HOLD_W-1:1] :
+      row_index_r[HOLD_W-1:1];
 
-  ngp_ram_1rw #(
-      .DEPTH(SKEW_ROWS / 2),
-      .WIDTH(2 * ENTRY_W)
-  ) u_rows (
-      .i_clk  (i_clk),
-      .i_en   (1'b1),
-      .i_we   (write_slot),
-      .i_addr (write_slot ? row_index_r[HOLD_W-1:1] : read_pair),
-      .i_wdata(ram_wdata),
-      .o_rdata(ram_rdata)
-  );
+  for (genvar group = 0; group < RAM_GROUPS; group++) begin : g_group
+    // Synthesis would join these copies with their twins in the other groups
+    (* keep *) logic [PAIR_W-1:0] addr_r;
+    (* keep *) logic write_r;
+    logic [SLICE_W-1:0] even_slice_r;
+    logic [2*SLICE_W-1:0] rdata;
 
-  assign {ram_odd, ram_even} = ram_rdata;
-  assign out_entry = row_index_r[0] ? ram_even : ram_odd;
+    // Address and phase, reset to those of row index 0 and hold 0
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        addr_r  <= '1;
+        write_r <= 1'b0;
+      end else begin
+        addr_r  <= pair_addr_nxt;
+        write_r <= !row_index_r[0];
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (!write_r) begin
+        even_slice_r <= in_r[group*SLICE_W+:SLICE_W];
+      end
+    end
+
+    ngp_ram_1rw #(
+        .DEPTH(SKEW_ROWS / 2),
+        .WIDTH(2 * SLICE_W)
+    ) u_rows (
+        .i_clk  (i_clk),
+        .i_en   (1'b1),
+        .i_we   (write_r),
+        .i_addr (addr_r),
+        .i_wdata({in_r[group*SLICE_W+:SLICE_W], even_slice_r}),
+        .o_rdata(rdata)
+    );
+
+    assign out_entry[group*SLICE_W+:SLICE_W] = write_r ? rdata[SLICE_W-1:0] :
+        rdata[2*SLICE_W-1:SLICE_W];
+  end
 
   // Tick rebuild. A row leaving now entered i_hold + SKEW_LAT - 1 cycles
   // before the row entering now, and every input row in between must have
@@ -261,6 +287,13 @@ module ngp_skew_buffer
   ) |-> o_tag.tick == $past(
       o_tag.tick
   ) + 1'b1);
+
+  for (genvar group = 0; group < RAM_GROUPS; group++) begin : g_check_group
+    a_group_addr :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        g_group[group].write_r == row_index_r[0] && g_group[group].addr_r == (row_index_r[0] ?
+        row_index_r[HOLD_W-1:1] : row_index_r[HOLD_W-1:1] - hold_r[HOLD_W-1:1] - 1'b1));
+  end
 
   a_no_run_while_flushing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(flushing) |-> !o_tag.run);
