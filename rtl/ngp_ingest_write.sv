@@ -2,7 +2,8 @@
 //
 // Every beat is registered, then stamped from its frame's timestamp and
 // stride, then checked against the timebase value of the cycle in which it
-// was accepted. The 64-bit compares and adds each get a stage of their own.
+// was accepted. The 64-bit adds each get a stage of their own, and the checks
+// read only the sign and the low bits of the differences they leave.
 // A beat that passes every check leaves with its buffer index and stamp tag.
 module ngp_ingest_write
   import ngp_pkg::*;
@@ -43,6 +44,12 @@ module ngp_ingest_write
   localparam int LEAD_SHIFT = $clog2(MAX_LEAD_SAMPLES);
   localparam int GAP_W = 12;
   localparam int HALF_W = TICK_W / 2;
+  localparam int STAMP_LOW_W = STAMP_TAG_LSB + STAMP_TAG_W;
+  localparam int LEAD_LOW_W = LEAD_SHIFT + MODE_W + 1;
+
+  if (STAMP_LOW_W < INDEX_W + NUM_MODE - 1) begin : g_stamp_check
+    $error("the stamp bits kept for the last stage do not cover the buffer index");
+  end
 
   // Frame tracking at the port
   logic in_frame_r;
@@ -96,35 +103,38 @@ module ngp_ingest_write
     s0_offset_shadow_r <= i_offset_shadow;
   end
 
-  // Stage 1, frame stride from the timestamp against the pending epoch
-  logic [ TICK_W-1:0] frame_ts_r;
-  logic [ MODE_W-1:0] frame_mode_r;
-  logic               frame_bad_r;
-  logic [ TICK_W-1:0] s1_frame_ts;
-  logic               s1_ts_at_epoch;
-  logic [ MODE_W-1:0] s1_first_mode;
-  logic               s1_first_bad;
-  logic [ MODE_W-1:0] s1_mode;
-  logic               s1_bad;
+  // Stage 1, frame stride from the timestamp against the pending epoch, and
+  // the beat stamp
+  logic [  TICK_W-1:0] frame_ts_r;
+  logic [  MODE_W-1:0] frame_mode_r;
+  logic [STRIDE_W-1:0] frame_stride_r;
+  logic                frame_bad_r;
+  logic [  TICK_W-1:0] stamp_r;
+  logic [  TICK_W-1:0] s1_stamp;
+  logic [  TICK_W-1:0] s1_frame_ts;
+  logic                s1_ts_at_epoch;
+  logic [  MODE_W-1:0] s1_first_mode;
+  logic                s1_first_bad;
+  logic [  MODE_W-1:0] s1_mode;
+  logic                s1_bad;
 
-  logic               s1_valid_r;
-  logic               s1_first_r;
-  logic [ TICK_W-1:0] s1_ts_r;
-  logic [ MODE_W-1:0] s1_mode_r;
-  logic               s1_bad_r;
-  logic               s1_ts_before_epoch_r;
-  logic [NUM_ANT-1:0] s1_flag_r;
-  logic [ AXIS_W-1:0] s1_data_r;
-  logic [ TICK_W-1:0] s1_tb_r;
-  logic               s1_accept_r;
-  logic               s1_pending_r;
-  logic [ TICK_W-1:0] s1_epoch_r;
-  logic [INDEX_W-1:0] s1_offset_active_r;
-  logic [INDEX_W-1:0] s1_offset_shadow_r;
-  logic [   HALF_W:0] s1_epoch_gap_low_r;
-  logic [ HALF_W-1:0] s1_epoch_high_r;
-  logic [ HALF_W-1:0] s1_tb_high_r;
-  logic [ MODE_W-1:0] s1_mode_old_r;
+  logic                s1_valid_r;
+  logic [  TICK_W-1:0] s1_stamp_r;
+  logic [  MODE_W-1:0] s1_mode_r;
+  logic                s1_bad_r;
+  logic                s1_ts_before_epoch_r;
+  logic [ NUM_ANT-1:0] s1_flag_r;
+  logic [  AXIS_W-1:0] s1_data_r;
+  logic [  TICK_W-1:0] s1_tb_r;
+  logic                s1_accept_r;
+  logic                s1_pending_r;
+  logic [  TICK_W-1:0] s1_epoch_r;
+  logic [ INDEX_W-1:0] s1_offset_active_r;
+  logic [ INDEX_W-1:0] s1_offset_shadow_r;
+  logic [    HALF_W:0] s1_epoch_gap_low_r;
+  logic [  HALF_W-1:0] s1_epoch_high_r;
+  logic [  HALF_W-1:0] s1_tb_high_r;
+  logic [  MODE_W-1:0] s1_mode_old_r;
 
   always_comb begin
     s1_frame_ts = s0_first_r ? s0_ts_r : frame_ts_r;
@@ -133,15 +143,19 @@ module ngp_ingest_write
     s1_first_bad = |(s0_ts_r[STRIDE_W-2:0] & stride_mask(s1_first_mode));
     s1_mode = s0_first_r ? s1_first_mode : frame_mode_r;
     s1_bad = s0_first_r ? s1_first_bad : frame_bad_r;
+    s1_stamp = s0_first_r ? s0_ts_r : stamp_r + TICK_W'(frame_stride_r);
   end
 
+  // The stride is kept decoded, so that the stamp add sees a register
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      frame_mode_r <= '0;
-      frame_bad_r  <= 1'b0;
+      frame_mode_r   <= '0;
+      frame_stride_r <= STRIDE_W'(1);
+      frame_bad_r    <= 1'b0;
     end else if (s0_valid_r && s0_first_r) begin
-      frame_mode_r <= s1_first_mode;
-      frame_bad_r  <= s1_first_bad;
+      frame_mode_r   <= s1_first_mode;
+      frame_stride_r <= stride(s1_first_mode);
+      frame_bad_r    <= s1_first_bad;
     end
   end
 
@@ -149,12 +163,14 @@ module ngp_ingest_write
     if (s0_valid_r && s0_first_r) begin
       frame_ts_r <= s0_ts_r;
     end
+    if (s0_valid_r) begin
+      stamp_r <= s1_stamp;
+    end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       s1_valid_r <= 1'b0;
-      s1_first_r <= 1'b0;
       s1_mode_r <= '0;
       s1_bad_r <= 1'b0;
       s1_ts_before_epoch_r <= 1'b0;
@@ -162,7 +178,6 @@ module ngp_ingest_write
       s1_pending_r <= 1'b0;
     end else begin
       s1_valid_r <= s0_valid_r;
-      s1_first_r <= s0_first_r;
       s1_mode_r <= s1_mode;
       s1_bad_r <= s1_bad;
       s1_ts_before_epoch_r <= s0_pending_r && !s1_ts_at_epoch;
@@ -172,7 +187,7 @@ module ngp_ingest_write
   end
 
   always_ff @(posedge i_clk) begin
-    s1_ts_r <= s0_ts_r;
+    s1_stamp_r <= s1_stamp;
     s1_flag_r <= s0_flag_r;
     s1_data_r <= s0_data_r;
     s1_tb_r <= s0_tb_r;
@@ -185,38 +200,48 @@ module ngp_ingest_write
     s1_mode_old_r <= s0_mode_active_r;
   end
 
-  // Stage 2, beat stamp and early limit
-  logic [ TICK_W-1:0] stamp_r;
-  logic [ TICK_W-1:0] s2_stamp;
-  logic [ TICK_W-1:0] s2_early_limit;
+  // Stage 2, the stamp against the timebase and the epoch
+  logic [               TICK_W:0] s2_lead;
+  logic [               TICK_W:0] s2_past_epoch;
+  logic                           s2_limit_wraps;
 
-  logic               s2_valid_r;
-  logic [ TICK_W-1:0] s2_stamp_r;
-  logic [ TICK_W-1:0] s2_early_limit_r;
-  logic [ MODE_W-1:0] s2_mode_r;
-  logic               s2_bad_r;
-  logic               s2_ts_before_epoch_r;
-  logic [NUM_ANT-1:0] s2_flag_r;
-  logic [ AXIS_W-1:0] s2_data_r;
-  logic [ TICK_W-1:0] s2_tb_r;
-  logic               s2_accept_r;
-  logic               s2_pending_r;
-  logic [ TICK_W-1:0] s2_epoch_r;
-  logic [INDEX_W-1:0] s2_offset_active_r;
-  logic [INDEX_W-1:0] s2_offset_shadow_r;
-  logic [  GAP_W-1:0] s2_old_entries;
-  logic [  GAP_W-1:0] s2_old_entries_r;
-  logic               s2_epoch_ahead_r;
-  logic [ HALF_W-1:0] s2_gap_high;
-  logic               s2_gap_far;
-  logic               s2_gap_zero;
+  logic                           s2_valid_r;
+  logic [        STAMP_LOW_W-1:0] s2_stamp_r;
+  logic                           s2_late_r;
+  logic                           s2_lead_far_r;
+  logic [LEAD_LOW_W-1:LEAD_SHIFT] s2_lead_low_r;
+  logic                           s2_at_epoch_r;
+  logic [              GAP_W-1:0] s2_past_epoch_r;
+  logic [             MODE_W-1:0] s2_mode_r;
+  logic                           s2_bad_r;
+  logic                           s2_ts_before_epoch_r;
+  logic [            NUM_ANT-1:0] s2_flag_r;
+  logic [             AXIS_W-1:0] s2_data_r;
+  logic                           s2_accept_r;
+  logic                           s2_pending_r;
+  logic [            INDEX_W-1:0] s2_offset_active_r;
+  logic [            INDEX_W-1:0] s2_offset_shadow_r;
+  logic [              GAP_W-1:0] s2_old_entries;
+  logic [              GAP_W-1:0] s2_old_entries_r;
+  logic                           s2_epoch_ahead_r;
+  logic [             HALF_W-1:0] s2_gap_high;
+  logic                           s2_gap_far;
+  logic                           s2_gap_zero;
 
-  // Before a pending epoch the lead counts old-mode entries up to the epoch,
-  // rounded up. A gap of 4,096 ticks or more is past any limit, so we saturate.
   always_comb begin
-    s2_stamp = s1_first_r ? s1_ts_r : stamp_r + TICK_W'(stride(s1_mode_r));
-    s2_early_limit = s1_tb_r + (TICK_W'(stride(s1_mode_r)) << LEAD_SHIFT);
-    // Gap to the epoch in two halves, the borrow taken one stage apart
+    // The checks need only the borrow of each difference, whether the lead
+    // reaches 256 N, and the low bits past the epoch. The limit T + 256 N
+    // wraps past 2^64 when T is within 256 N of it, and then every stamp
+    // that is not late counts as early, as a 64-bit compare with the limit
+    // would have it.
+    s2_lead = {1'b0, s1_stamp_r} - {1'b0, s1_tb_r};
+    s2_past_epoch = {1'b0, s1_stamp_r} - {1'b0, s1_epoch_r};
+    s2_limit_wraps = &s1_tb_r[TICK_W-1:LEAD_LOW_W] &&
+        (~s1_tb_r[LEAD_LOW_W-1:LEAD_SHIFT] >> s1_mode_r) == '0;
+
+    // Before a pending epoch the lead counts old-mode entries up to the
+    // epoch, rounded up. A gap of 4,096 ticks or more is past any limit, so
+    // we saturate. The gap is taken in two halves, the borrow one stage apart.
     s2_gap_high = s1_epoch_high_r - s1_tb_high_r - HALF_W'(s1_epoch_gap_low_r[HALF_W]);
     s2_gap_far = s2_gap_high != '0 || s1_epoch_gap_low_r[HALF_W-1:GAP_W] != '0;
     s2_gap_zero = s2_gap_high == '0 && s1_epoch_gap_low_r[HALF_W-1:0] == '0;
@@ -225,12 +250,6 @@ module ngp_ingest_write
     end else begin
       s2_old_entries = (s1_epoch_gap_low_r[GAP_W-1:0] + GAP_W'(stride(s1_mode_old_r)) - 1'b1) >>
           s1_mode_old_r;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (s1_valid_r) begin
-      stamp_r <= s2_stamp;
     end
   end
 
@@ -253,12 +272,14 @@ module ngp_ingest_write
   end
 
   always_ff @(posedge i_clk) begin
-    s2_stamp_r <= s2_stamp;
-    s2_early_limit_r <= s2_early_limit;
+    s2_stamp_r <= s1_stamp_r[STAMP_LOW_W-1:0];
+    s2_late_r <= s2_lead[TICK_W];
+    s2_lead_far_r <= s2_lead[TICK_W-1:LEAD_LOW_W] != '0 || s2_limit_wraps;
+    s2_lead_low_r <= s2_lead[LEAD_LOW_W-1:LEAD_SHIFT];
+    s2_at_epoch_r <= !s2_past_epoch[TICK_W];
+    s2_past_epoch_r <= s2_past_epoch[GAP_W-1:0];
     s2_flag_r <= s1_flag_r;
     s2_data_r <= s1_data_r;
-    s2_tb_r <= s1_tb_r;
-    s2_epoch_r <= s1_epoch_r;
     s2_offset_active_r <= s1_offset_active_r;
     s2_offset_shadow_r <= s1_offset_shadow_r;
     s2_old_entries_r <= s2_old_entries;
@@ -279,14 +300,14 @@ module ngp_ingest_write
   logic [INDEX_W-1:0] s3_index;
 
   always_comb begin
-    s3_late = s2_stamp_r < s2_tb_r;
-    s3_at_epoch = s2_stamp_r >= s2_epoch_r;
+    s3_late = s2_late_r;
+    s3_at_epoch = s2_at_epoch_r;
 
     // Lead across a pending epoch, exact whenever the plain limit passes,
     // because the stamp is then less than 2,048 ticks past the epoch
-    s3_new_entries = (s2_stamp_r[GAP_W-1:0] - s2_epoch_r[GAP_W-1:0]) >> s2_mode_r;
+    s3_new_entries = s2_past_epoch_r >> s2_mode_r;
     s3_entries = {1'b0, s2_old_entries_r} + {1'b0, s3_new_entries};
-    s3_early = s2_stamp_r >= s2_early_limit_r ||
+    s3_early = s2_lead_far_r || (s2_lead_low_r >> s2_mode_r) != '0 ||
         (s2_epoch_ahead_r && s3_at_epoch && s3_entries >= (GAP_W + 1)'(MAX_LEAD_SAMPLES));
 
     s3_ts_error = s2_bad_r || (s2_ts_before_epoch_r && s3_at_epoch);
