@@ -21,15 +21,98 @@ foreach clock {i_rx_clk i_tx_clk} {
 set_clock_uncertainty -setup 50 [all_clocks]
 set_clock_uncertainty -hold 10 [all_clocks]
 
-# The three clocks come from unrelated sources. Data crosses between them only
-# through the ngp_cdc_fifo and ngp_sync wrappers, which carry the crossing
-# themselves, so no path between the domains is timed.
-if {[llength $link_clocks] > 0} {
-  set groups [list -group [get_clocks i_clk]]
-  foreach clock $link_clocks {
-    lappend groups -group [get_clocks $clock]
+# Clock crossings
+#
+# The three clocks come from unrelated sources, and data crosses between them
+# only through the ngp_sync and ngp_cdc_fifo wrappers. We find the first stage
+# of every synchronizer and the flop storage of every crossing FIFO by their
+# register names, so new instances of the wrappers are covered as they come.
+# Each path into another clock through them is bounded by one period of the
+# receiving clock, without clock latency, and has no hold check, because the
+# synchronizer stages and the gray pointers absorb the skew. The clocks are
+# not declared as asynchronous groups, because the timer drops delay limits
+# between groups. Any other path between them is timed as between related
+# clocks and shows as failing, which is how a crossing outside the wrappers
+# is caught.
+#
+# A FIFO whose storage is a register file macro crosses inside the macro,
+# between its write and read clock pins. No timing arc joins the two, so
+# there is nothing to bound, and its pointers carry the crossing.
+proc crossing_cells {pattern expression} {
+  set cells {}
+  foreach cell [get_cells -hierarchical -quiet $pattern] {
+    if {[regexp $expression [get_full_name $cell]]} {
+      lappend cells $cell
+    }
   }
-  set_clock_groups -asynchronous -name domains {*}$groups
+  return $cells
+}
+
+set clock_periods [list i_clk $core_period]
+foreach clock $link_clocks {
+  lappend clock_periods $clock $link_period
+}
+
+if {[llength $link_clocks] > 0} {
+  # Synchronizer first stages, and the FIFOs known by their pointer synchronizer
+  set sync_cells [crossing_cells *sync_r* {(^|[./])sync_r\\?\[0\\?\]}]
+  set fifo_prefixes {}
+  foreach cell $sync_cells {
+    set name [get_full_name $cell]
+    set at [string first u_rd_wr_gray_sync $name]
+    if {$at >= 0} {
+      lappend fifo_prefixes [string range $name 0 [expr {$at - 1}]]
+    }
+  }
+  set storage_cells {}
+  foreach cell [crossing_cells *mem_r* {g_flops[.]mem_r}] {
+    set name [get_full_name $cell]
+    foreach prefix $fifo_prefixes {
+      if {[string first $prefix $name] == 0} {
+        lappend storage_cells $cell
+        break
+      }
+    }
+  }
+
+  # Each by the clock of its domain, the core taking what no link clock has
+  foreach {clock period} $clock_periods {
+    set sync($clock) {}
+    set storage($clock) {}
+  }
+  set link_registers [dict create]
+  foreach clock $link_clocks {
+    foreach cell [all_registers -clock [get_clocks $clock] -cells] {
+      dict set link_registers [get_full_name $cell] $clock
+    }
+  }
+  foreach kind {sync storage} cells [list $sync_cells $storage_cells] {
+    foreach cell $cells {
+      set clock i_clk
+      if {[dict exists $link_registers [get_full_name $cell]]} {
+        set clock [dict get $link_registers [get_full_name $cell]]
+      }
+      lappend ${kind}($clock) $cell
+    }
+  }
+
+  foreach {to period} $clock_periods {
+    foreach from [dict keys $clock_periods] {
+      if {$from eq $to} {
+        continue
+      }
+      if {[llength $sync($to)] > 0} {
+        set_max_delay $period -ignore_clock_latency -from [get_clocks $from] -to $sync($to)
+        set_false_path -hold -from [get_clocks $from] -to $sync($to)
+      }
+      if {[llength $storage($from)] > 0} {
+        set_max_delay $period -ignore_clock_latency -from $storage($from) -to [get_clocks $to]
+        set_false_path -hold -from $storage($from) -to [get_clocks $to]
+      }
+      puts "crossing from $from into $to within $period ps:\
+        [llength $sync($to)] synchronizer inputs of $to, [llength $storage($from)] FIFO storage bits of $from"
+    }
+  }
 }
 
 # Ports by domain. Unit ports named for the link (such as status from the
