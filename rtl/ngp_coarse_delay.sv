@@ -71,6 +71,7 @@ module ngp_coarse_delay
   // Read stage A, stamp, index and tag of every antenna's read
   logic [SINCE_RESTART_W-1:0]                  since_restart_r;
   logic [SINCE_RESTART_W-1:0]                  since_restart;
+  logic [        INDEX_W-1:0]                  tick_index;
   logic [        NUM_ANT-1:0][    INDEX_W-1:0] read_index;
   logic [        NUM_ANT-1:0][STAMP_TAG_W-1:0] read_tag;
   logic [        NUM_ANT-1:0]                  before_restart;
@@ -86,14 +87,19 @@ module ngp_coarse_delay
       since_restart = since_restart_r + 1'b1;
     end
 
+    // The delay is a whole number of samples, so the index of t - N d is
+    // that of t less d. The shift by the mode is then shared by the antennas
+    // and not repeated on each difference, which keeps the load on the
+    // mode bits of the tag low.
+    tick_index = INDEX_W'(i_tag.tick[STAMP_W-1:0] >> i_tag.mode) +
+        (i_tag.staged ? i_offset_shadow : i_offset_active);
+
     for (int a = 0; a < NUM_ANT; a++) begin
       logic [DELAY_W-1:0] delay;
-      logic [STAMP_W-1:0] stamp;
       delay = i_tag.staged ? i_delay_shadow[a] : i_delay_active[a];
-      stamp = i_tag.tick[STAMP_W-1:0] - (STAMP_W'(delay) << i_tag.mode);
-      read_index[a] = INDEX_W'(stamp >> i_tag.mode) +
-          (i_tag.staged ? i_offset_shadow : i_offset_active);
-      read_tag[a] = stamp[STAMP_TAG_LSB+:STAMP_TAG_W];
+      read_index[a] = tick_index - INDEX_W'(delay);
+      read_tag[a] = STAMP_TAG_W'((i_tag.tick[STAMP_W-1:0] - (STAMP_W'(delay) << i_tag.mode)) >>
+                                 STAMP_TAG_LSB);
       before_restart[a] = delay > since_restart;
     end
   end
