@@ -233,27 +233,15 @@ module ngp_beam_lane
     count_weight_r <= count_weight_nxt;
   end
 
-  // Window entry of the offset, one-hot and registered once per polarization,
-  // because each select line reads a whole entry of its window. Synthesis
-  // would join the two copies.
-  (* keep *) logic [WINDOW_DEPTH-1:0] gather_select_r[NUM_POL];
-
-  always_ff @(posedge i_clk) begin
-    for (int pol = 0; pol < NUM_POL; pol++) begin
-      gather_select_r[pol] <= WINDOW_DEPTH'(1) << (INDEX_W'(WINDOW_CENTRE) +
-          counter_nxt[RESIDUE_W+:INDEX_W]);
-    end
-  end
-
   // Window gather, in step with i_tag
   window_t window[NUM_POL];
   logic in_range;
   logic running;
+  logic [INDEX_W-1:0] gather_index;
   logic gather_contrib_nxt;
   logic gather_contrib_r;
   logic clamp_nxt;
   logic clamp_r;
-  window_entry_t gather_entry_nxt[NUM_POL];
   window_entry_t gather_entry_r[NUM_POL];
 
   always_comb begin
@@ -261,20 +249,15 @@ module ngp_beam_lane
     window[1] = i_window_y;
     in_range = count_offset_r >= -OFFSET_W'(MAX_OFFSET) && count_offset_r <= OFFSET_W'(MAX_OFFSET);
     running = i_tag.valid && i_tag.run && count_valid_r;
+    gather_index = INDEX_W'(WINDOW_CENTRE) + count_offset_r[INDEX_W-1:0];
     gather_contrib_nxt = running && in_range;
     clamp_nxt = running && !in_range;
-    for (int pol = 0; pol < NUM_POL; pol++) begin
-      gather_entry_nxt[pol] = '0;
-      for (int entry = 0; entry < WINDOW_DEPTH; entry++) begin
-        if (gather_select_r[pol][entry]) begin
-          gather_entry_nxt[pol] |= window[pol][entry];
-        end
-      end
-    end
   end
 
   always_ff @(posedge i_clk) begin
-    gather_entry_r <= gather_entry_nxt;
+    for (int pol = 0; pol < NUM_POL; pol++) begin
+      gather_entry_r[pol] <= window[pol][gather_index];
+    end
   end
 
   // Probe capture
@@ -500,15 +483,6 @@ module ngp_beam_lane
     load_hit && tracking_now |-> loaded_now[i_load.ctx])
   else $error("shadow of context %0d written before it was loaded", i_load.ctx);
 `endif
-
-  // Window select
-  for (genvar pol = 0; pol < NUM_POL; pol++) begin : g_check_select
-    a_gather_select :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      gather_select_r[pol] == WINDOW_DEPTH'(1) << (INDEX_W'(WINDOW_CENTRE) +
-          count_offset_r[INDEX_W-1:0]))
-    else $error("window select of polarization %0d does not match the offset", pol);
-  end
 
   // Schedule
   a_load_tick :
