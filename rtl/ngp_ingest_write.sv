@@ -208,7 +208,8 @@ module ngp_ingest_write
   logic                           s2_valid_r;
   logic [        STAMP_LOW_W-1:0] s2_stamp_r;
   logic                           s2_late_r;
-  logic                           s2_lead_far_r;
+  logic [    TICK_W-1:LEAD_LOW_W] s2_lead_high_r;
+  logic                           s2_limit_wraps_r;
   logic [LEAD_LOW_W-1:LEAD_SHIFT] s2_lead_low_r;
   logic                           s2_at_epoch_r;
   logic [              GAP_W-1:0] s2_past_epoch_r;
@@ -274,7 +275,8 @@ module ngp_ingest_write
   always_ff @(posedge i_clk) begin
     s2_stamp_r <= s1_stamp_r[STAMP_LOW_W-1:0];
     s2_late_r <= s2_lead[TICK_W];
-    s2_lead_far_r <= s2_lead[TICK_W-1:LEAD_LOW_W] != '0 || s2_limit_wraps;
+    s2_lead_high_r <= s2_lead[TICK_W-1:LEAD_LOW_W];
+    s2_limit_wraps_r <= s2_limit_wraps;
     s2_lead_low_r <= s2_lead[LEAD_LOW_W-1:LEAD_SHIFT];
     s2_at_epoch_r <= !s2_past_epoch[TICK_W];
     s2_past_epoch_r <= s2_past_epoch[GAP_W-1:0];
@@ -307,7 +309,7 @@ module ngp_ingest_write
     // because the stamp is then less than 2,048 ticks past the epoch
     s3_new_entries = s2_past_epoch_r >> s2_mode_r;
     s3_entries = {1'b0, s2_old_entries_r} + {1'b0, s3_new_entries};
-    s3_early = s2_lead_far_r || (s2_lead_low_r >> s2_mode_r) != '0 ||
+    s3_early = s2_limit_wraps_r || s2_lead_high_r != '0 || (s2_lead_low_r >> s2_mode_r) != '0 ||
         (s2_epoch_ahead_r && s3_at_epoch && s3_entries >= (GAP_W + 1)'(MAX_LEAD_SAMPLES));
 
     s3_ts_error = s2_bad_r || (s2_ts_before_epoch_r && s3_at_epoch);
