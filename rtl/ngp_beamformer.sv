@@ -104,41 +104,20 @@ module ngp_beamformer
     );
   end
 
-  // Lane tags. Every filter carries its own copy of the tag, and the lanes of
-  // an antenna take theirs from the filter of its X polarization, so that no
-  // register drives all 64 lane pairs. The tag of the next cycle gets one
-  // register per antenna for the same reason.
+  // Lane tags
   tag_t lane_tag;
-  tag_t lane_tag_early;
-  tag_t antenna_tag[NUM_ANT];
-  tag_t antenna_tag_next[NUM_ANT];
+  tag_t lane_tag_next;
 
   assign lane_tag = filter_tag[0];
 
   ngp_tag_delay #(
-      .DELAY(BF_LAT - 2)
-  ) u_lane_tag_early (
+      .DELAY(BF_LAT - 1)
+  ) u_lane_tag_next (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_tag  (ingest_tag),
-      .o_tag  (lane_tag_early)
+      .o_tag  (lane_tag_next)
   );
-
-  for (genvar antenna = 0; antenna < NUM_ANT; antenna++) begin : g_antenna_tag
-    // Synthesis would join these copies with their twins of the other antennas
-    (* keep *) tag_t tag_next_r;
-
-    always_ff @(posedge i_clk) begin
-      if (!i_rst_n) begin
-        tag_next_r <= '0;
-      end else begin
-        tag_next_r <= lane_tag_early;
-      end
-    end
-
-    assign antenna_tag[antenna] = filter_tag[NUM_POL*antenna];
-    assign antenna_tag_next[antenna] = tag_next_r;
-  end
 
   // Beam lanes
   lane_out_t [NUM_ANT-1:0] tree_lane[NUM_SLOT][NUM_POL];
@@ -154,8 +133,8 @@ module ngp_beamformer
       ) u_lane (
           .i_clk     (i_clk),
           .i_rst_n   (i_rst_n),
-          .i_tag_next(antenna_tag_next[antenna]),
-          .i_tag     (antenna_tag[antenna]),
+          .i_tag_next(lane_tag_next),
+          .i_tag     (lane_tag),
           .i_window_x(window[NUM_POL*antenna]),
           .i_window_y(window[NUM_POL*antenna+1]),
           .i_load    (i_load),
