@@ -781,3 +781,163 @@ def test_beam_snr_fixed_vs_float():
     assert abs(figures["fixed"] - figures["float"]) < 0.1
     assert figures["fixed_vs_float_error_db"] < -60
     assert figures["fixed"] > 10
+
+
+# stopping, restarting and the output FIFO
+
+def stopped_chip(seed, mode=0, lead=4):
+    rng = np.random.default_rng(seed)
+    chip = ChipModel(mode=mode, coarse=rng.integers(0, 8, 16), readout_lag=26, align_lag=36, out_lag=110)
+    t_start = chip.enable(100)
+    chip.arm_switch(100, 0, random_bank(rng))
+    beats = timely_beats(rng, range(t_start - 64, t_start + 4096, chip.initial.n), lead)
+    return chip, t_start, beats, rng
+
+
+def test_stop_cuts_the_frame_at_the_aligner_output():
+    chip, t_start, beats, _ = stopped_chip(50)
+    chip.add_beats(beats.values())
+    # frame 5 is complete at the aligner output in TB t_start + 5 * 64 + 63 + 36
+    stop = t_start + 5 * 64 + 63 + 36 + 1
+    chip.stop(stop)
+    chip.run(t_start + 4096)
+    assert [f.tick for f in chip.frames] == [t_start + 64 * k for k in range(6)]
+    assert chip.cut_frame is None
+    assert chip.counters["CNT_FRAMES"] == chip.counters["CNT_PKT_SENT"] == 6
+
+    earlier, _, _, _ = stopped_chip(50)
+    earlier.add_beats(beats.values())
+    earlier.stop(stop - 1)
+    earlier.run(t_start + 4096)
+    assert len(earlier.frames) == 5 and earlier.cut_frame.tick == t_start + 5 * 64
+    for one, other in zip(earlier.frames, chip.frames):
+        assert one.same_content(other)
+
+
+def test_stop_discards_input_from_its_cycle():
+    chip, t_start, beats, rng = stopped_chip(51)
+    stop = t_start + 700
+    late = [Beat(tb=tb, samples=rng.integers(-128, 128, (32, 2)), ts=tb - 3, last=True) for tb in (stop - 1, stop)]
+    chip.add_beats(list(beats.values()) + late)
+    chip.stop(stop)
+    chip.run(t_start + 2048)
+    assert chip.counters["CNT_IN_LATE"] == 1
+
+
+def test_restart_after_stop_is_a_fresh_start_with_the_same_bank():
+    chip, t_start, beats, rng = stopped_chip(52)
+    again = t_start + 2000
+    more = timely_beats(rng, range(again, again + 3000))
+    beats = {stamp: beat for stamp, beat in beats.items() if beat.tb < again}
+    chip.add_beats(list(beats.values()) + list(more.values()))
+    chip.stop(t_start + 1000)
+    chip.run(t_start + 1000)
+    second = chip.restarted(again)
+    assert second.t_start == 512 * (again // 512 + 3)
+    second.add_beats(list(beats.values()) + list(more.values()))
+    second.run(second.t_start + 1024)
+
+    # the same as a chip enabled at the restart whose bank landed long before
+    fresh, _, _, _ = stopped_chip(52)
+    fresh.enable(again)
+    fresh.add_beats(more.values())
+    fresh.run(second.t_start + 1024)
+    assert len(second.frames) == len(fresh.frames) == 16
+    for one, other in zip(second.frames, fresh.frames):
+        assert one.same_content(other)
+    assert second.counters["CNT_FRAMES"] == len(chip.frames) + 16
+    assert second.counters["CNT_UNDERRUN"] == chip.counters["CNT_UNDERRUN"] + fresh.counters["CNT_UNDERRUN"]
+
+
+def test_timebase_load_while_running_restarts_from_the_loaded_value():
+    chip, t_start, beats, rng = stopped_chip(53)
+    chip.add_beats(beats.values())
+    chip.stop(t_start + 800)
+    chip.run(t_start + 800)
+    load = 7 << 40
+    second = chip.restarted(load)
+    second.add_beats(timely_beats(rng, range(load + 1000, load + 3000)).values())
+    second.run(second.t_start + 512)
+    assert second.t_start == load + 1536
+    assert [f.tick for f in second.frames] == [load + 1536 + 64 * k for k in range(8)]
+    assert second.counters["CNT_FRAMES"] == len(chip.frames) + 8
+
+
+def test_output_fifo_drops_whole_packets_during_a_stall():
+    arrivals = [(64 * k, 64 * k + 36) for k in range(12)]
+    times = tail.output_fifo(arrivals, lambda tb: not 100 <= tb < 500, present_lag=110)
+    assert [tick // 64 for tick, value in times.items() if value is None] == [4, 5, 6, 7]
+    assert times[0] == (500, 517) and times[192] == (554, 571)
+    assert times[8 * 64] == (622, 639)
+
+    # a packet whose last beat goes in the check cycle still holds its place
+    for check, dropped in ((5, True), (6, False)):
+        arrivals = [(64 * k, 64 * k + check) for k in range(12)]
+        times = tail.output_fifo(arrivals, lambda tb: not 100 <= tb < 500, present_lag=110)
+        assert times[0] == (500, 517)
+        assert (times[8 * 64] is None) == dropped
+
+
+def test_output_fifo_in_the_chip_follows_the_hold():
+    chip = ChipModel(role=ROLE_TAIL, position=2, mode=0, readout_lag=26, align_lag=36, out_lag=110)
+    t_start = chip.enable(0)
+    stall = (t_start + 512 + 300, t_start + 512 + 300 + 700)
+    chip.set_mac_ready(lambda tb: not stall[0] <= tb < stall[1], until=t_start + 4096)
+    chip.run(t_start + 2048)
+    drops = chip.dropped
+    assert drops and all(stall[0] - 512 - 64 < f < stall[1] - 512 for f in drops)
+    assert chip.counters["CNT_PKT_DROP"] == len(drops) and "PKT_DROP" in chip.irq_status
+    assert chip.counters["CNT_PKT_SENT"] == len(chip.packets) == 32 - len(drops)
+    assert min(first for first, _ in chip.packet_times.values()) == t_start + 512 + 110
+
+
+def upstream_frame(tick, mode=0):
+    return Frame(tick=tick, mode=mode, chips=1, rows=np.ones((64, 8, 2), dtype=np.int64),
+                 count_sums=np.ones(32, dtype=np.int64))
+
+
+def test_purge_frees_a_slot_for_a_frame_on_a_full_buffer():
+    chip = ChipModel(role=ROLE_TAIL, position=1, mode=0, readout_lag=26)
+    t_start = chip.enable(0)
+    f = t_start + 64 * 4
+    r = chip.readout_tb(f)
+    # f at the head, a stale frame behind it, then f + 1 to f + 4: six slots
+    for n, tick in enumerate([f, f - 128, f + 64, f + 128, f + 192, f + 256]):
+        chip.add_upstream_span(upstream_frame(tick), r - 400 + 50 * n, r - 350 + 50 * n)
+    # readout f takes the head, the purge drops the stale frame in the next cycle
+    chip.add_upstream_span(upstream_frame(f + 320), r + 2, r + 52)
+    chip.run(f + 64 * 8)
+    chips = {frame.tick: frame.chips for frame in chip.frames}
+    assert [chips[f + 64 * k] for k in range(6)] == [2] * 6
+    assert chip.counters["CNT_UP_FULL"] == 0 and chip.counters["CNT_UP_STALE"] == 1
+
+
+def test_purge_slot_is_free_from_the_cycle_after():
+    for start, full in ((1, 1), (2, 0)):
+        chip = ChipModel(role=ROLE_TAIL, position=1, mode=0, readout_lag=26)
+        t_start = chip.enable(0)
+        f = t_start + 64 * 4
+        r = chip.readout_tb(f)
+        # a second f behind the first goes stale at readout f and is purged in the cycle after
+        for n, tick in enumerate([f, f, f + 64, f + 128, f + 192, f + 256]):
+            chip.add_upstream_span(upstream_frame(tick), r - 400 + 50 * n, r - 350 + 50 * n)
+        chip.add_upstream_span(upstream_frame(f + 320), r + start, r + start + 50)
+        chip.run(f + 64 * 6)
+        assert chip.counters["CNT_UP_FULL"] == full, start
+        assert chip.counters["CNT_UP_STALE"] == 1
+        assert chip.frames[-1].chips == 1 + (not full)
+
+
+def test_bad_frame_holds_its_slot_until_the_verdict():
+    chip = ChipModel(role=ROLE_TAIL, position=1, mode=0, readout_lag=26)
+    t_start = chip.enable(0)
+    f = t_start + 64 * 4
+    r = chip.readout_tb(f)
+    for n in range(5):
+        chip.add_upstream_span(upstream_frame(f + 64 * n), r - 600 + 50 * n, r - 550 + 50 * n)
+    chip.add_upstream_span(upstream_frame(f + 320), r - 300, r - 250, commits=False)
+    chip.add_upstream_span(upstream_frame(f + 320), r - 260, r - 210)
+    chip.add_upstream_span(upstream_frame(f + 320), r - 200, r - 150)
+    chip.run(f + 64 * 6)
+    assert chip.counters["CNT_UP_FULL"] == 1
+    assert [frame.chips for frame in chip.frames][-2:] == [2, 2]

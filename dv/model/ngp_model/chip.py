@@ -18,7 +18,7 @@ from .frame import Frame
 from .link import pack_frame
 from .packet import build_packet
 from .tables import Bank
-from .tail import RESET_SCALE
+from .tail import RESET_SCALE, output_fifo
 
 ROLE_SINGLE, ROLE_HEAD, ROLE_MIDDLE, ROLE_TAIL = 0, 1, 2, 3
 
@@ -127,6 +127,17 @@ class Segment:
 
 
 @dataclass
+class Upstream:
+    """An upstream frame that holds a slot from its first column to its verdict."""
+
+    verdict_tb: int
+    frame: Frame
+    start_tb: Optional[int] = None
+    commits: bool = True
+    free_tb: Optional[int] = None
+
+
+@dataclass
 class BlockState:
     """Engine values that the lanes of one block use, indexed [context, antenna, slot]."""
 
@@ -137,9 +148,102 @@ class BlockState:
     weights: np.ndarray
 
 
+class UpstreamBuffer:
+    """Slots, commit queue and background purge of the upstream buffer, cycle by cycle.
+
+    A slot freed in a cycle can be taken from the next one. The purge and a readout
+    start see the queue as it stood at the end of the previous cycle.
+    """
+
+    def __init__(self, upstream, counters):
+        items = [item if isinstance(item, Upstream) else Upstream(*item) for item in upstream]
+        self.items = []
+        for item in items:
+            start = item.verdict_tb if item.start_tb is None else item.start_tb
+            self.items.append(replace(item, start_tb=start, free_tb=None))
+        self.starts = sorted(self.items, key=lambda item: item.start_tb)
+        self.allocated = []
+        self.verdicts = []
+        self.queue = []
+        self.counters = counters
+        self.cycle = None
+        self.next = None
+
+    def _outside(self, frame, n):
+        return frame.tick < n or frame.tick > n + FAR_FUTURE
+
+    def _held(self, cycle):
+        return sum(1 for item in self.allocated if item.free_tb is None or item.free_tb > cycle)
+
+    def _events(self, cycle, purge):
+        if purge and self.queue and self._outside(self.queue[0].frame, self.next):
+            self.queue.pop(0).free_tb = cycle + 1
+            self.counters["CNT_UP_STALE"] += 1
+        while self.starts and self.starts[0].start_tb <= cycle:
+            item = self.starts.pop(0)
+            if self._held(cycle) >= UPSTREAM_FRAMES:
+                self.counters["CNT_UP_FULL"] += 1
+                continue
+            self.allocated.append(item)
+            self.verdicts.append(item)
+            self.verdicts.sort(key=lambda entry: entry.verdict_tb)
+        while self.verdicts and self.verdicts[0].verdict_tb <= cycle:
+            item = self.verdicts.pop(0)
+            if item.commits:
+                self.queue.append(item)
+            else:
+                item.free_tb = cycle + 1
+
+    def _advance(self, until):
+        """Every cycle before until, skipping those in which nothing can happen."""
+        cycle = self.cycle
+        while cycle < until:
+            self._events(cycle, purge=True)
+            upcoming = [until]
+            if self.starts:
+                upcoming.append(self.starts[0].start_tb)
+            if self.verdicts:
+                upcoming.append(self.verdicts[0].verdict_tb)
+            if self.queue and self._outside(self.queue[0].frame, self.next):
+                upcoming.append(cycle + 1)
+            cycle = max(cycle + 1, min(upcoming))
+        self.cycle = until
+
+    def readout(self, tick, cycle, mode):
+        """Readout start of local frame tick in cycle. Returns the matched frame or None."""
+        if self.cycle is None:
+            first = [item.start_tb for item in self.starts[:1]]
+            self.cycle = min(first + [cycle])
+            self.next = tick
+        self._advance(cycle)
+        self.next = tick + 64
+
+        matched = None
+        if self.queue:
+            head = self.queue[0]
+            if head.frame.tick == tick:
+                self.queue.pop(0)
+                if head.frame.mode == mode:
+                    matched = head.frame
+                    head.free_tb = cycle + 64
+                    self.counters["CNT_UP_MATCH"] += 1
+                else:
+                    head.free_tb = cycle + 1
+                    self.counters["CNT_UP_MODE"] += 1
+            elif self._outside(head.frame, tick):
+                self.queue.pop(0).free_tb = cycle + 1
+                self.counters["CNT_UP_STALE"] += 1
+
+        # starts and verdicts of the readout cycle come after the readout has looked
+        self._events(cycle, purge=False)
+        self.cycle = cycle + 1
+        return matched
+
+
 class ChipModel:
     def __init__(self, role=ROLE_SINGLE, position=0, mode=0, coarse=None, coefs=None,
-                 tail_scales=None, pwr_samples=1024, read_lag=0, tail_lag=64, readout_lag=64):
+                 tail_scales=None, pwr_samples=1024, read_lag=0, tail_lag=64, readout_lag=64,
+                 align_lag=None, out_lag=None):
         self.role = role
         self.position = position
         self.initial = Settings().updated(mode, coarse, coefs, tail_scales)
@@ -150,6 +254,17 @@ class ChipModel:
         self.read_lag = read_lag
         self.tail_lag = tail_lag
         self.readout_lag = readout_lag
+
+        # Row t leaves the aligner at TB t + H + align_lag, and the packet of frame f
+        # can be presented from TB f + H + out_lag (OUT_LATENCY).
+        self.align_lag = readout_lag if align_lag is None else align_lag
+        self.out_lag = out_lag
+        self.stop_tb = None
+        self.previous = None
+        self.carried_bank = None
+        self.mac_ready = None
+        self.mac_until = None
+        self.fifo_lag = None
 
         self.enable_tb = None
         self.t_start = None
@@ -189,6 +304,44 @@ class ChipModel:
         self.t_start = 512 * (tb // 512 + START_BOUNDARIES)
         return self.t_start
 
+    def stop(self, tb):
+        """tb is the TB value in the first cycle with ENABLE clear, or, for a timebase load,
+        the value the old timebase would have had in the first cycle after the load."""
+        self.stop_tb = tb
+
+    def restarted(self, tb):
+        """The next run after stop(): same role, active settings, bank and counters, enabled at tb.
+
+        Call it after run(). The returned model adds this run's counters to its own.
+        """
+        assert self.stop_tb is not None and hasattr(self, "counters"), "stop and run the model first"
+        settings = self.active_settings(self.stop_tb)
+        model = ChipModel(role=self.role, position=self.position, pwr_samples=self.pwr_samples,
+                          read_lag=self.read_lag, tail_lag=self.tail_lag, readout_lag=self.readout_lag,
+                          align_lag=self.align_lag, out_lag=self.out_lag)
+        model.initial = settings
+        last_block = max((b for b in self.blocks if b < self.stop_tb), default=None)
+        landed = self._bank_for(last_block) if last_block is not None else None
+        model.carried_bank = landed.bank if landed is not None else self.carried_bank
+        model.previous = self
+        model.enable(tb)
+        return model
+
+    def set_mac_ready(self, ready, until=None, fifo_lag=None):
+        """TREADY of the MAC by TB, so that the output FIFO decides which packets go.
+
+        Packets whose last beat is taken before until count in CNT_PKT_SENT. fifo_lag
+        places the fit check of frame f at TB f + H + fifo_lag, by default when its first
+        row leaves the aligner.
+        """
+        assert self.out_lag is not None, "the FIFO needs out_lag"
+        self.mac_ready = ready
+        self.mac_until = until
+        self.fifo_lag = self.align_lag if fifo_lag is None else fifo_lag
+
+    def _running(self, tb):
+        return self.enable_tb is not None and self.enable_tb <= tb and (self.stop_tb is None or tb < self.stop_tb)
+
     def _pending_epoch(self, tb):
         for epoch in self.epochs:
             if epoch.arm_tb <= tb < epoch.done_tb:
@@ -226,6 +379,11 @@ class ChipModel:
 
     def readout_tb(self, frame_tick):
         return frame_tick + self.hold + self.readout_lag
+
+    def add_upstream_span(self, frame, start_tb, verdict_tb, commits=True):
+        """An upstream frame whose first column reaches the buffer at start_tb and its verdict at
+        verdict_tb. A frame that does not commit holds its slot until the verdict."""
+        self.upstream.append(Upstream(verdict_tb, frame, start_tb, commits))
 
     # settings in force
 
@@ -303,7 +461,7 @@ class ChipModel:
             pending_until = self._evaluation_start(block)
 
     def _bank_for(self, block):
-        landed = None
+        landed = None if self.carried_bank is None else Switch(None, None, self.carried_bank, True, -1 << 80)
         for switch in self.switches:
             if switch.accepted and switch.landing <= block:
                 if landed is None or switch.landing >= landed.landing:
@@ -319,6 +477,10 @@ class ChipModel:
         power_count = 0
         self.power = np.zeros(APS, dtype=np.int64)
         self.flagcnt = np.zeros(ANTENNAS, dtype=np.int64)
+        if self.previous is not None:
+            power_sum, power_count = self.previous.power_state
+            self.power = self.previous.power.copy()
+            self.flagcnt = self.previous.flagcnt.copy()
         period = max(1, min(int(self.pwr_samples) & 0x1FFFF, 65536))
 
         first = True
@@ -336,7 +498,7 @@ class ChipModel:
             index_in_frame += 1
             first = bool(beat.last)
 
-            if self.enable_tb is None or tb < self.enable_tb:
+            if not self._running(tb):
                 continue
             pending = self._pending_epoch(tb)
             if ts % stride:
@@ -360,6 +522,7 @@ class ChipModel:
                     power_sum = np.zeros(APS, dtype=np.int64)
                     power_count = 0
                 self.flagcnt += flags
+        self.power_state = (power_sum, power_count)
         return counters, writes
 
     def _lead_entries(self, tb, stamp, stride, pending):
@@ -521,6 +684,10 @@ class ChipModel:
                 rows[here], counts[here], clamps[here] = block_rows, block_counts, block_clamps
                 self.blocks[block] = (segment, state, k, mu, clamped)
 
+        if self.stop_tb is not None:
+            underrun[max(0, self.stop_tb - self.read_lag - self.t_start):] = 0
+            clamps[max(0, self.stop_tb - self.readout_lag - self.t_start):] = 0
+
         self.tick_counts = counts
         self.tick_clamps = clamps
         self.local_frames = []
@@ -541,6 +708,12 @@ class ChipModel:
             self.irq_status.add("CLAMP")
 
         self.frames = self._align(counters)
+        self.cut_frame = None
+        if self.stop_tb is not None:
+            emitted = [f for f in self.frames if f.tick + 63 + self.hold + self.align_lag < self.stop_tb]
+            cut = self.frames[len(emitted):len(emitted) + 1]
+            self.cut_frame = cut[0] if cut and cut[0].tick + self.hold + self.align_lag < self.stop_tb else None
+            self.frames = emitted
         self.sat_cnt = np.zeros(64, dtype=np.int64)
         self.packets = []
         self.link_frames = []
@@ -555,46 +728,59 @@ class ChipModel:
             else:
                 self.link_frames.append(pack_frame(frame))
         self.sat_cnt &= COUNTER_MASK
+        self._stopped_tail()
+        self._output_fifo(counters)
+        self._add_previous(counters)
         self.counters = {name: value & COUNTER_MASK for name, value in counters.items()}
         return self.frames
+
+    def _add_previous(self, counters):
+        """Counters, SAT_CNT and IRQ_STATUS carry over from the run before a restart."""
+        if self.previous is None:
+            return
+        for name in COUNTER_NAMES:
+            counters[name] += self.previous.counters[name]
+        self.sat_cnt = (self.sat_cnt + self.previous.sat_cnt) & COUNTER_MASK
+        self.irq_status |= self.previous.irq_status
+
+    def _stopped_tail(self):
+        """Rows of the frame cut by a stop that were scaled before it still count in SAT_CNT."""
+        frame = self.cut_frame
+        if frame is None or self.role not in (ROLE_SINGLE, ROLE_TAIL):
+            return
+        rows = min(64, self.stop_tb - (frame.tick + self.hold + self.align_lag))
+        partial = replace(frame, rows=np.where(np.arange(64)[:, None, None] < rows, frame.rows, 0))
+        self.sat_cnt = (self.sat_cnt + self._tail(partial)[1]) & COUNTER_MASK
+
+    def _output_fifo(self, counters):
+        """Packets dropped by the output FIFO and packets taken by the MAC, given its TREADY."""
+        self.packet_times = {}
+        if self.mac_ready is None or self.role not in (ROLE_SINGLE, ROLE_TAIL):
+            return
+        arrivals = [(frame.tick, frame.tick + self.hold + self.fifo_lag) for frame in self.frames]
+        times = output_fifo(arrivals, self.mac_ready, self.hold + self.out_lag, self.mac_until)
+        kept = [n for n, frame in enumerate(self.frames) if times[frame.tick] is not None]
+        self.dropped = [frame.tick for frame in self.frames if times[frame.tick] is None]
+        self.packets = [self.packets[n] for n in kept]
+        self.packet_frames = [self.frames[n] for n in kept]
+        self.packet_times = {tick: value for tick, value in times.items() if value is not None}
+        counters["CNT_PKT_DROP"] = len(self.dropped)
+        counters["CNT_PKT_SENT"] = sum(1 for value in self.packet_times.values() if value[1] is not None)
+        if self.dropped:
+            self.irq_status.add("PKT_DROP")
 
     def _align(self, counters):
         if self.role in (ROLE_SINGLE, ROLE_HEAD):
             return [replace(frame) for frame in self.local_frames]
 
-        commits = sorted(self.upstream, key=lambda item: item[0])
-        queue = []
-        releases = []
-        position = 0
+        buffer = UpstreamBuffer(self.upstream, counters)
         out = []
         for local in self.local_frames:
             f = local.tick
             readout = self.readout_tb(f)
-            while position < len(commits) and commits[position][0] < readout:
-                commit_tb, frame = commits[position]
-                position += 1
-                held = len(queue) + sum(1 for r in releases if r > commit_tb)
-                if held >= UPSTREAM_FRAMES:
-                    counters["CNT_UP_FULL"] += 1
-                else:
-                    queue.append(frame)
-
-            matched = None
-            while queue:
-                head = queue[0]
-                if head.tick < f or head.tick > f + FAR_FUTURE:
-                    queue.pop(0)
-                    counters["CNT_UP_STALE"] += 1
-                    continue
-                if head.tick == f:
-                    queue.pop(0)
-                    if head.mode == local.mode:
-                        matched = head
-                        releases.append(readout + 64)
-                        counters["CNT_UP_MATCH"] += 1
-                    else:
-                        counters["CNT_UP_MODE"] += 1
+            if self.stop_tb is not None and readout >= self.stop_tb:
                 break
+            matched = buffer.readout(f, readout, local.mode)
 
             frame = replace(local, rows=local.rows.copy(), count_sums=local.count_sums.copy())
             if matched is None:

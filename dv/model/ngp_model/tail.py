@@ -19,3 +19,56 @@ def split_scale(word):
 
 
 RESET_SCALE = 0x00070001
+
+
+# output FIFO
+
+PACKET_BEATS = 18
+FIFO_PACKETS = 4
+
+
+def output_fifo(arrivals, ready, present_lag, until=None, depth=FIFO_PACKETS):
+    """Which packets the output FIFO drops, and when the MAC takes the others.
+
+    arrivals lists (tick, check_tb) in frame order, check_tb being the TB at which the
+    packet's first row reaches the FIFO. ready(tb) is the MAC's TREADY in the cycle with
+    that TB. A packet's beats can be presented from TB tick + present_lag on. Returns
+    {tick: None for a drop, else (first_tb, last_tb)}, with last_tb None when the last
+    beat was not taken before until.
+    """
+    out = {}
+    queue = []
+    pending = list(arrivals)
+    tb = min((check for _, check in pending), default=0)
+    if until is None:
+        until = max((check for _, check in pending), default=0) + (1 << 20)
+    beat = 0
+    first = None
+    while pending or queue:
+        if tb >= until:
+            break
+
+        # The slot of a packet whose last beat goes this cycle is free from the next one.
+        while pending and pending[0][1] <= tb:
+            tick, _ = pending.pop(0)
+            if len(queue) < depth:
+                queue.append(tick)
+                out[tick] = None
+            else:
+                out[tick] = "drop"
+
+        # MAC side
+        if queue and tb >= queue[0] + present_lag and ready(tb):
+            if beat == 0:
+                first = tb
+            beat += 1
+            if beat == PACKET_BEATS:
+                out[queue.pop(0)] = (first, tb)
+                beat = 0
+        tb += 1
+        if not queue and pending:
+            tb = max(tb, pending[0][1])
+
+    for tick in queue:
+        out[tick] = (first if tick == queue[0] and beat else None, None)
+    return {tick: (None if value == "drop" else value) for tick, value in out.items()}
