@@ -114,6 +114,7 @@ class Upstream:
     start: int
     gaps: float = 0.0
     commit_cycle: int = None
+    first_cycle: int = None
     done: bool = False
 
 
@@ -315,6 +316,8 @@ class AlignerBench:
         if self.cycle < item.start or (item.gaps and self.rng.random() < item.gaps):
             return
         word = item.words.pop(0)
+        if item.first_cycle is None:
+            item.first_cycle = self.cycle
         dut.i_up_valid.value = 1
         dut.i_up_word.value = word
         if not item.words:
@@ -454,8 +457,9 @@ class AlignerBench:
         assert not missing, f"no readout start at cycles {missing[:8]}"
         return expected
 
-    def reference(self, segment, frames):
-        """Expected frames and counters from the chip model's aligner, for one segment."""
+    def reference(self, segment, frames, spans=False):
+        """Expected frames and counters from the chip model's aligner, for one segment. With
+        spans, each frame takes its slot at its first column rather than at its commit."""
         model = chip.ChipModel(role=self.role, position=self.position,
                                readout_lag=segment.offset + READOUT_LAG)
         model.local_frames = [self.local_frame(tick, segment) for tick in frames]
@@ -463,19 +467,25 @@ class AlignerBench:
                           if item.commits and segment.first_cycle <= item.commit_cycle
                           and (segment.last_cycle is None
                                or item.commit_cycle <= segment.last_cycle)]
+        if spans:
+            model.upstream = [chip.Upstream(commit, frame, self.first_cycle_of(frame), True)
+                              for commit, frame in model.upstream]
         model.irq_status = set()
         counters = Counter()
         out = model._align(counters)
         return out, counters
 
-    def check_against_model(self, segment=None):
+    def first_cycle_of(self, frame):
+        return next(item.first_cycle for item in self.sent if item.frame is frame)
+
+    def check_against_model(self, segment=None, spans=False):
         """Rows, frame fields and counters of every emitted frame against the model."""
         segment = segment or self.segments[-1]
         emitted = self.check_frame_out()
         last = segment.last_cycle if segment.last_cycle is not None else self.cycle
         ticks = sorted(tick for tick, rows in emitted.items()
                        if segment.first_cycle <= rows[0].cycle - self.hold - ALIGN_LAT <= last)
-        expected, counters = self.reference(segment, ticks)
+        expected, counters = self.reference(segment, ticks, spans)
         assert [frame.tick for frame in expected] == ticks
         for frame in expected:
             outs = emitted[frame.tick]

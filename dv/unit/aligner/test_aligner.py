@@ -592,3 +592,39 @@ async def test_case_header_during_reset(dut):
     await run_frames(bench, f[0], 2)
     expected, counters = check_all(bench)
     assert [matched(frame) for frame in expected] == [0, 1]
+
+
+async def purge_case(dut, seed, delay):
+    """Six slots held at readout f: f, a second f behind it and f + 1 to f + 4. The readout
+    takes f, the purge drops the second f in the cycle after, and the next frame's first
+    column comes delay cycles after the readout start."""
+    bench = await started(dut, ROLE_MIDDLE, 1, seed=seed)
+    f = frames_from(begin(bench), 12)
+    target = 4
+    r = bench.readout_cycle(f[target])
+    stamps = [f[target], f[target]] + [f[target + k] for k in range(1, 5)]
+    for index, tick in enumerate(stamps):
+        bench.send_to_commit_at(bench.make_frame(tick), r - 2 - 51 * (5 - index))
+    late = bench.send(bench.make_frame(f[target + 5]), r + delay)
+    await run_frames(bench, f[0], 12)
+    assert late.first_cycle == r + delay
+    frames, counters = bench.check_against_model(spans=True)
+    bench.check_counters(counters, frames)
+    return frames, counters
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_case_purge_frees_slot_next_cycle(dut):
+    """A frame whose first column comes two cycles after the readout start finds the slot
+    that the purge freed in the cycle before, and is added at its own readout."""
+    frames, counters = await purge_case(dut, 34, 2)
+    assert counters["CNT_UP_FULL"] == 0 and counters["CNT_UP_STALE"] == 1
+    assert [matched(frame) for frame in frames] == [0] * 4 + [1] * 6 + [0] * 2
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_case_purge_slot_not_yet_free(dut):
+    """A first column in the cycle of the purge itself still finds the buffer full."""
+    frames, counters = await purge_case(dut, 35, 1)
+    assert counters["CNT_UP_FULL"] == 1 and counters["CNT_UP_STALE"] == 1
+    assert [matched(frame) for frame in frames] == [0] * 4 + [1] * 5 + [0] * 3
