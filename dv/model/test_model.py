@@ -887,7 +887,8 @@ def test_output_fifo_in_the_chip_follows_the_hold():
     drops = chip.dropped
     assert drops and all(stall[0] - 512 - 64 < f < stall[1] - 512 for f in drops)
     assert chip.counters["CNT_PKT_DROP"] == len(drops) and "PKT_DROP" in chip.irq_status
-    assert chip.counters["CNT_PKT_SENT"] == len(chip.packets) == 32 - len(drops)
+    assert chip.counters["CNT_PKT_SENT"] == len(chip.packet_frames) == 32 - len(drops)
+    assert len(chip.packets) == len(chip.frames) == 32
     assert min(first for first, _ in chip.packet_times.values()) == t_start + 512 + 110
 
 

@@ -14,6 +14,7 @@ from ngp_env import (ANTENNAS, APS, BEAMS, CORE_PERIOD_PS, DECERR, MASK32, OKAY,
 from ngp_model import farrow, reference
 from ngp_model.chip import ROLE_TAIL
 from ngp_model.tables import Bank
+from ngp_runs import ReadyRecord, busy_phases, chip_model, fifo_drops_settled, write_ctrl_clear_of
 
 # Input runs this long past the last compared frame, and a frame is awaited at most
 # this long past its end. Neither is a latency check.
@@ -464,19 +465,30 @@ async def test_mac_backpressure(bench):
     bank = random_bank(rng)
     load = int(rng.integers(0, 1 << 40))
     run = await bring_up(bench, config, bank, load)
-    bench.ready_policy = RandomReady(bench, 0.5, stall=100, stall_rate=0.002)
+    ready = ReadyRecord(RandomReady(bench, 0.5, stall=100, stall_rate=0.002))
+    bench.ready_policy = ready
 
     lead = int(rng.integers(0, 500)) & ~1
     last = run.t_start + 64 * 40
     stamps = np.arange(first_stamp(bench, lead, 2, run), last + 64 + SLACK + 400 + lead, 2)
     bench.send(stream(rng, stamps, 2, lead, random_samples(rng, stamps.size), sparse_flags(rng, stamps.size, 0.002)))
     await wait_frames(bench, run, last)
+    first, _ = await write_ctrl_clear_of(bench, config.role << REGS.CTRL_ROLE_SHIFT, busy_phases(0, False))
     await bench.cycles(400)
-    model = run.model(bench, last + 64)
-    soft(bench, check_stream, bench.take_packets(), model, run.t_start, last)
-    drop = await bench.read(REGS.CNT_PKT_DROP)
+    read_tb = bench.tb
+    counters = await read_counters(bench, ["CNT_PKT_SENT", "CNT_PKT_DROP", "CNT_FRAMES"])
     status = await bench.read(REGS.IRQ_STATUS)
-    assert drop == 0, f"CNT_PKT_DROP {drop} under random backpressure"
+
+    # the MAC's TREADY, cycle by cycle, decides in the model which packets the FIFO drops
+    model = chip_model(run, bench.model_beats(), first + 1, stop=first + 1, ready=ready.at, until=read_tb)
+    assert fifo_drops_settled(model), "stimulus: the drops depend on where in the tail the fit check sits"
+    packets = bench.take_packets()
+    soft(bench, check_stream, packets, model, run.t_start, model.frames[-1].tick, drops=bool(model.dropped))
+    received = [packet.tick for packet in packets]
+    kept = [frame.tick for frame in model.packet_frames]
+    assert received == kept, f"frames {sorted(set(kept) - set(received))} missing and " \
+                             f"{sorted(set(received) - set(kept))} extra against the model's FIFO"
+    soft(bench, check_counters, counters, model)
     soft(bench, check_irq, status, model)
 
 
@@ -489,7 +501,8 @@ async def test_long_stall_drop(bench):
     load = int(rng.integers(0, 1 << 40))
     run = await bring_up(bench, config, bank, load)
     stall_from, stall_to = run.t_start + 512, run.t_start + 512 + 768
-    bench.ready_policy = lambda cycle, tb: tb is None or not stall_from <= tb < stall_to
+    ready = ReadyRecord(lambda cycle, tb: tb is None or not stall_from <= tb < stall_to)
+    bench.ready_policy = ready
 
     lead = int(rng.integers(0, 256))
     last = run.t_start + 64 * 32
@@ -497,24 +510,25 @@ async def test_long_stall_drop(bench):
     bench.send(stream(rng, stamps, 1, lead, random_samples(rng, stamps.size), None, (1, 300)))
     await wait_frames(bench, run, last)
     status = await bench.check_irq_line()
-    await bench.stop_datapath()
+    first, _ = await write_ctrl_clear_of(bench, config.role << REGS.CTRL_ROLE_SHIFT, busy_phases(0, False))
+    await bench.cycles(400)
+    read_tb = bench.tb
     packets = bench.take_packets()
-    sent, drop, frames = (await read_counters(bench, ["CNT_PKT_SENT", "CNT_PKT_DROP", "CNT_FRAMES"])).values()
+    counters = await read_counters(bench, ["CNT_PKT_SENT", "CNT_PKT_DROP", "CNT_FRAMES"])
 
-    # The model does not know when the FIFO overflows, so we check each packet that
-    # came out against the model packet of its frame, and the counters against each other.
-    model = run.model(bench, max(packet.tick for packet in packets) + 64)
+    # the model's FIFO drops whole packets from the stall's TREADY, cycle by cycle
+    model = chip_model(run, bench.model_beats(), first + 1, stop=first + 1, ready=ready.at, until=read_tb)
+    assert model.dropped, f"stimulus: no packet dropped in a stall of {stall_to - stall_from} cycles"
+    assert fifo_drops_settled(model), "stimulus: the drops depend on where in the tail the fit check sits"
+    bench.log.info("model drops frames %s", [(tick - run.t_start) // 64 for tick in model.dropped])
     soft(bench, check_stream, packets, model, run.t_start, last, drops=True)
-    ticks = [packet.tick for packet in packets]
-    skipped = [f for f in range(run.t_start, ticks[-1], 64) if f not in set(ticks)]
-    assert skipped, f"no packet dropped in a stall of {stall_to - stall_from} cycles"
-    assert all(stall_from - 64 * 8 < f < stall_to for f in skipped), \
-        f"frames {skipped} dropped, expected drops only in the stall from TB {stall_from} to {stall_to}"
-    assert ticks[0] == run.t_start and ticks[-1] >= last, f"frames {ticks[0]} to {ticks[-1]} received"
-    assert sent == len(packets), f"CNT_PKT_SENT {sent}, {len(packets)} packets received"
-    assert drop == len(skipped), f"CNT_PKT_DROP {drop}, {len(skipped)} frames missing from the stream"
-    assert sent + drop == frames, f"CNT_PKT_SENT {sent} + CNT_PKT_DROP {drop} != CNT_FRAMES {frames}"
-    soft(bench, check_irq, status, model, extra=["PKT_DROP"])
+    received = [packet.tick for packet in packets]
+    kept = [frame.tick for frame in model.packet_frames]
+    assert received == kept, f"frames {[(t - run.t_start) // 64 for t in sorted(set(kept) - set(received))]} " \
+                             f"missing and {[(t - run.t_start) // 64 for t in sorted(set(received) - set(kept))]} " \
+                             f"extra against the model's FIFO (frame numbers from T_START)"
+    soft(bench, check_counters, counters, model)
+    soft(bench, check_irq, status, model)
 
 
 @bench_test(cycles=30000)
@@ -826,12 +840,18 @@ async def test_tail_role_local_only(bench):
     soft(bench, check_irq, status, model)
     soft(bench, check_counters, await read_counters(bench, ["CNT_IN_LATE", "CNT_IN_EARLY", "CNT_IN_TS"]), model)
 
-    # The frame being read out when ENABLE clears may have been counted at its readout.
-    await bench.stop_datapath(drain=1000)
-    missing, frames, sent = (await read_counters(bench, ["CNT_UP_MISSING", "CNT_FRAMES", "CNT_PKT_SENT"])).values()
-    received = len(second) + len(bench.take_packets())
-    assert sent == received and frames == sent, f"CNT_FRAMES {frames}, CNT_PKT_SENT {sent}, {received} received"
-    assert frames <= missing <= frames + 1, f"CNT_UP_MISSING {missing} for {frames} local-only frames"
+    # a frame cut by the stop is never sent, so CNT_UP_MISSING does not count it
+    ctrl = tail.role << REGS.CTRL_ROLE_SHIFT | tail.position << REGS.CTRL_POSITION_SHIFT
+    first, _ = await write_ctrl_clear_of(bench, ctrl, busy_phases(tail.hold, True))
+    await bench.cycles(1000)
+    counters = await read_counters(bench, ["CNT_UP_MISSING", "CNT_FRAMES", "CNT_PKT_SENT", "CNT_PKT_DROP"])
+    stopped = chip_model(run, bench.model_beats(), first + 1, stop=first + 1)
+    later = bench.take_packets()
+    soft(bench, check_stream, second + later, stopped, run.t_start, stopped.frames[-1].tick)
+    received = [packet.tick for packet in second + later]
+    assert received == [frame.tick for frame in stopped.frames], \
+        f"frames {received[0]} to {received[-1]} sent, model {stopped.frames[0].tick} to {stopped.frames[-1].tick}"
+    soft(bench, check_counters, counters, stopped)
 
 
 @bench_test(cycles=20000)

@@ -713,6 +713,8 @@ class ChipModel:
             emitted = [f for f in self.frames if f.tick + 63 + self.hold + self.align_lag < self.stop_tb]
             cut = self.frames[len(emitted):len(emitted) + 1]
             self.cut_frame = cut[0] if cut and cut[0].tick + self.hold + self.align_lag < self.stop_tb else None
+            # CNT_UP_MISSING counts local-only frames sent, and a frame cut by the stop is never sent
+            counters["CNT_UP_MISSING"] -= sum(1 for frame in self.frames[len(emitted):] if frame.up_missing)
             self.frames = emitted
         self.sat_cnt = np.zeros(64, dtype=np.int64)
         self.packets = []
@@ -753,7 +755,10 @@ class ChipModel:
         self.sat_cnt = (self.sat_cnt + self._tail(partial)[1]) & COUNTER_MASK
 
     def _output_fifo(self, counters):
-        """Packets dropped by the output FIFO and packets taken by the MAC, given its TREADY."""
+        """Packets dropped by the output FIFO and packets taken by the MAC, given its TREADY.
+
+        packets keeps a packet for every frame, and packet_frames lists the frames sent.
+        """
         self.packet_times = {}
         if self.mac_ready is None or self.role not in (ROLE_SINGLE, ROLE_TAIL):
             return
@@ -761,7 +766,6 @@ class ChipModel:
         times = output_fifo(arrivals, self.mac_ready, self.hold + self.out_lag, self.mac_until)
         kept = [n for n, frame in enumerate(self.frames) if times[frame.tick] is not None]
         self.dropped = [frame.tick for frame in self.frames if times[frame.tick] is None]
-        self.packets = [self.packets[n] for n in kept]
         self.packet_frames = [self.frames[n] for n in kept]
         self.packet_times = {tick: value for tick, value in times.items() if value is not None}
         counters["CNT_PKT_DROP"] = len(self.dropped)

@@ -1,0 +1,95 @@
+"""Stops, restarts and MAC backpressure of the top-level tests, and their chip models."""
+
+from ngp_env import LATENCIES, REGS, model_lags, out_latency
+from ngp_model.tail import output_fifo
+
+# The register write that clears or sets ENABLE takes effect somewhere in the TB
+# window of its AXI transfer. We place that window clear of the cycles in which a
+# frame completes at the aligner output or a readout starts, so that any cycle of
+# it gives the same outcome.
+WRITE_WINDOW = 16
+
+
+def output_lags():
+    """Row t leaves the aligner at TB t + H + align_lag, and OUT_LATENCY places the packet."""
+    return {"align_lag": model_lags()["readout_lag"] + LATENCIES.get("ALIGN_LAT", 0), "out_lag": out_latency()}
+
+
+def chip_model(run, beats, end, stop=None, ready=None, until=None):
+    """The chip model of run, stopped at TB stop, with the MAC's TREADY by TB when given.
+
+    With a stop, the model runs at least a frame past it, to hold the frame it cuts.
+    """
+    model = run.config.model()
+    for name, value in output_lags().items():
+        setattr(model, name, value)
+    model.enable(run.load)
+    for arm_tb, tick, settings in run.epochs:
+        assert model.arm_epoch(arm_tb, tick, **settings), f"model refused the epoch at {tick}"
+    for arm_tb, tick, bank in run.switches:
+        model.arm_switch(arm_tb, tick, bank)
+    model.add_beats(beats)
+    if stop is not None:
+        model.stop(stop)
+    if ready is not None:
+        model.set_mac_ready(ready, until)
+    model.run(end if stop is None else max(end, stop + 64))
+    return model
+
+
+class ReadyRecord:
+    """A TREADY policy of the bench that keeps the value it drove at every TB."""
+
+    def __init__(self, policy):
+        self.policy = policy
+        self.by_tb = {}
+
+    def __call__(self, cycle, tb):
+        ready = bool(self.policy(cycle, tb))
+        if tb is not None:
+            self.by_tb[tb] = ready
+        return ready
+
+    def at(self, tb):
+        return self.by_tb.get(tb, True)
+
+
+def fifo_drops_settled(model):
+    """Whether the model's drops hold wherever the fit check sits, from the cycle a frame's first
+    row leaves the aligner to the last one that OUT_LATENCY leaves for it."""
+    outcomes = set()
+    for lag in range(model.align_lag, model.out_lag - 64 + 1):
+        arrivals = [(frame.tick, frame.tick + model.hold + lag) for frame in model.frames]
+        times = output_fifo(arrivals, model.mac_ready, model.hold + model.out_lag, model.mac_until)
+        outcomes.add(tuple(tick for tick, value in times.items() if value is None))
+    return len(outcomes) == 1
+
+
+def busy_phases(hold, role_reads_upstream):
+    """TB phases, modulo 64, of frame completions at the aligner output and of readout starts.
+
+    A readout starts while its first row is inside the aligner, in a cycle that only the
+    design fixes, so every phase from the row's arrival to its departure is avoided.
+    """
+    lags = output_lags()
+    phases = {(63 + hold + lags["align_lag"]) % 64}
+    if role_reads_upstream:
+        phases |= {(hold + lag) % 64 for lag in range(model_lags()["readout_lag"], lags["align_lag"] + 1)}
+    return phases
+
+
+async def write_ctrl_clear_of(bench, value, phases, boundary=None, phase=None):
+    """Writes CTRL once the TB window of the write misses the given phases, and, with
+    boundary, every multiple of it. With phase, the write starts at that TB phase.
+    Returns the first and last TB of the write."""
+    while True:
+        tb = bench.tb
+        window = range(tb, tb + WRITE_WINDOW + 1)
+        if not any(t % 64 in phases for t in window) and \
+                (boundary is None or all(t % boundary for t in window[1:])) and \
+                (phase is None or tb % 64 == phase):
+            break
+        await bench.cycles(1)
+    first, last = await bench.write(REGS.CTRL, value)
+    assert last - first < WRITE_WINDOW, f"CTRL write took TB {first} to {last}"
+    return first, last

@@ -1,0 +1,265 @@
+"""Top-level tests of stopping and restarting the datapath, and of the output FIFO under MAC stalls."""
+
+import numpy as np
+from cocotb.triggers import FallingEdge
+
+from ngp_env import ANTENNAS, REGS, Config, InBeat, check_stream, random_bank, random_coefs, random_samples, \
+    random_scales, stream
+from ngp_model.tail import output_fifo
+from ngp_runs import ReadyRecord, busy_phases, chip_model, fifo_drops_settled, output_lags, write_ctrl_clear_of
+from test_top import SLACK, bench_test, bring_up, check_counters, check_irq, first_stamp, read_counters, soft
+
+COUNTERS = ["CNT_IN_LATE", "CNT_IN_EARLY", "CNT_IN_TS", "CNT_UNDERRUN", "CNT_CLAMP", "CNT_FRAMES", "CNT_PKT_SENT",
+            "CNT_PKT_DROP"]
+
+
+def check_packets(bench, packets, model, first):
+    """Packets bit-exact to the model and exactly the model's frames, in order."""
+    soft(bench, check_stream, packets, model, first, model.frames[-1].tick)
+    received = [packet.tick for packet in packets]
+    expected = [frame.tick for frame in model.frames]
+    assert received == expected, f"frames {received[:1]} to {received[-1:]} ({len(received)}) sent, model " \
+                                 f"{expected[:1]} to {expected[-1:]} ({len(expected)})"
+
+
+def insert_late_beats(bench, rng, after_tb, count):
+    """Late single-beat frames, placed in the queued stream after the first frame that ends from after_tb."""
+    rest = bench.pending[bench.pending_index:]
+    index = next(i for i, beat in enumerate(rest) if beat.last and beat.tb >= after_tb) + 1
+    tb = rest[index - 1].tb + 1
+    late = [InBeat(tb + k - 3, tb + k, random_samples(rng, 1)[0], tb + k - 3) for k in range(count)]
+    bench.pending = rest[:index] + late + rest[index:]
+    bench.pending_index = 0
+    return late
+
+
+async def read_sat(bench):
+    return np.array([await bench.read(REGS.SAT_CNT(i)) for i in range(64)])
+
+
+def sat_model(bench, values, models):
+    """The model of the stop cycle, within the write that cleared ENABLE, whose SAT_CNT was read.
+
+    Rows leave the aligner in every cycle, so SAT_CNT tells the cycle in which the stop took
+    effect. When no cycle of the write fits, the first one is reported as a mismatch.
+    """
+    for stop, model in models.items():
+        if np.array_equal(values, model.sat_cnt):
+            bench.log.info("SAT_CNT fits a stop at TB %d", stop)
+            return model
+    stop, model = next(iter(models.items()))
+    soft(bench, check_sat, values, model)
+    bench.log.error("no stop from TB %d to %d fits SAT_CNT", stop, max(models))
+    return model
+
+
+def check_sat(values, model):
+    wrong = [i for i in range(64) if values[i] != model.sat_cnt[i]]
+    assert not wrong, f"SAT_CNT[{wrong[0]}]: read {values[wrong[0]]}, model {model.sat_cnt[wrong[0]]} " \
+                      f"({len(wrong)} of 64 differ)"
+
+
+@bench_test(cycles=40000)
+async def test_stop_and_restart(bench):
+    rng = bench.rng
+    regs = REGS
+    config = Config(mode=1, coarse=rng.integers(0, 40, ANTENNAS), coefs=random_coefs(rng), scales=random_scales(rng))
+    bank = random_bank(rng)
+    load = int(rng.integers(0, 1 << 40))
+    run = await bring_up(bench, config, bank, load)
+    n = config.n
+    lead = int(rng.integers(0, 400)) & ~1
+    horizon = run.t_start + 9000
+    stamps = np.arange(first_stamp(bench, lead, n, run), horizon, n)
+    bench.send(stream(rng, stamps, n, lead, random_samples(rng, stamps.size), None, (1, 100)))
+
+    # Stop just after the first rows of a frame have left the aligner, with late beats
+    # while stopped that no counter takes. The packets after the restart show whether
+    # anything of the cut frame stayed in the tail.
+    phases = busy_phases(0, False)
+    await bench.until_tb(run.t_start + 64 * 20)
+    first_row = output_lags()["align_lag"] % 64
+    stop_first, stop_last = await write_ctrl_clear_of(bench, 0, phases, phase=first_row + 1)
+    bench.log.info("ENABLE cleared by a write from TB %d to %d", stop_first, stop_last)
+    stop = stop_first + 1
+    status = await bench.read(regs.STATUS)
+    assert not status & regs.STATUS_RUNNING, f"STATUS {status:#x} after ENABLE cleared"
+    late = insert_late_beats(bench, rng, bench.tb + 20, 10)
+    await bench.cycles(600)
+    before = bench.take_packets()
+    counters = await read_counters(bench, COUNTERS)
+    sat = await read_sat(bench)
+
+    models = {tb: chip_model(run, bench.model_beats(), tb, stop=tb) for tb in range(stop, stop_last + 2)}
+    model = models[stop]
+    assert model.cut_frame is not None, "stimulus: no frame was leaving the aligner at the stop"
+    bench.log.info("%d frames out, frame %d cut", len(model.frames), model.cut_frame.tick)
+    check_packets(bench, before, model, run.t_start)
+    soft(bench, check_counters, counters, model)
+    model = sat_model(bench, sat, models)
+
+    # restart away from a 512-tick boundary, so that T_START is the same for any cycle of the write
+    while bench.tb % 512 < 64 or bench.tb % 512 > 400:
+        await bench.cycles(16)
+    again_first, again_last = await write_ctrl_clear_of(bench, regs.CTRL_ENABLE, set(), boundary=512)
+    bench.log.info("ENABLE set by a write from TB %d to %d", again_first, again_last)
+    taken = {id(beat): tb for _, tb, beat in bench.accepted_raw}
+    assert all(stop_last < taken.get(id(beat), -1) < again_first for beat in late), \
+        "stimulus: the late beats were not presented while the datapath was stopped"
+    t_restart = 512 * (again_last // 512 + 3)
+    last = t_restart + 64 * 24
+    assert last + 64 + SLACK < horizon
+    await bench.until_tb(last + 64 + 110 + 200)
+    await bench.cycles(100)
+    end_first, end_last = await write_ctrl_clear_of(bench, 0, phases)
+    bench.log.info("ENABLE cleared by a write from TB %d to %d", end_first, end_last)
+    await bench.cycles(600)
+    after = bench.take_packets()
+    counters = await read_counters(bench, COUNTERS)
+    sat = await read_sat(bench)
+    status = await bench.check_irq_line()
+
+    models = {}
+    for tb in range(end_first + 1, end_last + 2):
+        models[tb] = model.restarted(again_last)
+        models[tb].add_beats(bench.model_beats())
+        models[tb].stop(tb)
+        models[tb].run(tb + 64)
+    restarted = models[end_first + 1]
+    bench.log.info("second run from T_START %d, %d frames out, frame %d cut", restarted.t_start,
+                   len(restarted.frames), restarted.cut_frame.tick)
+    check_packets(bench, after, restarted, restarted.t_start)
+    soft(bench, check_counters, counters, restarted)
+    soft(bench, check_irq, status, restarted)
+    sat_model(bench, sat, models)
+
+
+@bench_test(cycles=40000)
+async def test_timebase_load_while_running(bench):
+    rng = bench.rng
+    regs = REGS
+    config = Config(mode=0, coarse=rng.integers(0, 40, ANTENNAS), coefs=random_coefs(rng), scales=random_scales(rng))
+    bank = random_bank(rng)
+    load = int(rng.integers(1 << 20, 1 << 40))
+    run = await bring_up(bench, config, bank, load)
+    lead = int(rng.integers(0, 200))
+    stamps = np.arange(first_stamp(bench, lead, 1, run), run.t_start + 5000)
+    bench.send(stream(rng, stamps, 1, lead, random_samples(rng, stamps.size), None, (1, 100)))
+
+    # The input ends before the load, because the bench stamps beats by the timebase.
+    await bench.until_tb(run.t_start + 64 * 16)
+    bench.truncate_input(bench.tb + lead + 300)
+    await bench.input_done()
+    old_beats = bench.model_beats()
+    bench.clear_accepted()
+    # armed ahead, with i_sync in a cycle clear of frame completions at the aligner output
+    new_load = int(rng.choice([int(rng.integers(0, load // 2)), int(rng.integers(load * 2, 1 << 42))]))
+    await bench.write64(regs.TB_LOAD_LO, regs.TB_LOAD_HI, new_load)
+    await bench.write(regs.TB_ARM, regs.ARM)
+    phases = busy_phases(0, False)
+    while any((bench.tb + 2 + k) % 64 in phases for k in range(-6, 7)):
+        await bench.cycles(1)
+    old_value, old_cycle = bench.load_value, bench.load_cycle
+    bench.load_value = new_load
+    bench.sync_request = True
+    while bench.sync_request:
+        await FallingEdge(bench.dut.clk)
+    bench.load_cycle = bench.sync_cycle
+    stop = old_value + bench.load_cycle - old_cycle
+    t_start = 512 * (new_load // 512 + 3)
+    bench.log.info("timebase loaded with %d in the cycle after old TB %d", new_load, stop - 1)
+    await bench.cycles(3)
+    status = await bench.read(regs.STATUS)
+    assert status & regs.STATUS_TB_RUNNING and not status & regs.STATUS_TB_ARMED, f"STATUS {status:#x} after the load"
+
+    # new input by the new timebase
+    last = t_start + 64 * 20
+    new_stamps = np.arange(first_stamp(bench, lead, 1), last + 64 + SLACK + lead)
+    new_stamps = new_stamps[new_stamps >= t_start - 64 * 2]
+    bench.send(stream(rng, new_stamps, 1, lead, random_samples(rng, new_stamps.size), None, (1, 100)))
+    await bench.until_tb(last + 64 + 110 + 200)
+    end_first, _ = await write_ctrl_clear_of(bench, 0, phases)
+    await bench.cycles(600)
+    packets = bench.take_packets()
+    counters = await read_counters(bench, COUNTERS)
+
+    model = chip_model(run, old_beats, stop, stop=stop)
+    bench.log.info("old run: %d frames out, frame %s cut", len(model.frames),
+                   None if model.cut_frame is None else model.cut_frame.tick)
+    restarted = model.restarted(new_load)
+    assert restarted.t_start == t_start
+    restarted.add_beats(bench.model_beats())
+    restarted.stop(end_first + 1)
+    restarted.run(end_first + 65)
+
+    old_count = len(model.frames)
+    check_packets(bench, packets[:old_count], model, run.t_start)
+    check_packets(bench, packets[old_count:], restarted, t_start)
+    soft(bench, check_counters, counters, restarted)
+    status = await bench.read(regs.STATUS)
+    assert status & regs.STATUS_TB_RUNNING and not status & regs.STATUS_RUNNING, f"STATUS {status:#x} at the end"
+
+
+def stall_pattern(rng, t_start, frames, lags):
+    """Stall windows of the MAC whose drops hold for every place of the fit check."""
+    while True:
+        windows = []
+        tb = t_start + 256
+        while tb < t_start + 64 * frames - 400:
+            start = tb + int(rng.integers(20, 300))
+            length = int(rng.integers(40, 500))
+            windows.append((start, start + length))
+            tb = start + length
+        ready = stall_ready(windows)
+        outcomes = set()
+        for lag in range(lags["align_lag"], lags["out_lag"] - 64 + 1):
+            arrivals = [(t_start + 64 * k, t_start + 64 * k + lag) for k in range(frames)]
+            times = output_fifo(arrivals, ready, lags["out_lag"])
+            outcomes.add(tuple(tick for tick, value in times.items() if value is None))
+        if len(outcomes) == 1 and len(next(iter(outcomes))) >= 4:
+            return windows
+
+
+def stall_ready(windows):
+    return lambda tb: not any(start <= tb < end for start, end in windows)
+
+
+@bench_test(cycles=30000)
+async def test_mac_stalls_drop_whole_packets(bench):
+    rng = bench.rng
+    config = Config(mode=2, coarse=rng.integers(0, 20, ANTENNAS), coefs=random_coefs(rng), scales=random_scales(rng),
+                    irq_enable=REGS.IRQ_PKT_DROP)
+    bank = random_bank(rng)
+    load = int(rng.integers(0, 1 << 40))
+    t_start = 512 * (load // 512 + 3)
+    frames = 48
+    windows = stall_pattern(rng, t_start, frames, output_lags())
+    stalled = stall_ready(windows)
+    ready = ReadyRecord(lambda cycle, tb: tb is None or stalled(tb))
+    bench.ready_policy = ready
+    run = await bring_up(bench, config, bank, load)
+
+    lead = int(rng.integers(0, 1000)) & ~3
+    last = t_start + 64 * (frames - 1)
+    stamps = np.arange(first_stamp(bench, lead, 4, run), last + 64 + SLACK + lead, 4)
+    bench.send(stream(rng, stamps, 4, lead, random_samples(rng, stamps.size), None, (1, 64)))
+    await bench.until_tb(last + 64 + 110 + 300)
+    status = await bench.check_irq_line()
+    stop_first, _ = await write_ctrl_clear_of(bench, 0, busy_phases(0, False))
+    await bench.cycles(600)
+    read_tb = bench.tb
+    packets = bench.take_packets()
+    counters = await read_counters(bench, ["CNT_PKT_SENT", "CNT_PKT_DROP", "CNT_FRAMES"])
+
+    model = chip_model(run, bench.model_beats(), stop_first + 1, stop=stop_first + 1, ready=ready.at, until=read_tb)
+    assert fifo_drops_settled(model), "stimulus: the drops depend on where in the tail the fit check sits"
+    bench.log.info("stalls %s, model drops frames %s", [(a - t_start, b - a) for a, b in windows],
+                   [(tick - t_start) // 64 for tick in model.dropped])
+    soft(bench, check_stream, packets, model, t_start, model.frames[-1].tick, drops=True)
+    received = [packet.tick for packet in packets]
+    kept = [frame.tick for frame in model.packet_frames]
+    assert received == kept, f"frames {[(t - t_start) // 64 for t in sorted(set(kept) - set(received))]} missing " \
+                             f"and {[(t - t_start) // 64 for t in sorted(set(received) - set(kept))]} extra against " \
+                             f"the model's FIFO (frame numbers from T_START)"
+    soft(bench, check_counters, counters, model)
+    soft(bench, check_irq, status, model)
