@@ -310,11 +310,18 @@ produced for ticks ``t >= T_START`` only, and the first frame out is frame
 stamped before ``T_START`` read as missing, the filter history is flagged, and
 the tables are rebased to ``T_START``.
 
-Clearing ``ENABLE`` stops the datapath at once. A frame that was not complete
-at the aligner output is never emitted, on the link or as a beam packet.
-Clearing ``ENABLE`` does not reset registers, counters, tables or the
-timebase. A timebase load while running stops the datapath and starts it
-again with a new ``T_START`` from the loaded value.
+Clearing ``ENABLE`` stops the datapath in the first cycle in which ``ENABLE``
+reads 0. A row, sample or readout that would reach its stage in that cycle or
+later is not handled and counts nothing. A frame is emitted only if its last
+row left the aligner before that cycle, so a frame that was not complete at
+the aligner output is never emitted, on the link or as a beam packet. Rows of
+the cut frame that the tail scaled before the stop still count in
+``SAT_CNT``. Packets already in the output FIFO still go out. Clearing
+``ENABLE`` does not reset registers, counters, the power integration, tables
+or the timebase, and the upstream buffer keeps its slots and queue. A timebase
+load while running stops the datapath as a clear of ``ENABLE`` would in the
+cycle after the load, and starts it again with a new ``T_START`` from the
+loaded value.
 
 Input stream
 ============
@@ -756,7 +763,9 @@ Committed frames form a queue in commit order, and only its head is examined.
 In every cycle other than a readout start, a head stamped earlier than the next
 readout's frame, or later than it by more than 384 ticks, is discarded and
 counted, one per cycle, so the discards of the table above are made ahead of
-the readout. A matched frame's slot is freed at the end of its readout. A slot
+the readout. A matched frame's slot is freed at the end of the last cycle of
+its readout. A slot freed by a discard, a failed verdict or the end of a
+readout can be taken by a first column from the next cycle. A slot
 is allocated at a frame's first column, and a frame that finds no free slot is
 dropped whole (``CNT_UP_FULL``) and its verdict ignored. A verdict commits only
 the frame with its sequence number. A core reset frees every slot. The
@@ -983,8 +992,11 @@ Header beat 1 holds the count sum of beam ``b`` in ``[16b+14:16b]``, with bit
 has the 8-bit I in ``[16e+7:16e]`` and Q in ``[16e+15:16e+8]``. ``o_out_tlast``
 is high on beat 17.
 
-An output FIFO holds at least four packets. A packet is written only if the
-whole packet fits when its first row arrives. Otherwise it is dropped whole,
+The output FIFO holds four packets. A packet is written only if the whole
+packet fits in the cycle in which its first row leaves the aligner. A packet
+holds its place until its last beat is accepted, and a place freed in a cycle
+can be taken from the next one. With the MAC ready, the packets in the FIFO go
+out back to back. A packet that does not fit is dropped whole,
 ``CNT_PKT_DROP`` increments and ``IRQ_STATUS.PKT_DROP`` is set. The beamformer
 never waits for the MAC. ``CNT_PKT_SENT`` counts packets whose last beat was
 accepted.
