@@ -6,7 +6,9 @@
 // flops up to 4,096 bits and ASAP7 fakeregfile tiles clocked by both sides
 // above that, with the head word in the read register as in ngp_fifo.
 
-module ngp_cdc_fifo #(
+module ngp_cdc_fifo
+  import ngp_regfile_pkg::*;
+#(
     parameter int WIDTH = 64,
     parameter int DEPTH_LOG2 = 4
 ) (
@@ -50,36 +52,7 @@ module ngp_cdc_fifo #(
 
   localparam ptr_t GRAY_FULL = ptr_t'(3) << (PTR_WIDTH - 2);
 
-  // Macro table for the RAM storage
-  typedef enum int {
-    FAKEREGFILE_128X64,
-    FAKEREGFILE_64X64,
-    FAKEREGFILE_32X46,
-    MACRO_COUNT
-  } macro_e;
-
-  localparam int MACRO_DEPTH[MACRO_COUNT] = '{128, 64, 32};
-  localparam int MACRO_WIDTH[MACRO_COUNT] = '{64, 64, 46};
-
-  // Outline areas from the LEF sizes, in units of 0.001 um2
-  localparam longint MACRO_AREA[MACRO_COUNT] = '{280896, 234080, 102144};
-
-  function automatic macro_e smallest_tiling();
-    macro_e best = FAKEREGFILE_128X64;
-    longint best_area = 0;
-    for (int macro = 0; macro < MACRO_COUNT; macro++) begin
-      int rows = (DEPTH + MACRO_DEPTH[macro] - 1) / MACRO_DEPTH[macro];
-      int cols = (WIDTH + MACRO_WIDTH[macro] - 1) / MACRO_WIDTH[macro];
-      longint area = longint'(rows) * longint'(cols) * MACRO_AREA[macro];
-      if (macro == 0 || area < best_area) begin
-        best = macro_e'(macro);
-        best_area = area;
-      end
-    end
-    return best;
-  endfunction
-
-  localparam macro_e MACRO = smallest_tiling();
+  localparam regfile_e MACRO = regfile_tiling(DEPTH, WIDTH);
 
   function automatic ptr_t bin_to_gray(ptr_t bin);
     return bin ^ (bin >> 1);
@@ -359,8 +332,8 @@ module ngp_cdc_fifo #(
 
   end else begin : g_ram
 
-    localparam int TILE_DEPTH = MACRO_DEPTH[MACRO];
-    localparam int TILE_WIDTH = MACRO_WIDTH[MACRO];
+    localparam int TILE_DEPTH = REGFILE_DEPTH[MACRO];
+    localparam int TILE_WIDTH = REGFILE_WIDTH[MACRO];
     localparam int TILE_ADDR_WIDTH = $clog2(TILE_DEPTH);
     localparam int ROWS = (DEPTH + TILE_DEPTH - 1) / TILE_DEPTH;
     localparam int COLS = (WIDTH + TILE_WIDTH - 1) / TILE_WIDTH;

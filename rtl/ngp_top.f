@@ -1,4 +1,5 @@
 rtl/ngp_pkg.sv
+rtl/ngp_regfile_pkg.sv
 rtl/ngp_sync.sv
 rtl/ngp_ram_1rw.sv
 rtl/ngp_ram_1r1w.sv
