@@ -138,6 +138,13 @@ package ngp_pkg;
     sample_t [NUM_AP-1:0] sample;
   } ingest_out_t;
 
+  // Where a pair takes its delay state from
+  typedef enum logic [1:0] {
+    FROM_ORIGIN = 2'd0,
+    FROM_SECOND = 2'd1,
+    FROM_STORE  = 2'd2
+  } pair_source_e;
+
   // Engine and phasor to lanes: one pair result per cycle
   typedef struct packed {
     logic valid;

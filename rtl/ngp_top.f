@@ -18,6 +18,7 @@ rtl/ngp_beamformer.sv
 rtl/ngp_phasor.sv
 rtl/ngp_table_axi.sv
 rtl/ngp_table_bank.sv
+rtl/ngp_engine_eval.sv
 rtl/ngp_model_engine.sv
 rtl/ngp_skew_buffer.sv
 rtl/ngp_upstream_buffer.sv
