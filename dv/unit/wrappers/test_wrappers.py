@@ -5,7 +5,7 @@ from collections import deque
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly
+from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, Timer
 
 CORE_PERIOD_PS = 2780
 LINK_PERIOD_PS = 2560
@@ -637,3 +637,367 @@ async def test_cdc_flops(dut):
 async def test_cdc_ram(dut):
     """256 x 40 asynchronous FIFO in register-file tiles, with the head word outside."""
     await run_cdc(dut, "cdc_ram", width=40, capacity=257, seed=52)
+
+
+# Asynchronous FIFO resets across clock ratios
+
+# Write and read clock periods in ps, with the read clock started a fraction of
+# its period after the write clock. The link and core clocks (390.625 and
+# 360 MHz) both ways, ratios near 1 and near 2, exactly 1 and 2, and 1.5, 2.8
+# and 3.7, whose phases keep moving.
+CDC_CLOCKS = (
+    (2560, 2778, 0.0),
+    (2778, 2560, 0.5),
+    (2560, 2778, 0.75),
+    (2778, 2790, 0.1),
+    (2790, 2778, 0.6),
+    (2778, 2778, 0.0),
+    (2778, 2778, 0.5),
+    (1400, 2778, 0.3),
+    (2778, 1400, 0.8),
+    (1390, 2780, 0.0),
+    (2780, 1390, 0.25),
+    (1852, 2778, 0.9),
+    (2778, 1852, 0.4),
+    (990, 2778, 0.3),
+    (2778, 990, 0.2),
+    (750, 2778, 0.6),
+    (2778, 750, 0.5),
+)
+
+SEQUENCE_BITS = 16
+
+
+def check_pattern(sequence, bits):
+    """Upper bits of a word, made from its sequence number alone."""
+    return (sequence * 0x9E3779B1 >> 7) & ((1 << bits) - 1)
+
+
+class CdcResetBench:
+    """Strict writer and reader of one asynchronous FIFO, for resets of either side.
+
+    Every word carries its sequence number and a check pattern made from it,
+    so a word that is offered twice, out of order or mixed from two writes
+    fails at once. After a read reset no word accepted before that reset, or
+    before the write side flush that answers it, may be offered. After a read
+    side flush no word accepted before the last write reset may be offered.
+    Losses and the agreement of the two sides are checked in quiet spells.
+    """
+
+    def __init__(self, dut, unit, width, capacity, seed):
+        self.dut = dut
+        self.port = Ports(dut, unit)
+        self.width = width
+        self.capacity = capacity
+        self.rng = random.Random(seed)
+        self.p_valid = 0.5
+        self.p_ready = 0.5
+        self.wr_reset_cycles = 0
+        self.rd_reset_cycles = 0
+        self.wr_in_reset = False
+        self.rd_in_reset = False
+        self.next_sequence = 0
+        self.last_written = -1
+        self.written = {}
+        self.taken = []
+        self.taken_set = set()
+        self.last_taken = -1
+        self.floor = -1
+        self.before_write_reset = -1
+        self.wr_blocked = 0
+        self.rd_valid = 0
+        self.wr_ready = 0
+        self.wr_resets = 0
+        self.rd_resets = 0
+        self.wr_flushes = 0
+        self.rd_flushes = 0
+        self.label = "power-up"
+        self.slow_clock = dut.i_rd_clk
+
+    def word(self, sequence):
+        tag = sequence & ((1 << SEQUENCE_BITS) - 1)
+        return check_pattern(tag, self.width - SEQUENCE_BITS) << SEQUENCE_BITS | tag
+
+    def reset_write(self, cycles):
+        self.wr_reset_cycles = max(self.wr_reset_cycles, cycles)
+
+    def reset_read(self, cycles):
+        self.rd_reset_cycles = max(self.rd_reset_cycles, cycles)
+
+    @property
+    def in_reset(self):
+        return bool(self.wr_reset_cycles or self.rd_reset_cycles or self.wr_in_reset or self.rd_in_reset)
+
+    async def writer(self):
+        port = self.port
+        reset_edges = 0
+        first_cycle = False
+        while True:
+            await FallingEdge(self.dut.i_wr_clk)
+            if self.wr_reset_cycles:
+                if not self.wr_in_reset:
+                    self.wr_in_reset = True
+                    self.wr_resets += 1
+                    self.before_write_reset = self.last_written
+                    reset_edges = 0
+                self.wr_reset_cycles -= 1
+            elif self.wr_in_reset:
+                self.wr_in_reset = False
+                first_cycle = True
+            valid = self.rng.random() < self.p_valid
+            port.i_wr_rst_n.value = int(not self.wr_in_reset)
+            port.i_wr_valid.value = int(valid)
+            port.i_wr_data.value = self.word(self.next_sequence)
+            await ReadOnly()
+
+            ready = read(port.o_wr_ready)
+            flush = read(port.o_wr_flush)
+            self.wr_ready = ready
+            if self.wr_in_reset:
+                # The first edge of a reset may still take a word, which the reset drops
+                if reset_edges:
+                    assert not ready and not flush, "write side active in its own reset"
+                reset_edges += 1
+                continue
+            if first_cycle:
+                assert not ready, "write accepted in the first cycle after its reset"
+                first_cycle = False
+
+            # Everything accepted before the write side stops for a read reset is gone
+            if flush:
+                self.wr_flushes += 1
+                self.floor = max(self.floor, self.last_written)
+            self.wr_blocked = 0 if ready else self.wr_blocked + 1
+            if valid and ready:
+                self.written[self.next_sequence] = self.word(self.next_sequence)
+                self.last_written = self.next_sequence
+                self.next_sequence += 1
+
+    async def reader(self):
+        port = self.port
+        reset_edges = 0
+        first_cycle = False
+        while True:
+            await FallingEdge(self.dut.i_rd_clk)
+            if self.rd_reset_cycles:
+                if not self.rd_in_reset:
+                    self.rd_in_reset = True
+                    self.rd_resets += 1
+                    self.floor = max(self.floor, self.last_written)
+                    reset_edges = 0
+                self.rd_reset_cycles -= 1
+            elif self.rd_in_reset:
+                self.rd_in_reset = False
+                first_cycle = True
+            ready = self.rng.random() < self.p_ready
+            port.i_rd_rst_n.value = int(not self.rd_in_reset)
+            port.i_rd_ready.value = int(ready)
+            await ReadOnly()
+
+            valid = read(port.o_rd_valid)
+            flush = read(port.o_rd_flush)
+            self.rd_valid = valid
+            if self.rd_in_reset:
+                if reset_edges:
+                    assert not valid and not flush, "read side active in its own reset"
+                reset_edges += 1
+                continue
+            if first_cycle:
+                assert not valid, "read offered in the first cycle after its reset"
+                first_cycle = False
+
+            if flush:
+                self.rd_flushes += 1
+                self.floor = max(self.floor, self.before_write_reset)
+            if not valid:
+                continue
+            data = read(port.o_rd_data)
+            tag = data & ((1 << SEQUENCE_BITS) - 1)
+            lowest = max(self.last_taken, self.floor) + 1
+            sequence = lowest + ((tag - lowest) & ((1 << SEQUENCE_BITS) - 1))
+            assert data == self.word(sequence), f"{self.label}: read side offers {data:#x}, never written"
+            assert sequence in self.written, (
+                f"{self.label}: read side offers word {tag} of 2^{SEQUENCE_BITS}, "
+                f"expected {lowest} or later, up to {self.last_written}"
+            )
+            if ready:
+                self.taken.append(sequence)
+                self.taken_set.add(sequence)
+                self.last_taken = sequence
+
+    async def slow_cycles(self, count):
+        """Wait count cycles of the slower clock."""
+        await ClockCycles(self.slow_clock, count)
+
+    async def wait_until(self, done, limit):
+        """Wait until done() holds, for at most limit cycles of the slower clock."""
+        for _ in range(limit):
+            if done():
+                return
+            await self.slow_cycles(1)
+
+    def drained(self):
+        return self.last_taken == self.next_sequence - 1
+
+    async def quiet_check(self, label):
+        """With no reset, every word comes out, and an empty FIFO takes exactly its capacity."""
+        assert not self.in_reset
+        limit = 2 * self.capacity + 40
+
+        # Both handshakes finish, then the FIFO drains
+        self.p_valid, self.p_ready = 0.0, 1.0
+        await self.slow_cycles(40)
+        idle = 0
+        for _ in range(limit):
+            idle = 0 if self.rd_valid else idle + 1
+            if idle == 8:
+                break
+            await self.slow_cycles(1)
+        assert idle == 8, f"{label}: read side still offers words after draining"
+
+        # Every word accepted since the last reset that may drop it came out
+        kept = range(max(self.floor, self.before_write_reset) + 1, self.next_sequence)
+        lost = [sequence for sequence in kept if sequence not in self.taken_set]
+        assert not lost, f"{label}: {len(lost)} of {len(kept)} words lost after the resets, first {lost[0]}"
+
+        # Traffic with no reset loses nothing
+        mark = self.next_sequence
+        taken_before = len(self.taken)
+        self.p_valid, self.p_ready = 0.7, 0.6
+        await self.slow_cycles(40)
+        self.p_valid, self.p_ready = 0.0, 1.0
+        await self.wait_until(self.drained, limit)
+        expected = list(range(mark, self.next_sequence))
+        got = self.taken[taken_before:]
+        assert got == expected, (
+            f"{label}: read {len(got)} of {len(expected)} words written in a quiet spell, "
+            f"first difference at {next((a, b) for a, b in zip(got + [None], expected + [None]) if a != b)}"
+        )
+
+        # Both sides agree that the FIFO is empty
+        mark = self.next_sequence
+        self.p_valid, self.p_ready = 1.0, 0.0
+        await self.wait_until(lambda: self.wr_blocked >= 20, limit)
+        accepted = self.next_sequence - mark
+        assert accepted == self.capacity, f"{label}: an empty FIFO took {accepted} words, not {self.capacity}"
+        self.p_valid, self.p_ready = 0.0, 1.0
+        await self.wait_until(self.drained, limit)
+        await self.slow_cycles(4)
+        assert self.drained(), f"{label}: the full FIFO did not drain"
+        assert not self.rd_valid and self.wr_ready, f"{label}: sides do not end empty"
+
+
+async def run_cdc_resets(dut, unit, width, capacity, seed, clocks, episodes):
+    bench = CdcResetBench(dut, unit, width, capacity, seed)
+    rng = random.Random(seed + 1000)
+    idle_inputs(dut)
+    bench.port.i_wr_rst_n.value = 0
+    bench.port.i_rd_rst_n.value = 0
+    cocotb.start_soon(bench.writer())
+    cocotb.start_soon(bench.reader())
+    wr_clk, rd_clk = dut.i_wr_clk, dut.i_rd_clk
+    wr_clock = rd_clock = None
+
+    for wr_period, rd_period, phase in clocks:
+        if wr_clock:
+            wr_clock.stop()
+            rd_clock.stop()
+        wr_clock = Clock(wr_clk, wr_period, unit="ps")
+        rd_clock = Clock(rd_clk, rd_period, unit="ps")
+        wr_clock.start()
+        if phase:
+            await Timer(round(phase * rd_period), unit="ps")
+        rd_clock.start()
+        bench.slow_clock = rd_clk if rd_period >= wr_period else wr_clk
+        name = f"{1e6 / wr_period:.1f} to {1e6 / rd_period:.1f} MHz, phase {phase}"
+
+        # A new clock pair starts from a reset of both sides
+        bench.label = f"{name}, start"
+        bench.reset_write(4)
+        bench.reset_read(4)
+        while bench.in_reset:
+            await bench.slow_cycles(1)
+        await bench.quiet_check(bench.label)
+
+        for kind, first, second, gap in episodes(rng):
+            bench.label = f"{name}, {kind} {first} {second} gap {gap}"
+            bench.p_valid, bench.p_ready = rng.choice((0.5, 0.9)), rng.choice((0.3, 0.8, 1.0))
+            await bench.slow_cycles(rng.randint(20, 40))
+            await episode(bench, kind, first, second, gap)
+            while bench.in_reset:
+                await bench.slow_cycles(1)
+
+            # Traffic goes on through the handshakes that follow
+            await bench.slow_cycles(rng.randint(10, 40))
+            await bench.quiet_check(bench.label)
+
+    dut._log.info(
+        f"{unit}: {bench.next_sequence} writes, {len(bench.taken)} reads, "
+        f"{bench.wr_resets} write and {bench.rd_resets} read resets, "
+        f"{bench.wr_flushes} write and {bench.rd_flushes} read flushes"
+    )
+    assert bench.next_sequence < 1 << SEQUENCE_BITS
+
+
+async def episode(bench, kind, first, second, gap):
+    """One pattern of resets, with traffic going on through it."""
+    wr_clk, rd_clk = bench.dut.i_wr_clk, bench.dut.i_rd_clk
+    if kind == "write":
+        bench.reset_write(first)
+    elif kind == "read":
+        bench.reset_read(first)
+    elif kind == "both":
+        # Both sides in the same cycle, or the read side gap read cycles later
+        bench.reset_write(first)
+        if gap:
+            await ClockCycles(rd_clk, gap, rising=False)
+        bench.reset_read(second)
+    elif kind == "read then write":
+        bench.reset_read(first)
+        await ClockCycles(wr_clk, gap, rising=False)
+        bench.reset_write(second)
+    elif kind == "write again":
+        # A second reset of the same side at a point of its first handshake
+        bench.reset_write(first)
+        await ClockCycles(wr_clk, first + gap, rising=False)
+        bench.reset_write(second)
+    elif kind == "read again":
+        bench.reset_read(first)
+        await ClockCycles(rd_clk, first + gap, rising=False)
+        bench.reset_read(second)
+
+
+def full_episodes(rng):
+    episodes = []
+    for cycles in (1, 2, 5):
+        episodes += [("write", cycles, 0, 0), ("read", cycles, 0, 0)]
+    episodes += [("both", 1, 1, 0), ("both", 3, 3, 0), ("both", 1, 4, 0)]
+    for gap in (1, 2, 3, 5, 8):
+        episodes += [("both", rng.randint(1, 3), rng.randint(1, 3), gap)]
+        episodes += [("read then write", rng.randint(1, 3), rng.randint(1, 3), gap)]
+    for gap in (1, 3, 5, 8, 12):
+        episodes += [("write again", rng.randint(1, 2), 1, gap), ("read again", rng.randint(1, 2), 1, gap)]
+    return episodes
+
+
+def short_episodes(rng):
+    episodes = [("write", 1, 0, 0), ("read", 1, 0, 0), ("both", 2, 2, 0)]
+    for gap in (1, 3, 6):
+        episodes += [("both", 1, 2, gap), ("read then write", 2, 1, gap)]
+        episodes += [("write again", 1, 1, gap), ("read again", 1, 1, gap)]
+    return episodes
+
+
+@cocotb.test(timeout_time=3000, timeout_unit="us")
+async def test_cdc_flops_resets(dut):
+    """16 x 32 asynchronous FIFO through resets of either side at many clock ratios and phases."""
+    await run_cdc_resets(dut, "cdc_small", width=32, capacity=16, seed=61,
+                         clocks=CDC_CLOCKS, episodes=full_episodes)
+
+
+@cocotb.test(timeout_time=3000, timeout_unit="us")
+async def test_cdc_ram_resets(dut):
+    """256 x 40 asynchronous FIFO in register-file tiles through resets at the link ratios and near 2."""
+    clocks = tuple(CDC_CLOCKS[index] for index in (0, 1, 7, 8))
+    await run_cdc_resets(dut, "cdc_ram", width=40, capacity=257, seed=62,
+                         clocks=clocks, episodes=short_episodes)
