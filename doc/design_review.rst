@@ -48,8 +48,11 @@ First review
      - high
      - While searching, lanes behind within a window of 128 are popped, an
        overflowing lane FIFO is flushed and the search continues.
-     - Not built yet. The link receiver comes with the chain work, and the
-       rule is in the specification.
+     - The Murphi model of the search (``make model``, ``link_rx_search``)
+       with its relock bound. Unit ``link_rx`` ``test_align_control_bit``,
+       ``test_dropped_data_word``, ``test_inserted_data_word``,
+       ``test_lanes_up_at_different_times``, ``test_lane_overflow`` and the
+       four random fault campaigns against a word-level model of the search.
    * - DR4
      - "Hold at least 256 per position" allowed holds that overflowed the
        upstream buffer or made every upstream frame stale, and the head's and
@@ -82,8 +85,12 @@ First review
      - medium
      - The crossing FIFOs empty both sides when either side is reset, and the
        reader drops the frame it had started.
-     - Unit ``wrappers`` CDC FIFO reset tests. The link units are not built
-       yet.
+     - Unit ``wrappers`` ``test_cdc_flops_resets`` and
+       ``test_cdc_ram_resets`` at seventeen clock ratios and phases. Unit
+       ``link_rx`` ``test_rx_reset_mid_frame`` and ``test_core_reset_mid_frame``,
+       unit ``link_tx`` ``test_core_reset_mid_frame`` and
+       ``test_tx_reset_mid_frame``, each with a transfer in the first cycle
+       after the reset.
    * - DR8
      - The flop budget was low by about two times.
      - medium
@@ -126,7 +133,9 @@ Second review
      - medium
      - ALIGN words carry an inverted copy of their sequence number and a word
        that fails the check is data. Lane FIFOs hold 128 words.
-     - Not built yet. The rule is in the specification.
+     - Unit ``link_rx`` ``test_align_seq_corrupt_zero_skew``,
+       ``test_align_seq_corrupt_late_lane`` (one lane 32 cycles late) and
+       ``test_c3_late_lane_corrupt_align``. Each loses only the frame it hit.
    * - R4
      - Staged settings could be overwritten between the timebase passing an
        epoch and the tail of a long chain reaching it.
