@@ -176,3 +176,22 @@ Found in verification
        and reads never share a port and no write touches another sample.
      - Top-level ``test_input_checks``. Unit ``ingest``
        ``test_scattered_frames_and_rewrites``.
+   * - V2
+     - In the receiver's search, popping the column on which alignment was
+       lost threw away the ALIGN column of the next frame, so one extra word
+       between two frames cost a frame that no fault had touched. The search
+       model found it and it was reproduced at full size.
+     - medium
+     - The search starts on the column of the loss, which is not popped.
+     - Unit ``link_rx`` ``test_c2a_word_before_align`` and
+       ``test_model_word_before_align``.
+   * - V3
+     - A lane that went quiet kept a stale ALIGN word at its head. When the
+       other lanes came back, the receiver aligned on two columns that carried
+       the same sequence number 256 ALIGN columns apart. The search model found
+       it and it was reproduced at full size.
+     - high
+     - A lane that writes no word for 256 link cycles is flushed, and an
+       overflow flushes all four lanes.
+     - Unit ``link_rx`` ``test_c7_stale_lane_never_aligns`` and
+       ``test_model_long_dark_idle_link``.
