@@ -1,4 +1,5 @@
 rtl/ngp_pkg.sv
+rtl/ngp_regfile_pkg.sv
 rtl/ngp_sync.sv
 rtl/ngp_ram_1rw.sv
 rtl/ngp_ram_1r1w.sv
@@ -18,6 +19,7 @@ rtl/ngp_beamformer.sv
 rtl/ngp_phasor.sv
 rtl/ngp_table_axi.sv
 rtl/ngp_table_bank.sv
+rtl/ngp_engine_eval.sv
 rtl/ngp_model_engine.sv
 rtl/ngp_skew_buffer.sv
 rtl/ngp_upstream_buffer.sv
