@@ -886,10 +886,11 @@ An ALIGN word counts only on the lane its index names. A word that fails the
 ALIGN form (inverted sequence number, lane index or zero bits) is a data word.
 The receiver pops at most one word per lane per link cycle.
 
-While searching, every lane whose head is a data word is popped on its own.
-When all four heads are ALIGN and their sequence numbers are equal, the
-receiver is aligned and takes that column. Otherwise every lane that is behind
-is popped, lane ``l`` being behind when another lane ``m`` has
+While searching, every lane whose head is a data word is popped on its own,
+and no ALIGN head is popped in that cycle. When no head is a data word but a
+lane FIFO is empty, nothing is popped. When all four heads are ALIGN and their
+sequence numbers are equal, the receiver is aligned and takes that column.
+Otherwise every lane that is behind is popped, lane ``l`` being behind when another lane ``m`` has
 ``(seq[m] - seq[l]) mod 256`` from 1 to 127. All heads are compared before any
 lane pops. Heads exactly 128 apart therefore hold until a lane FIFO
 overflows.
@@ -911,7 +912,7 @@ and ``CNT_RX_LANE_OVF`` counts one. While aligned, an overflow is also an
 alignment loss. Flushing every lane, not only the one that overflowed, keeps a
 stale ALIGN word of a quiet lane from being matched with fresh ones later. For
 the same reason a lane that writes no word for 256 link cycles has its FIFO
-flushed, which is not counted.
+flushed. That flush is not counted and is not by itself an alignment loss.
 
 A single corrupted, dropped, inserted or repeated word on one lane costs at
 most the frame it hit, with lane skew up to 32 link cycles, and the receiver is
@@ -1256,7 +1257,8 @@ Counters
      - lane FIFO overflows, one per flush of all four lanes
    * - ``0x120``
      - ``CNT_UP_MISSING``
-     - local-only frames sent with the upstream-missing flag
+     - local-only frames sent with the upstream-missing flag (a frame cut at
+       the aligner output by a stop is not counted)
    * - ``0x124``
      - ``CNT_UP_STALE``
      - stale and far-future upstream frames discarded

@@ -307,7 +307,11 @@ is the text it was taken from.
 The Transmitter section needs one addition.
 
   An idle ALIGN column is sent when 64 link cycles have passed since the last
-  ALIGN or data column, and not earlier.
+  ALIGN column, and not earlier.
+
+The model restarts its idle timer on data columns too. On an idle link, which
+is where the spacing matters to the search, the two rules send the same
+columns.
 
 Rules that failed
 -----------------

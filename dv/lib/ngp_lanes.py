@@ -217,10 +217,16 @@ class LaneReceiver:
             self.aligned = True
             self._take()
             return
-        for lane, head in enumerate(heads):
-            if head is None:
-                continue
-            if head[0] != "ALIGN" or any(behind(aligns[lane], other) for other in aligns.values()):
+        # Data heads go first, and behind lanes pop only when every lane has a head
+        data = [lane for lane, head in enumerate(heads) if head is not None and head[0] != "ALIGN"]
+        if data:
+            for lane in data:
+                self.fifos[lane].popleft()
+            return
+        if len(aligns) < LANES:
+            return
+        for lane in range(LANES):
+            if any(behind(aligns[lane], other) for other in aligns.values()):
                 self.fifos[lane].popleft()
 
     def _take(self):
