@@ -56,6 +56,8 @@ module ngp_ctrl_time
 );
 
   localparam int EPOCH_ALIGN_W = $clog2(EPOCH_ALIGN);
+  localparam int TICK_HALF_W = TICK_W / 2;
+  localparam logic [TICK_HALF_W-1:0] TICK_LOW_LAST = '1;
   localparam logic [20:0] SCALE_RESET = 21'h07_0001;
 
   // Timebase and schedule state
@@ -73,6 +75,7 @@ module ngp_ctrl_time
   logic [TICK_W-1:0] start_before_r;
 
   tag_t sched_r;
+  logic sched_carry_r;
   logic sched_run_nxt;
   logic sched_restart_nxt;
   logic sched_staged_nxt;
@@ -161,9 +164,13 @@ module ngp_ctrl_time
       (epoch_pending_r && sched_r.tick == epoch_before_r);
   assign sched_staged_nxt = epoch_pending_r && sched_r.tick >= epoch_before_r;
 
+  // The tick counts in two halves to keep a 64-bit carry chain out of the
+  // cycle. sched_carry_r is set while the low half is all ones, one cycle
+  // before that half wraps, and then steps the high half.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       sched_r <= '0;
+      sched_carry_r <= 1'b0;
     end else if (tb_load_now) begin
       sched_r.valid <= 1'b1;
       sched_r.run <= 1'b0;
@@ -171,13 +178,18 @@ module ngp_ctrl_time
       sched_r.staged <= 1'b0;
       sched_r.mode <= mode_active_r;
       sched_r.tick <= tb_load_lead_r;
+      sched_carry_r <= tb_load_lead_r[TICK_HALF_W-1:0] == TICK_LOW_LAST;
     end else if (tb_running_r) begin
       sched_r.valid <= 1'b1;
       sched_r.run <= sched_run_nxt;
       sched_r.restart <= sched_restart_nxt;
       sched_r.staged <= sched_staged_nxt;
       sched_r.mode <= sched_staged_nxt ? mode_shadow_r : mode_active_r;
-      sched_r.tick <= sched_r.tick + 1'b1;
+      sched_r.tick[TICK_HALF_W-1:0] <= sched_r.tick[TICK_HALF_W-1:0] + 1'b1;
+      if (sched_carry_r) begin
+        sched_r.tick[TICK_W-1:TICK_HALF_W] <= sched_r.tick[TICK_W-1:TICK_HALF_W] + 1'b1;
+      end
+      sched_carry_r <= sched_r.tick[TICK_HALF_W-1:0] == TICK_LOW_LAST - 1'b1;
     end
   end
 
@@ -309,6 +321,9 @@ module ngp_ctrl_time
   ) && $stable(
       delay_shadow_r
   ));
+  a_carry_low_last :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      sched_carry_r == (o_sched.tick[TICK_HALF_W-1:0] == TICK_LOW_LAST));
   a_run_after_start :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_sched.run |-> o_sched.tick >= start_tick_r);
