@@ -67,7 +67,9 @@ chain.shards := 4
 SIMS := $(SIMULATOR) verilator
 SIM ?= $(SIMS)
 BENCH ?= $(BENCHES)
-shard_names = $(if $($1.shards),$(foreach i,$(shell seq $($1.shards)),$1.$i),$1)
+# A test filter of your own runs each bench whole
+SHARDING := $(if $(COCOTB_TEST_FILTER),,yes)
+shard_names = $(if $(and $(SHARDING),$($1.shards)),$(foreach i,$(shell seq $($1.shards)),$1.$i),$1)
 RUNS := $(foreach s,$(SIM),$(foreach b,$(BENCH),$(foreach n,$(call shard_names,$b),$(BUILD)/$s/$n/exit)))
 
 .PHONY: ci lint elab test model mutants mutants-ci synth clean FORCE
@@ -116,7 +118,7 @@ $(BUILD)/verilator/$1/model/done: FORCE
 	@timeout -k 30 $($1.seconds) $(PYTHON) tools/cocotb_bench.py build --sim verilator \
 	  --dir $$(@D) $$(call bench_args,$1) > $$(@D)/run.log 2>&1 && touch $$@ || true
 endef
-$(foreach b,$(BENCHES),$(if $($b.shards),$(eval $(call shared_build_rule,$b))))
+$(foreach b,$(BENCHES),$(if $(and $(SHARDING),$($b.shards)),$(eval $(call shared_build_rule,$b))))
 
 # Murphi models, outside CI
 MODEL_DIR := dv/murphi
