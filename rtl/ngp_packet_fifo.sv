@@ -145,9 +145,11 @@ module ngp_packet_fifo
   a_closed_within_used :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) closed_r <= used_r);
 
+  // The tail closes a packet two cycles into the next frame, so a cut after two
+  // rows closes the older packet as it abandons the newer one. Both must be open.
   a_abandon_open_packet :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_abandon |-> used_r > closed_r && !i_open && !i_close);
+      i_abandon |-> used_r > closed_r + SLOT_COUNT_W'(i_close) && !i_open);
 
   a_close_open_packet :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_close |-> used_r > closed_r);
