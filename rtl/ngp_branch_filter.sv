@@ -232,10 +232,12 @@ module ngp_branch_filter
   )}}))
   else $error("window flags did not shift with the strobe");
 
+  // A timebase load, also one while running, gives the next tag a new tick with
+  // run, restart and staged clear, so such a tag is not checked
   a_tick_advances :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_tag.valid && $past(
       i_tag.valid
-  ) |-> i_tag.tick == $past(
+  ) && (i_tag.run || i_tag.restart || i_tag.staged) |-> i_tag.tick == $past(
       i_tag.tick
   ) + 1)
   else $error("tag tick did not advance by one");

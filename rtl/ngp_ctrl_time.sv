@@ -293,6 +293,11 @@ module ngp_ctrl_time
   ) |-> o_sched.tick == $past(
       o_sched.tick
   ) + 1'b1);
+  // Units downstream skip their tick check on a tag like this
+  a_load_tag_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      tb_load_now
+  ) |-> !o_sched.run && !o_sched.restart && !o_sched.staged);
   a_staged_only_pending :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(
       o_sched.staged

@@ -80,8 +80,9 @@ package ngp_pkg;
   } role_e;
 
   // Schedule tag: one per core cycle, travels with the data it describes.
-  // tick advances by one per cycle while valid; staged selects the shadow
-  // value of every staged setting (pending epoch and tick >= epoch).
+  // tick advances by one per cycle while valid, except after a timebase load,
+  // whose first tag has run, restart and staged clear; staged selects the
+  // shadow value of every staged setting (pending epoch and tick >= epoch).
   typedef struct packed {
     logic valid;
     logic run;
