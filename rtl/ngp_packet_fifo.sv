@@ -81,13 +81,9 @@ module ngp_packet_fifo
         tail_r <= tail_r - 1'b1;
       end
 
-      case ({
-        allocate, i_abandon || read_last
-      })
-        2'b10:   used_r <= used_r + 1'b1;
-        2'b01:   used_r <= used_r - 1'b1;
-        default: ;
-      endcase
+      // An abandon and the last read of an older packet can fall in one cycle
+      used_r <= used_r + SLOT_COUNT_W'(allocate) - SLOT_COUNT_W'(i_abandon) -
+          SLOT_COUNT_W'(read_last);
 
       case ({
         i_close, read_last
@@ -141,6 +137,9 @@ module ngp_packet_fifo
 `ifndef SYNTHESIS
   a_used_bounded :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) used_r <= SLOT_COUNT_W'(SLOTS));
+
+  a_used_matches_slots :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) used_r[SLOT_W-1:0] == tail_r - head_r);
 
   a_closed_within_used :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) closed_r <= used_r);

@@ -341,6 +341,37 @@ async def test_cut_frames(dut):
 
 
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_cut_at_every_row(dut):
+    """A stop may cut a frame after any number of rows, also in the cycle in which the
+    packet before it closes or has its last beat read. Only the cut frames are missing,
+    and the FIFO still holds four packets after all the cuts."""
+    bench = TailBench(dut, seed=36)
+    await bench.start()
+    bench.schedule(2 * ROWS)
+    for row in range(ROWS):
+        await bench.run_cycles(ROWS + row)
+        bench.enable = 0
+        await bench.step()
+        bench.enable = 1
+        await bench.run_cycles(ROWS - row - 1)
+    await bench.run_cycles(TAIL_LAT + 40)
+    bench.check_packets(bench.frames[0::2])
+    assert bench.events["o_pkt_drop"] == 0
+
+    bench.packets = []
+    bench.frames = []
+    bench.tready = 0.0
+    frames = 6
+    bench.schedule(frames, first=FIRST_TICK + 0x10000)
+    await bench.run_cycles(frames * 64 + TAIL_LAT + 20)
+    kept = frames - bench.events["o_pkt_drop"]
+    assert kept >= 4, f"only {kept} packets kept after the cuts"
+    bench.tready = 1.0
+    await bench.run_cycles(kept * 18 + 40)
+    bench.check_packets(bench.frames[:kept])
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def test_reset_mid_packet(dut):
     """A core reset while a packet goes out ends it at once. The first frame after the
     reset goes out whole."""
