@@ -81,13 +81,9 @@ module ngp_packet_fifo
         tail_r <= tail_r - 1'b1;
       end
 
-      case ({
-        allocate, i_abandon || read_last
-      })
-        2'b10:   used_r <= used_r + 1'b1;
-        2'b01:   used_r <= used_r - 1'b1;
-        default: ;
-      endcase
+      // An abandon and the last read of an older packet can fall in one cycle
+      used_r <= used_r + SLOT_COUNT_W'(allocate) - SLOT_COUNT_W'(i_abandon) -
+          SLOT_COUNT_W'(read_last);
 
       case ({
         i_close, read_last
@@ -142,12 +138,17 @@ module ngp_packet_fifo
   a_used_bounded :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) used_r <= SLOT_COUNT_W'(SLOTS));
 
+  a_used_matches_slots :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) used_r[SLOT_W-1:0] == tail_r - head_r);
+
   a_closed_within_used :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) closed_r <= used_r);
 
+  // The tail closes a packet two cycles into the next frame, so a cut after two
+  // rows closes the older packet as it abandons the newer one. Both must be open.
   a_abandon_open_packet :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_abandon |-> used_r > closed_r && !i_open && !i_close);
+      i_abandon |-> used_r > closed_r + SLOT_COUNT_W'(i_close) && !i_open);
 
   a_close_open_packet :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_close |-> used_r > closed_r);
