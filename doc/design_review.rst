@@ -195,3 +195,13 @@ Found in verification
        overflow flushes all four lanes.
      - Unit ``link_rx`` ``test_c7_stale_lane_never_aligns`` and
        ``test_model_long_dark_idle_link``.
+   * - V4
+     - When a stop cut a frame in the cycle in which the last beat of an older
+       packet was read, the output FIFO's count of used slots went down only
+       once. The FIFO then held three packets for good, and repeated stops
+       would have dropped every packet.
+     - high
+     - The count adds and subtracts each event on its own, and an assertion
+       ties it to the slot pointers.
+     - Unit ``tail`` ``test_cut_at_every_row``. Top-level
+       ``test_stop_and_restart``.
