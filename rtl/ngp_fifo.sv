@@ -169,9 +169,11 @@ module ngp_fifo #(
       i_rst_n
   ) |-> o_wr_ready == (count_r != COUNT_FULL));
 
+  // A one-cycle reset from a register is over before disable iff looks at
+  // it, so the antecedent samples the reset as well
   a_head_held :
   assert property (@(posedge i_clk) disable iff (checks_off)
-                   o_rd_valid && !i_rd_ready |=> o_rd_valid && $stable(
+                   i_rst_n && o_rd_valid && !i_rd_ready |=> o_rd_valid && $stable(
       o_rd_data
   ));
 
