@@ -70,7 +70,9 @@ BENCH ?= $(BENCHES)
 # A test filter of your own runs each bench whole
 SHARDING := $(if $(COCOTB_TEST_FILTER),,yes)
 shard_names = $(if $(and $(SHARDING),$($1.shards)),$(foreach i,$(shell seq $($1.shards)),$1.$i),$1)
-RUNS := $(foreach s,$(SIM),$(foreach b,$(BENCH),$(foreach n,$(call shard_names,$b),$(BUILD)/$s/$n/exit)))
+# A bench with NAME.sims runs only on those simulators unless ALL_SIMS=1
+bench_sims = $(if $(and $($1.sims),$(if $(ALL_SIMS),,yes)),$(filter $($1.sims),$(SIM)),$(SIM))
+RUNS := $(foreach b,$(BENCH),$(foreach s,$(call bench_sims,$b),$(foreach n,$(call shard_names,$b),$(BUILD)/$s/$n/exit)))
 
 .PHONY: ci lint elab test model mutants mutants-ci synth clean FORCE
 
