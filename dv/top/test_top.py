@@ -8,9 +8,10 @@ import cocotb
 import numpy as np
 from cocotb.triggers import ReadOnly, SimTimeoutError, with_timeout
 
-from ngp_env import (ANTENNAS, APS, BEAMS, CORE_PERIOD_PS, DECERR, MASK32, OKAY, REGS, SLVERR, Bench, Config, InBeat,
-                     check_stream, irq_bits, irq_names, model_lags, out_latency, random_bank,
-                     random_coefs, random_samples, random_scales, run_model, signed, sparse_flags, stream)
+from ngp_env import (ANTENNAS, APS, BEAMS, CORE_PERIOD_PS, DECERR, MASK32, OKAY, REGS, SLVERR, SNR_BAND, SNR_LENGTH,
+                     SNR_SCALE, Bench, Config, InBeat, check_counters, check_stream, irq_bits, irq_names, model_lags,
+                     out_latency, packet_rows, point_source, random_bank, random_coefs, random_samples, random_scales,
+                     read_counters, read_probe, run_model, signed, snr_db, soft, sparse_flags, stream)
 from ngp_model import farrow, reference
 from ngp_model.chip import ROLE_TAIL
 from ngp_model.tables import Bank
@@ -84,16 +85,6 @@ async def wait_frames(bench, run, last):
     await bench.cycles(100)
 
 
-async def read_counters(bench, names):
-    return {name: await bench.read(getattr(REGS, name)) for name in names}
-
-
-def check_counters(values, model, names=None):
-    wrong = [f"{name}: read {values[name]}, model {model.counters[name]}"
-             for name in names or values if values[name] != model.counters[name]]
-    assert not wrong, "; ".join(wrong)
-
-
 def check_irq(status, model, extra=(), ignore=()):
     expected = irq_bits(model.irq_status) | irq_bits(extra)
     mask = MASK32 & ~irq_bits(ignore)
@@ -108,17 +99,6 @@ def check_timing(packets, hold):
         assert packet.first_tb == packet.tick + latency + hold, \
             f"frame {packet.tick}: first beat presented at TB {packet.first_tb}, expected " \
             f"{packet.tick + latency + hold} (OUT_LATENCY {latency}, H {hold})"
-
-
-def soft(bench, check, *args, **kwargs):
-    """Runs a check and records its failure, so that the test goes on and reports every mismatch."""
-    try:
-        return check(*args, **kwargs)
-    except AssertionError as error:
-        message = str(error).splitlines()[0]
-        bench.findings.append(message)
-        bench.log.error("%s", message)
-        return None
 
 
 class RandomReady:
@@ -591,24 +571,6 @@ async def test_core_reset_mid_traffic(bench):
 
 # probe
 
-def probe_fields(state, mu, wx_i, wx_q, wy_i, wy_q):
-    regs = REGS
-    return {"offset": signed(state & regs.PROBE_STATE_OFFSET_MASK, 8),
-            "valid": bool(state & regs.PROBE_STATE_VALID),
-            "clamped": bool(state & regs.PROBE_STATE_CLAMPED),
-            "context": (state & regs.PROBE_STATE_CTX_MASK) >> regs.PROBE_STATE_CTX_SHIFT,
-            "mu": mu & 0xFFFF,
-            "wx": (signed(wx_i, 32), signed(wx_q, 32)),
-            "wy": (signed(wy_i, 32), signed(wy_q, 32))}
-
-
-async def read_probe(bench):
-    regs = REGS
-    values = [await bench.read(a) for a in (regs.PROBE_STATE, regs.PROBE_MU, regs.PROBE_WX_I, regs.PROBE_WX_Q,
-                                            regs.PROBE_WY_I, regs.PROBE_WY_Q)]
-    return values[0], probe_fields(*values)
-
-
 @bench_test(cycles=40000)
 async def test_delay_probe(bench):
     rng = bench.rng
@@ -1034,26 +996,6 @@ async def test_mode_change_epoch(bench):
 
 # accuracy
 
-def snr_db(output, reference_signal):
-    scale = np.vdot(reference_signal, output) / np.vdot(reference_signal, reference_signal)
-    noise = output - scale * reference_signal
-    return 10 * np.log10(np.abs(scale) ** 2 * np.vdot(reference_signal, reference_signal).real
-                         / np.vdot(noise, noise).real)
-
-
-def packet_rows(packets):
-    """Output samples [tick, element] as complex values, from packets keyed by frame."""
-    rows = {}
-    for packet in packets:
-        beats = packet.beats
-        for k in range(16):
-            for i in range(4):
-                row = (beats[2 + k] >> (128 * i)) & ((1 << 128) - 1)
-                values = [signed((row >> (8 * b)) & 0xFF, 8) for b in range(16)]
-                rows[packet.tick + 4 * k + i] = np.array(values[0::2]) + 1j * np.array(values[1::2])
-    return rows
-
-
 FD_BAND = 0.9
 FD_LENGTH = 1024
 FD_SCALE = 15 | 15 << 16
@@ -1113,34 +1055,6 @@ async def test_fractional_delay_accuracy(bench):
                    FD_BAND, chip_db, float_db)
     print(f"fractional-delay error: chip {chip_db:.2f} dB, float64 {float_db:.2f} dB")
     assert abs(chip_db - float_db) <= 1.0, f"chip error {chip_db:.2f} dB, float64 {float_db:.2f} dB, more than 1 dB apart"
-
-
-SNR_BAND = 0.5
-SNR_LENGTH = 2048
-SNR_SCALE = 96 | 16 << 16
-
-
-def point_source(coefs, band=SNR_BAND, length=SNR_LENGTH, seed=5):
-    """Noise-like point source and its float64 beams, built as the model's beam SNR reference builds them."""
-    rng = np.random.default_rng(seed)
-    frequency = np.abs(np.fft.fftfreq(length))
-    shape = (frequency <= band / 2).astype(float)
-    source = np.fft.ifft(shape * (rng.standard_normal(length) + 1j * rng.standard_normal(length)))
-    source /= np.sqrt(np.mean(np.abs(source) ** 2))
-    geometric = rng.uniform(0, 6, ANTENNAS)
-    c0 = np.round((8.0 - geometric) * 65536).astype(np.int64)
-    lane_delay = c0 / 65536
-    received = reference.fractional_delay(np.tile(source, (ANTENNAS, 1)), geometric)
-    received += (rng.standard_normal((ANTENNAS, length)) + 1j * rng.standard_normal((ANTENNAS, length))) / np.sqrt(2)
-    amplitude = 20.0 / np.sqrt(np.mean(np.abs(received) ** 2) / 2)
-    samples = np.clip(np.round(received.real * amplitude), -128, 127) \
-        + 1j * np.clip(np.round(received.imag * amplitude), -128, 127)
-    beam = np.zeros(length, dtype=complex)
-    for a in range(ANTENNAS):
-        whole = int(np.floor(lane_delay[a]))
-        beam += np.roll(reference.farrow_float(np.asarray(coefs) / 65536, samples[a], lane_delay[a] - whole), 16 + whole)
-    target = reference.fractional_delay(source, 8.0 + 3 + 16)
-    return samples, c0, beam, target
 
 
 @bench_test(cycles=20000)

@@ -9,7 +9,7 @@ from typing import Optional
 
 import numpy as np
 
-from ngp_model import farrow
+from ngp_model import farrow, reference
 from ngp_model.chip import ROLE_SINGLE, Beat, ChipModel, tdata_from_samples
 from ngp_model.tables import Bank
 from ngp_model.tail import RESET_SCALE
@@ -362,22 +362,139 @@ def check_stream(received, model, first, last, drops=False):
     return compared
 
 
+# checks shared by the benches
+
+async def read_counters(bench, names):
+    return {name: await bench.read(getattr(REGS, name)) for name in names}
+
+
+def check_counters(values, model, names=None):
+    wrong = [f"{name}: read {values[name]}, model {model.counters[name]}"
+             for name in names or values if values[name] != model.counters[name]]
+    assert not wrong, "; ".join(wrong)
+
+
+
+def soft(bench, check, *args, **kwargs):
+    """Runs a check and records its failure, so that the test goes on and reports every mismatch."""
+    try:
+        return check(*args, **kwargs)
+    except AssertionError as error:
+        message = str(error).splitlines()[0]
+        bench.findings.append(message)
+        bench.log.error("%s", message)
+        return None
+
+
+
+def probe_fields(state, mu, wx_i, wx_q, wy_i, wy_q):
+    regs = REGS
+    return {"offset": signed(state & regs.PROBE_STATE_OFFSET_MASK, 8),
+            "valid": bool(state & regs.PROBE_STATE_VALID),
+            "clamped": bool(state & regs.PROBE_STATE_CLAMPED),
+            "context": (state & regs.PROBE_STATE_CTX_MASK) >> regs.PROBE_STATE_CTX_SHIFT,
+            "mu": mu & 0xFFFF,
+            "wx": (signed(wx_i, 32), signed(wx_q, 32)),
+            "wy": (signed(wy_i, 32), signed(wy_q, 32))}
+
+
+async def read_probe(bench):
+    regs = REGS
+    values = [await bench.read(a) for a in (regs.PROBE_STATE, regs.PROBE_MU, regs.PROBE_WX_I, regs.PROBE_WX_Q,
+                                            regs.PROBE_WY_I, regs.PROBE_WY_Q)]
+    return values[0], probe_fields(*values)
+
+
+
+def snr_db(output, reference_signal):
+    scale = np.vdot(reference_signal, output) / np.vdot(reference_signal, reference_signal)
+    noise = output - scale * reference_signal
+    return 10 * np.log10(np.abs(scale) ** 2 * np.vdot(reference_signal, reference_signal).real
+                         / np.vdot(noise, noise).real)
+
+
+def packet_rows(packets):
+    """Output samples [tick, element] as complex values, from packets keyed by frame."""
+    rows = {}
+    for packet in packets:
+        beats = packet.beats
+        for k in range(16):
+            for i in range(4):
+                row = (beats[2 + k] >> (128 * i)) & ((1 << 128) - 1)
+                values = [signed((row >> (8 * b)) & 0xFF, 8) for b in range(16)]
+                rows[packet.tick + 4 * k + i] = np.array(values[0::2]) + 1j * np.array(values[1::2])
+    return rows
+
+
+
+SNR_BAND = 0.5
+SNR_LENGTH = 2048
+SNR_SCALE = 96 | 16 << 16
+
+
+def point_source(coefs, band=SNR_BAND, length=SNR_LENGTH, seed=5):
+    """Noise-like point source and its float64 beams, built as the model's beam SNR reference builds them."""
+    rng = np.random.default_rng(seed)
+    frequency = np.abs(np.fft.fftfreq(length))
+    shape = (frequency <= band / 2).astype(float)
+    source = np.fft.ifft(shape * (rng.standard_normal(length) + 1j * rng.standard_normal(length)))
+    source /= np.sqrt(np.mean(np.abs(source) ** 2))
+    geometric = rng.uniform(0, 6, ANTENNAS)
+    c0 = np.round((8.0 - geometric) * 65536).astype(np.int64)
+    lane_delay = c0 / 65536
+    received = reference.fractional_delay(np.tile(source, (ANTENNAS, 1)), geometric)
+    received += (rng.standard_normal((ANTENNAS, length)) + 1j * rng.standard_normal((ANTENNAS, length))) / np.sqrt(2)
+    amplitude = 20.0 / np.sqrt(np.mean(np.abs(received) ** 2) / 2)
+    samples = np.clip(np.round(received.real * amplitude), -128, 127) \
+        + 1j * np.clip(np.round(received.imag * amplitude), -128, 127)
+    beam = np.zeros(length, dtype=complex)
+    for a in range(ANTENNAS):
+        whole = int(np.floor(lane_delay[a]))
+        beam += np.roll(reference.farrow_float(np.asarray(coefs) / 65536, samples[a], lane_delay[a] - whole), 16 + whole)
+    target = reference.fractional_delay(source, 8.0 + 3 + 16)
+    return samples, c0, beam, target
+
+
 # cocotb side
+
+async def release_reset(clock, reset, count):
+    """Raises reset after count rising edges of clock."""
+    from cocotb.triggers import RisingEdge
+    for _ in range(count):
+        await RisingEdge(clock)
+    reset.value = 1
+
 
 def _bit(handle):
     text = str(handle.value)
     return 1 if text == "1" else 0 if text == "0" else None
 
 
+class Ports:
+    """The ports of one chip of a multi-chip bench, named as on the single-chip bench."""
+
+    def __init__(self, top, prefix, shared=("clk", "sync")):
+        self._top = top
+        self._prefix = prefix
+        self._shared = shared
+
+    def __getattr__(self, name):
+        if name.startswith("_"):
+            raise AttributeError(name)
+        return getattr(self._top, name if name in self._shared else self._prefix + name)
+
+
 class Bench:
     """Clocks, resets, register and table access, input driver and packet monitor of one test."""
 
-    def __init__(self, dut, seed):
-        self.dut = dut
+    def __init__(self, dut, seed, prefix="", name="bench"):
+        self.top = dut
+        self.prefix = prefix
+        self.dut = Ports(dut, prefix) if prefix else dut
         self.seed = seed
         self.rng = np.random.default_rng(seed)
         self.random = random.Random(seed)
-        self.log = logging.getLogger("cocotb.bench")
+        self.log = logging.getLogger(f"cocotb.{name}")
         self.cycle = 0
         self.core_reset = True
         self.load_value = None
@@ -429,12 +546,7 @@ class Bench:
 
     # start
 
-    async def start(self):
-        import cocotb
-        from cocotb.clock import Clock
-        from cocotb.triggers import RisingEdge, Timer
-        from cocotbext.axi import AxiBus, AxiLiteBus, AxiLiteMaster, AxiMaster
-
+    def drive_idle(self):
         from cocotb.utils import get_sim_time
 
         dut = self.dut
@@ -442,7 +554,6 @@ class Bench:
             dut.rst_n.value = 0
         dut.rx_rst_n.value = 0
         dut.tx_rst_n.value = 0
-        dut.sync.value = 0
         dut.in_tvalid.value = 0
         dut.in_tdata.value = 0
         dut.in_tuser.value = 0
@@ -452,6 +563,28 @@ class Bench:
         dut.rx_ctrl.value = 0
         dut.rx_valid.value = 0
 
+    def attach(self):
+        """Register and table masters and the per-cycle loop."""
+        import cocotb
+        from cocotbext.axi import AxiBus, AxiLiteBus, AxiLiteMaster, AxiMaster
+
+        # The masters are not told about the core reset, because they would restart
+        # after its release and could not drive the first cycle after reset.
+        self.axil = AxiLiteMaster(AxiLiteBus.from_prefix(self.top, self.prefix + "s_axil"), self.dut.clk)
+        self.axi = AxiMaster(AxiBus.from_prefix(self.top, self.prefix + "s_axi"), self.dut.clk)
+        for interface in (self.axil.write_if, self.axil.read_if, self.axi.write_if, self.axi.read_if):
+            interface.log.setLevel(logging.WARNING)
+        self.core_task = cocotb.start_soon(self._core_loop())
+
+    async def start(self):
+        import cocotb
+        from cocotb.clock import Clock
+        from cocotb.triggers import RisingEdge, Timer
+
+        dut = self.dut
+        self.drive_idle()
+        dut.sync.value = 0
+
         # random clock phases
         async def clock(signal, period, phase):
             await Timer(phase, "ps")
@@ -459,24 +592,12 @@ class Bench:
 
         for signal, period in ((dut.clk, CORE_PERIOD_PS), (dut.rx_clk, LINK_PERIOD_PS), (dut.tx_clk, LINK_PERIOD_PS)):
             cocotb.start_soon(clock(signal, period, self.random.randrange(1, period)))
-
-        # The masters are not told about the core reset, because they would restart
-        # after its release and could not drive the first cycle after reset.
-        self.axil = AxiLiteMaster(AxiLiteBus.from_prefix(dut, "s_axil"), dut.clk)
-        self.axi = AxiMaster(AxiBus.from_prefix(dut, "s_axi"), dut.clk)
-        for interface in (self.axil.write_if, self.axil.read_if, self.axi.write_if, self.axi.read_if):
-            interface.log.setLevel(logging.WARNING)
-        self.core_task = cocotb.start_soon(self._core_loop())
+        self.attach()
 
         # resets, released in each domain after a random number of its cycles
-        async def release(clock_signal, reset, count):
-            for _ in range(count):
-                await RisingEdge(clock_signal)
-            reset.value = 1
-
         await RisingEdge(dut.clk)
-        link = [cocotb.start_soon(release(dut.rx_clk, dut.rx_rst_n, self.random.randint(8, 24))),
-                cocotb.start_soon(release(dut.tx_clk, dut.tx_rst_n, self.random.randint(8, 24)))]
+        link = [cocotb.start_soon(release_reset(dut.rx_clk, dut.rx_rst_n, self.random.randint(8, 24))),
+                cocotb.start_soon(release_reset(dut.tx_clk, dut.tx_rst_n, self.random.randint(8, 24)))]
         await self._reset_plan(self.random.randint(8, 24), None)
         for task in link:
             await task
