@@ -57,7 +57,8 @@ $(call bench, link_rx, ngp_tb_link_rx, dv/tb/ngp_tb_link_rx.sv, dv/unit/link_rx,
 link_rx.dut := ngp_link_rx
 $(call bench, ctrl, ngp_tb_ctrl, dv/tb/ngp_tb_ctrl.sv, dv/unit/ctrl, 600)
 ctrl.dut := ngp_ctrl
-$(call bench, chain, ngp_tb_chain, dv/tb/ngp_tb_chain.sv, dv/chain, 3600, --ports-only)
+$(call bench, chain, ngp_tb_chain, dv/tb/ngp_tb_top.sv dv/tb/ngp_tb_chain.sv, dv/chain, 3600, --ports-only)
+chain.dut := ngp_top
 
 # A bench with NAME.shards := K runs its tests in K parts side by side, named
 # NAME.1 to NAME.K. On Verilator the parts share one build.
