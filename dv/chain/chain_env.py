@@ -12,7 +12,7 @@ from ngp_env import (ANTENNAS, CORE_PERIOD_PS, LINK_PERIOD_PS, MASK32, OKAY, REG
                      read_probe, release_reset, run_model)
 from ngp_model.arith import wrap
 from ngp_model.chip import ROLE_HEAD, ROLE_MIDDLE, ROLE_TAIL
-from ngp_model.link import crc32, decode_control, pack_frame, unpack_frame, join_column
+from ngp_lanes import ColumnChecker, LaneChannel, LaneDriver, LaneMonitor, LaneReceiver, classify
 from ngp_model.packet import build_packet
 
 CHIPS = 3
@@ -26,6 +26,10 @@ LINK_PERIODS_PS = (LINK_PERIOD_PS - 1, LINK_PERIOD_PS, LINK_PERIOD_PS + 1)
 # Input runs this long past the last compared frame, and a frame is awaited at most
 # this long past its end. Neither is a latency check.
 SLACK = 1200
+
+
+def in_reset(reset):
+    return str(reset.value) != "1"
 
 
 def roles_for(positions):
@@ -132,6 +136,7 @@ class ChainBench:
         self.head, self.middle, self.tail = self.chips
         self.links = []
         self.monitors = []
+        self.checkers = []
         self.periods = {}
         self.findings = []
 
@@ -173,7 +178,7 @@ class ChainBench:
 
         async def clock(signal, period, phase):
             await Timer(phase, "ps")
-            Clock(signal, period, "ps").start(start_high=False)
+            Clock(signal, period, "ps", period_high=period // 2).start(start_high=False)
 
         cocotb.start_soon(clock(dut.clk, CORE_PERIOD_PS, self.random.randrange(1, CORE_PERIOD_PS)))
         for index, chip in enumerate(self.chips):
@@ -185,10 +190,14 @@ class ChainBench:
                                                          for (i, n), p in sorted(self.periods.items())))
         for chip in self.chips:
             chip.attach()
-        for index in range(CHIPS):
-            self.monitors.append(TxMonitor(self.chips[index]))
+        for chip in self.chips:
+            checker = ColumnChecker()
+            self.checkers.append(checker)
+            self.monitors.append(LaneMonitor(chip.dut.tx_clk, chip.dut.tx_data, chip.dut.tx_ctrl, chip.dut.tx_valid,
+                                             reset=functools.partial(in_reset, chip.dut.tx_rst_n),
+                                             sinks=[lambda cycle, entries, c=checker: c.feed(entries)]).start())
         for index in range(CHIPS - 1):
-            self.links.append(make_channel(self, index, channel_options or {}))
+            self.links.append(Link(self, index, self.seed * 11 + index, **(channel_options or {})))
 
         await RisingEdge(dut.clk)
         tasks = []
@@ -216,10 +225,10 @@ class ChainBench:
         problems = []
         for chip in self.chips:
             problems += [f"{ROLE_NAMES[self.chips.index(chip)]}: {error}" for error in chip.errors]
-        for monitor in self.monitors:
-            problems += monitor.errors
-        for link in self.links:
-            problems += getattr(link, "errors", [])
+        for index, monitor in enumerate(self.monitors):
+            problems += [f"{ROLE_NAMES[index]} transmit lanes: {error}" for error in monitor.errors]
+        for index, checker in enumerate(self.checkers):
+            problems += [f"{ROLE_NAMES[index]} transmit columns: {error}" for error in checker.errors]
         assert not problems, f"{len(problems)} monitor errors, first: {problems[0]}"
 
     # configuration and start
@@ -302,91 +311,63 @@ class ChainBench:
         await self.cycles(100)
 
 
-class TxMonitor:
-    """Frames as a chip sends them, read at its own transmit lanes, where the lanes are aligned.
+class Link:
+    """Transmit lanes of chip index through a lane channel to the receive lanes of chip index + 1.
 
-    It checks the lane word rules of the transmitter and keeps every frame it sees.
+    A word-level receiver model is fed the very words the design receives, so it
+    tells which upstream frames the design can commit.
     """
 
-    def __init__(self, chip):
-        import cocotb
-        self.chip = chip
-        self.frames = []
+    def __init__(self, bench, index, seed, bubble_rate=0.01, idle_rate=0.01, skew=None):
+        sender, receiver = bench.chips[index], bench.chips[index + 1]
+        self.index = index
+        self.channel = LaneChannel(seed=seed, skew=skew, bubble_rate=bubble_rate, idle_rate=idle_rate)
+        self.expected = LaneReceiver(fifo_words=128, position=bench.positions[index + 1])
         self.errors = []
-        self.columns = None
-        self.sequence = None
-        self.since_align = 0
-        self.task = cocotb.start_soon(self._run())
+        self.hooks = []
+        bench.monitors[index].sinks[:0] = [self._hook, lambda cycle, entries: self.channel.push(entries)]
+        self.driver = LaneDriver(receiver.dut.rx_clk, receiver.dut.rx_data, receiver.dut.rx_ctrl,
+                                 receiver.dut.rx_valid, source=self.channel)
+        self.driver.tap = lambda cycle, entries: self.expected.feed(entries)
+        self.driver.start()
 
-    def error(self, message):
-        if len(self.errors) < 20:
-            self.chip.log.error("transmit lanes: %s", message)
-        self.errors.append(message)
+    def _hook(self, cycle, entries):
+        for hook in list(self.hooks):
+            hook(cycle, entries)
 
-    async def _run(self):
-        from cocotb.triggers import RisingEdge, ReadOnly
-        dut = self.chip.dut
-        edge = RisingEdge(dut.tx_clk)
-        while True:
-            await edge
-            await ReadOnly()
-            if str(dut.tx_rst_n.value) != "1":
-                self.columns = None
-                self.since_align = 0
-                continue
-            valid_text = str(dut.tx_valid.value)
-            if valid_text == "0000":
-                continue
-            if valid_text != "1111":
-                self.error(f"tx_valid {valid_text}: the four lanes must carry a column together")
-                continue
-            ctrl = int(dut.tx_ctrl.value)
-            data = int(dut.tx_data.value)
-            self._column(data, ctrl)
+    @property
+    def committed(self):
+        return [frame.tick for frame in self.expected.committed]
 
-    def _column(self, data, ctrl):
-        words = [(data >> (128 * lane)) & ((1 << 128) - 1) for lane in range(4)]
-        if ctrl == 0xF:
-            kinds = [decode_control(word) for word in words]
-            if all(kind == ("IDLE",) for kind in kinds):
-                if self.columns is not None:
-                    self.error(f"IDLE column in a frame after {len(self.columns)} data columns")
-                    self.columns = None
-                return
-            if all(kind is not None and kind[0] == "ALIGN" for kind in kinds):
-                sequences = {kind[2] for kind in kinds}
-                lanes = [kind[1] for kind in kinds]
-                if len(sequences) != 1 or lanes != [0, 1, 2, 3]:
-                    self.error(f"ALIGN column with lanes {lanes} and sequence numbers {sorted(sequences)}")
-                sequence = sequences.pop()
-                if self.sequence is not None and sequence != (self.sequence + 1) & 0xFF:
-                    self.error(f"ALIGN sequence {sequence} after {self.sequence}")
-                self.sequence = sequence
-                if self.columns is not None:
-                    self.error(f"ALIGN column in a frame after {len(self.columns)} data columns")
-                self.columns = []
-                return
-            self.error(f"control column {[hex(w) for w in words]}")
+
+class FrameWatch:
+    """Calls back at the header column of the frame stamped tick on one link, before it is pushed.
+
+    The callback gets the transmitter column index of the frame's ALIGN column, and
+    faults are placed from it by the word offsets of the frame (1 header, 50 trailer).
+    """
+
+    def __init__(self, link, tick, action):
+        self.link = link
+        self.tick = tick
+        self.action = action
+        self.after_align = False
+        self.done = False
+        link.hooks.append(self)
+
+    def __call__(self, cycle, entries):
+        if any(entry is None for entry in entries):
             return
-        if ctrl != 0:
-            self.error(f"tx_ctrl {ctrl:04b} mixes control and data lanes")
+        kinds = {classify(*entry)[0] for entry in entries}
+        if kinds == {"ALIGN"}:
+            self.after_align = True
             return
-        if self.columns is None:
-            self.error("data column outside a frame")
-            return
-        self.columns.append(data)
-        if len(self.columns) == 50:
-            frame = unpack_frame(self.columns)
-            if not frame.crc_ok:
-                self.error(f"frame {frame.tick}: CRC wrong as sent")
-            self.frames.append(frame)
-            self.columns = None
-
-
-def make_channel(bench, index, options):
-    """Lane channel from chip index to chip index + 1."""
-    from ngp_lanes import chain_channel
-    return chain_channel(bench, index, **options)
+        header = self.after_align and kinds == {"DATA"}
+        self.after_align = False
+        if header and entries[0][0] & ((1 << 64) - 1) == self.tick:
+            self.action(self.link.channel.pushed - 1)
+            self.done = True
+            self.link.hooks.remove(self)
 
 
 # link frame checks
@@ -477,9 +458,11 @@ class ProbeSampler:
         """Every captured offset and mu equal to the model's; returns the number compared."""
         compared = 0
         for antenna, slot, tick, got in self.samples:
-            if tick not in range(model.t_start, max(model.blocks) + 64 * 8):
+            try:
+                want = model.probe(antenna, slot, tick)
+            except ValueError:
+                # a tick past the frames the model ran
                 continue
-            want = model.probe(antenna, slot, tick)
             names = ["context", "valid", "clamped"] + (["offset", "mu", "wx", "wy"] if want["valid"] else [])
             for name in names:
                 if got[name] != want[name]:
@@ -522,7 +505,7 @@ def send_traffic(bench, runs, until, rng, flag_rate=0.002, lengths=(1, 200), sam
 def check_sent_frames(bench, sent, first, last):
     """Every frame from first to last sent once, in order, on each link, and equal to the expectation."""
     for index in range(CHIPS - 1):
-        frames = [frame for frame in bench.monitors[index].frames if first <= frame.tick <= last]
+        frames = [frame.to_model() for frame in bench.checkers[index].frames if first <= frame.tick <= last]
         ticks = [frame.tick for frame in frames]
         wanted = list(range(first, last + 1, 64))
         if ticks != wanted:
@@ -532,7 +515,7 @@ def check_sent_frames(bench, sent, first, last):
         message = compare_frames(frames, sent[index], f"{ROLE_NAMES[index]} link")
         if message:
             bench.finding(message)
-    extra = [frame.tick for frame in bench.monitors[-1].frames]
+    extra = [frame.tick for frame in bench.checkers[-1].frames]
     if extra:
         bench.finding(f"the tail sent {len(extra)} link frames, from {extra[0]}")
     for index in range(CHIPS - 1):

@@ -48,7 +48,7 @@ async def full_rate(bench, mode, frames=FRAMES):
         if not statuses[index] & REGS.STATUS_RX_ALIGNED:
             bench.finding(f"{ROLE_NAMES[index]}: STATUS {statuses[index]:#x} without RX_ALIGNED")
     bench.log.info("mode %d: %d tail packets, %d link frames from the head and %d from the middle", mode,
-                   len(bench.tail.packets), len(bench.monitors[0].frames), len(bench.monitors[1].frames))
+                   len(bench.tail.packets), len(bench.checkers[0].frames), len(bench.checkers[1].frames))
 
 
 @chain_test(cycles=30000)
