@@ -325,11 +325,24 @@ class Link:
         self.expected = LaneReceiver(fifo_words=128, position=bench.positions[index + 1])
         self.errors = []
         self.hooks = []
+        self.completions = {}
         bench.monitors[index].sinks[:0] = [self._hook, lambda cycle, entries: self.channel.push(entries)]
         self.driver = LaneDriver(receiver.dut.rx_clk, receiver.dut.rx_data, receiver.dut.rx_ctrl,
                                  receiver.dut.rx_valid, source=self.channel)
-        self.driver.tap = lambda cycle, entries: self.expected.feed(entries)
+        self.receiver_reset = receiver.dut.rx_rst_n
+        self.driver.tap = self._tap
         self.driver.start()
+
+    def _tap(self, cycle, entries):
+        # the receiver ignores its lanes in reset, and searches again afterwards
+        if in_reset(self.receiver_reset):
+            self.expected.reset()
+            return
+        count = len(self.expected.frames)
+        self.expected.feed(entries)
+        if len(self.expected.frames) > count:
+            from cocotb.utils import get_sim_time
+            self.completions[self.expected.frames[-1].tick] = get_sim_time("ps")
 
     def _hook(self, cycle, entries):
         for hook in list(self.hooks):
@@ -521,3 +534,33 @@ def check_sent_frames(bench, sent, first, last):
     for index in range(CHIPS - 1):
         if bench.chips[index].packets:
             bench.finding(f"{ROLE_NAMES[index]} sent {len(bench.chips[index].packets)} beam packets")
+
+
+def match_options(bench, options, allowed, first, last):
+    """Each tail packet from first to last equal to one of the expectations allowed for its frame.
+
+    options maps a name to an expectation, allowed(tick) lists the names a frame may
+    take. Returns {tick: name}, and records a finding for every packet that matches
+    none, against the first name allowed.
+    """
+    from ngp_env import compare_packet
+    packets = {packet.tick: packet for packet in bench.tail.packets}
+    keyed = {name: {frame.tick: (beats, 1 << frame.mode) for frame, beats in zip(option.frames, option.packets)}
+             for name, option in options.items()}
+    chosen = {}
+    for tick in range(first, last + 1, 64):
+        packet = packets.get(tick)
+        if packet is None:
+            bench.finding(f"no tail packet for frame {tick}")
+            continue
+        messages = []
+        for name in allowed(tick):
+            beats, n = keyed[name][tick]
+            message = compare_packet(tick, beats, packet.beats, n)
+            if message is None:
+                chosen[tick] = name
+                break
+            messages.append(f"{name}: {message}")
+        else:
+            bench.finding(f"frame {tick} matches none of {allowed(tick)}; " + "; ".join(messages))
+    return chosen

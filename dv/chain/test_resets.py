@@ -1,0 +1,200 @@
+"""A reset of one clock domain of the middle chip under traffic."""
+
+import numpy as np
+from types import SimpleNamespace
+
+from chain_env import (CHIPS, SLACK, ChipRun, chain_test, chip_settings, first_stamp, match_options,
+                       send_traffic)
+from ngp_env import REGS, random_bank, random_samples, read_counters, stream
+
+MODE = 1
+FRAMES = 64
+
+
+async def pulse(clock, reset, cycles):
+    from cocotb.triggers import FallingEdge
+    await FallingEdge(clock)
+    reset.value = 0
+    for _ in range(cycles):
+        await FallingEdge(clock)
+    reset.value = 1
+
+
+async def traffic(bench):
+    rng = bench.rng
+    configs = [chip_settings(bench, index, MODE, rng) for index in range(CHIPS)]
+    banks = [random_bank(rng) for _ in range(CHIPS)]
+    load = int(rng.integers(1 << 32, 1 << 40))
+    runs = await bench.bring_up(configs, banks, load)
+    t_start = runs[0].t_start
+    last = t_start + 64 * (FRAMES - 1)
+    send_traffic(bench, runs, last + 64 + SLACK, rng)
+    return runs, banks, t_start, last
+
+
+def order_check(bench, first):
+    ticks = [packet.tick for packet in bench.tail.packets]
+    if ticks != sorted(set(ticks)) or (ticks and ticks[0] != first):
+        bench.finding(f"tail packets out of order or repeated: {ticks[:4]} ... from {first}")
+
+
+def options_for(bench, models, base_lost, links):
+    """The expectation with base_lost, and one more per link with every frame of that link lost."""
+    sent_ticks = {link: [frame.tick for frame in bench.checkers[link].frames] for link in range(CHIPS - 1)}
+    options = {"full": bench.expectation(models, base_lost)[1]}
+    for link in links:
+        lost = set(base_lost) | {(link, tick) for model in models for tick in
+                                 [frame.tick for frame in model.local_frames]}
+        options[f"lost on link {link}"] = bench.expectation(models, lost)[1]
+    return options, sent_ticks
+
+
+def link_losses(bench, link, first, last):
+    """Frames sent on a link that the receiver model did not commit."""
+    committed = set(bench.links[link].committed)
+    return {(link, frame.tick) for frame in bench.checkers[link].frames
+            if first <= frame.tick <= last and frame.tick not in committed}
+
+
+@chain_test(cycles=14000)
+async def test_middle_rx_reset(bench):
+    import cocotb
+    rng = bench.rng
+    middle = bench.middle
+    runs, _, t_start, last = await traffic(bench)
+    reset_tick = t_start + 64 * 20 + int(rng.integers(0, 64))
+    await bench.until_tb(reset_tick)
+    task = cocotb.start_soon(pulse(middle.dut.rx_clk, middle.dut.rx_rst_n, 200))
+    await bench.cycles(60)
+    status = await middle.read(REGS.STATUS)
+    if not status & REGS.STATUS_RX_IN_RESET:
+        bench.finding(f"middle STATUS {status:#x} without RX_IN_RESET during a receive reset")
+    await task
+    release_tick = bench.tb
+    await bench.cycles(60)
+    status = await middle.read(REGS.STATUS)
+    if status & REGS.STATUS_RX_IN_RESET:
+        bench.finding(f"middle STATUS {status:#x} with RX_IN_RESET after the receive reset ended")
+
+    await bench.wait_frames(last)
+    models = bench.models(runs, last + 64)
+    lost = link_losses(bench, 0, t_start, last)
+    assert lost, "stimulus: the receive reset cost the receiver model no frame"
+    options, _ = options_for(bench, models, lost, [0])
+    window = (reset_tick - 192, release_tick + 192)
+    chosen = match_options(bench, options, lambda tick: ["full", "lost on link 0"]
+                           if window[0] <= tick <= window[1] else ["full"], t_start, last)
+    order_check(bench, t_start)
+    extra = sorted(tick for tick, name in chosen.items() if name != "full")
+    bench.log.info("receive reset from TB %d to %d: receiver model loses %s, the design %d more: %s",
+                   reset_tick, release_tick, sorted(t for _, t in lost), len(extra), extra)
+    if len(extra) > 1:
+        bench.finding(f"frames {extra} lost beyond the {len(lost)} the receiver model loses, at most one expected "
+                      f"(the frame in the crossing FIFO)")
+
+
+@chain_test(cycles=14000)
+async def test_middle_tx_reset(bench):
+    import cocotb
+    rng = bench.rng
+    middle = bench.middle
+    runs, _, t_start, last = await traffic(bench)
+    reset_tick = t_start + 64 * 20 + int(rng.integers(0, 64))
+    await bench.until_tb(reset_tick)
+    checker = bench.checkers[1]
+    errors = len(checker.errors)
+    task = cocotb.start_soon(pulse(middle.dut.tx_clk, middle.dut.tx_rst_n, 250))
+    await bench.cycles(60)
+    status = await middle.read(REGS.STATUS)
+    if not status & REGS.STATUS_TX_IN_RESET:
+        bench.finding(f"middle STATUS {status:#x} without TX_IN_RESET during a transmit reset")
+    await task
+    release_tick = bench.tb
+
+    # a frame on the wire is cut by the reset, and the sequence numbers start again
+    cut = [error for error in checker.errors[errors:] if "data columns of a frame" in error or "ALIGN sequence" in error]
+    checker.errors[errors:] = [error for error in checker.errors[errors:] if error not in cut]
+    checker.restart()
+    await bench.cycles(60)
+    status = await middle.read(REGS.STATUS)
+    if status & REGS.STATUS_TX_IN_RESET:
+        bench.finding(f"middle STATUS {status:#x} with TX_IN_RESET after the transmit reset ended")
+
+    await bench.wait_frames(last)
+    drops = (await read_counters(middle, ["CNT_TX_DROP"]))["CNT_TX_DROP"]
+    models = bench.models(runs, last + 64)
+    options, _ = options_for(bench, models, link_losses(bench, 1, t_start, last), [1])
+    window = (reset_tick - 192, release_tick + 192)
+    chosen = match_options(bench, options, lambda tick: ["full", "lost on link 1"]
+                           if window[0] <= tick <= window[1] else ["full"], t_start, last)
+    order_check(bench, t_start)
+    lost = sorted(tick for tick, name in chosen.items() if name != "full")
+    sent = {frame.tick for frame in bench.checkers[1].frames}
+    unsent = [tick for tick in range(window[0] // 64 * 64, window[1], 64) if tick >= t_start and tick not in sent]
+    bench.log.info("transmit reset from TB %d to %d: tail lost %s, middle sent none of %s, CNT_TX_DROP %d",
+                   reset_tick, release_tick, lost, unsent, drops)
+    if not lost:
+        bench.finding("a transmit reset of 250 link cycles cost the tail no upstream frame")
+    if not 1 <= drops <= len(unsent):
+        bench.finding(f"middle CNT_TX_DROP {drops}, {len(unsent)} frames of the reset window not sent")
+
+
+@chain_test(cycles=20000)
+async def test_middle_core_reset(bench):
+    from cocotb.triggers import FallingEdge
+    rng = bench.rng
+    middle, head = bench.middle, bench.head
+    runs, banks, t_start, last = await traffic(bench)
+    reset_tick = t_start + 64 * 16 + int(rng.integers(0, 64))
+    await bench.until_tb(reset_tick)
+    before = [beat for beat in middle.model_beats()]
+    await middle.reset_core(count=12)
+    middle.clear_accepted()
+    middle.take_packets()
+
+    # software brings the middle back: settings, tables, and a timebase load on the next sync
+    config = runs[1].config
+    await middle.configure(config, banks[1])
+    ctrl = await middle.read(REGS.CTRL)
+    await middle.write(REGS.CTRL, ctrl | REGS.CTRL_ENABLE)
+    sync_cycle = head.cycle + 300
+    value = head.load_value + sync_cycle - head.load_cycle
+    await middle.write64(REGS.TB_LOAD_LO, REGS.TB_LOAD_HI, value)
+    await middle.write(REGS.TB_ARM, REGS.ARM)
+    assert head.cycle < sync_cycle - 2, "stimulus: the timebase load was written too late for its sync"
+    while head.cycle < sync_cycle - 1:
+        await FallingEdge(bench.dut.clk)
+    head.sync_request = True
+    while head.sync_request:
+        await FallingEdge(bench.dut.clk)
+    assert head.sync_cycle == sync_cycle, f"sync in cycle {head.sync_cycle}, planned {sync_cycle}"
+    middle.load_value, middle.load_cycle = value, sync_cycle
+    await bench.cycles(3)
+    value, first, final = await middle.read_timebase()
+    if not first <= value <= final:
+        bench.finding(f"middle TB {value} after its load, the head's TB ran from {first} to {final}")
+    restart = ChipRun(config, value, 512 * (value // 512 + 3))
+    _, arm_tb = await middle.arm_switch(restart.t_start)
+    restart.switches.append((arm_tb, restart.t_start, banks[1]))
+    n = config.n
+    lead = int(rng.integers(0, 200)) * n
+    stamps = np.arange(first_stamp(middle, lead, n, restart), last + 64 + SLACK + lead, n)
+    middle.send(stream(rng, stamps, n, lead, random_samples(rng, stamps.size), None, (1, 200)))
+    for index, chip in enumerate(bench.chips):
+        status = await chip.read(REGS.STATUS)
+        if index != 1 and not status & REGS.STATUS_RUNNING:
+            bench.finding(f"chip {index} STATUS {status:#x}: not running after the middle's timebase load")
+
+    await bench.wait_frames(last)
+    models = bench.models(runs, last + 64, beats=[None, before, None])
+    again = restart.model(middle, last + 64)
+    middle_frames = [frame for frame in models[1].local_frames if frame.tick < reset_tick] + again.local_frames
+    models[1] = SimpleNamespace(local_frames=middle_frames, t_start=models[1].t_start)
+    options, _ = options_for(bench, models, set(), [0, 1])
+    window = (reset_tick - 64 * 6, restart.t_start + 64 * 3)
+    chosen = match_options(bench, options, lambda tick: ["full", "lost on link 1", "lost on link 0"]
+                           if window[0] <= tick <= window[1] else ["full"], t_start, last)
+    order_check(bench, t_start)
+    outage = sorted(tick for tick, name in chosen.items() if name != "full")
+    bench.log.info("middle core reset at TB %d, restart at %d: tail frames without the full sum %s",
+                   reset_tick, restart.t_start, outage)
