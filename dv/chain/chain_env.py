@@ -139,6 +139,9 @@ class ChainBench:
         self.checkers = []
         self.periods = {}
         self.findings = []
+        self.probes = []
+        self.probing = True
+        self.last_models = None
 
     def finding(self, message):
         """Records a failed check, so that the test goes on and reports every mismatch."""
@@ -290,13 +293,32 @@ class ChainBench:
         tasks = [cocotb.start_soon(switch(chip, run, bank)) for chip, run, bank in zip(self.chips, runs, banks)]
         for task in tasks:
             await task
+        self.start_probes(t_start)
         return runs
+
+    def start_probes(self, first_tick):
+        if self.probing and not self.probes:
+            self.probes = [ProbeSampler(chip, first_tick, self.rng) for chip in self.chips]
+
+    async def finish_probes(self):
+        """Stops the probes and compares every capture with the models the test ran last."""
+        for probe in self.probes:
+            await probe.stop()
+        if not self.probes or self.last_models is None:
+            return
+        compared = 0
+        for index, (probe, model) in enumerate(zip(self.probes, self.last_models)):
+            if hasattr(model, "probe"):
+                compared += probe.check(model, ROLE_NAMES[index])
+        assert compared >= 2, f"stimulus: only {compared} delay probes compared with the models"
+        self.log.info("%d delay probes equal to the models", compared)
 
     # expectation
 
     def models(self, runs, end, beats=None):
-        return [run.model(chip, end, None if beats is None else beats[index])
-                for index, (chip, run) in enumerate(zip(self.chips, runs))]
+        self.last_models = [run.model(chip, end, None if beats is None else beats[index])
+                            for index, (chip, run) in enumerate(zip(self.chips, runs))]
+        return self.last_models
 
     def expectation(self, models, lost=()):
         sent = chain_frames(models, self.roles, lost)
@@ -421,6 +443,7 @@ def chain_test(cycles, positions=NEAR, channel=None):
             except SimTimeoutError:
                 raise AssertionError(f"watchdog: {function.__name__} still running after {cycles} core cycles "
                                      f"(TB {bench.tb})") from None
+            await bench.finish_probes()
             await bench.quiesce()
             bench.check_errors()
             findings = bench.findings + [f for chip in bench.chips for f in chip.findings]

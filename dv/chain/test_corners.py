@@ -2,8 +2,7 @@
 
 import numpy as np
 
-from chain_env import (CHIPS, ROLE_NAMES, SLACK, ProbeSampler, chain_test, check_sent_frames, chip_settings,
-                       send_traffic)
+from chain_env import CHIPS, ROLE_NAMES, SLACK, chain_test, check_sent_frames, chip_settings, send_traffic
 from ngp_env import (APS, ANTENNAS, BEAMS, REGS, check_stream, random_bank, random_samples, read_counters, read_probe,
                      stream)
 from ngp_model.tables import Bank
@@ -45,6 +44,7 @@ async def mu_wrap_switch(bench, mode, blocks):
     import cocotb
     rng = bench.rng
     n = 1 << mode
+    bench.probing = False
     configs = [chip_settings(bench, index, mode, rng, coarse_limit=24) for index in range(CHIPS)]
     banks = [drifting_banks(rng, blocks) for _ in range(CHIPS)]
     load = int(rng.integers(0, 1 << 40))
@@ -72,11 +72,10 @@ async def mu_wrap_switch(bench, mode, blocks):
         tasks = [cocotb.start_soon(edge_probe(index, turn, edge, banks[index][turn + 1])) for index in range(CHIPS)]
         for task in tasks:
             await task
-    probes = [ProbeSampler(chip, edges[1], rng) for chip in bench.chips]
+    bench.probing = True
+    bench.start_probes(edges[1])
 
     await bench.wait_frames(last)
-    for probe in probes:
-        await probe.stop()
     models = bench.models(runs, last + 64)
     sent, expected = bench.expectation(models)
     bench.soft(check_stream, bench.tail.packets, expected, t_start, last)
@@ -90,7 +89,6 @@ async def mu_wrap_switch(bench, mode, blocks):
                 if got[name] != want[name]:
                     bench.finding(f"{ROLE_NAMES[index]} probe (antenna {antenna}, slot {slot}, tick {tick}): "
                                   f"{name} read {got[name]}, model {want[name]}")
-        probes[index].check(model, ROLE_NAMES[index])
 
 
 @chain_test(cycles=14000)
@@ -187,6 +185,7 @@ async def local_run(bench, mode, frames, loads=None):
         run.switches.append((arm_tb, run.t_start, bank))
     first = runs[-1].t_start
     last = first + 64 * (frames - 1)
+    bench.start_probes(first)
     for chip, run in zip(bench.chips, runs):
         n = run.config.n
         lead = int(rng.integers(0, 200)) * n

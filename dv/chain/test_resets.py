@@ -146,6 +146,7 @@ async def test_middle_core_reset(bench):
     middle, head = bench.middle, bench.head
     runs, banks, t_start, last = await traffic(bench)
     reset_tick = t_start + 64 * 16 + int(rng.integers(0, 64))
+    await bench.probes[1].stop()
     await bench.until_tb(reset_tick)
     before = [beat for beat in middle.model_beats()]
     await middle.reset_core(count=12)

@@ -1,7 +1,6 @@
 """Bad upstream frames in the chain: each costs only its own upstream contribution."""
 
-from chain_env import (ROLE_NAMES, SLACK, FrameWatch, ProbeSampler, chain_test, check_sent_frames, chip_settings,
-                       send_traffic)
+from chain_env import ROLE_NAMES, SLACK, FrameWatch, chain_test, check_sent_frames, chip_settings, send_traffic
 from ngp_env import check_stream, random_bank, read_counters
 
 
@@ -19,7 +18,6 @@ async def faulty_run(bench, mode, faults, frames=48):
     t_start = runs[0].t_start
     last = t_start + 64 * (frames - 1)
     send_traffic(bench, runs, last + 64 + SLACK, rng)
-    probes = [ProbeSampler(chip, t_start, rng) for chip in bench.chips]
 
     hit = set()
     for link, number, place, costly in faults:
@@ -30,8 +28,6 @@ async def faulty_run(bench, mode, faults, frames=48):
         FrameWatch(bench.links[link], tick, lambda align, place=place, channel=channel: place(channel, align))
 
     await bench.wait_frames(last)
-    for probe in probes:
-        await probe.stop()
     names = ["CNT_RX_CRC", "CNT_RX_ALIGN", "CNT_RX_LANE_OVF", "CNT_UP_MISSING", "CNT_UP_MATCH", "CNT_UP_STALE",
              "CNT_UP_FULL"]
     counters = [await read_counters(chip, names) for chip in bench.chips]
@@ -52,8 +48,6 @@ async def faulty_run(bench, mode, faults, frames=48):
     sent, expected = bench.expectation(models, lost)
     bench.soft(check_stream, bench.tail.packets, expected, t_start, last)
     check_sent_frames(bench, sent, t_start, last)
-    for index, (probe, model) in enumerate(zip(probes, models)):
-        probe.check(model, ROLE_NAMES[index])
     for index in (1, 2):
         missing = sum(1 for frame in sent[index] if frame.up_missing and frame.chips < index + 1)
         bench.log.info("%s: %d local-only frames expected, counters %s", ROLE_NAMES[index], missing,

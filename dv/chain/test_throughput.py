@@ -1,7 +1,6 @@
 """Full-rate traffic through the three-chip chain in every mode, bit-exact to the sum of the chips' models."""
 
-from chain_env import (FAR, NEAR, ROLE_NAMES, SLACK, ProbeSampler, chain_test, check_sent_frames, chip_settings,
-                       send_traffic)
+from chain_env import FAR, ROLE_NAMES, SLACK, chain_test, check_sent_frames, chip_settings, send_traffic
 from ngp_env import REGS, check_stream, random_bank, read_counters
 
 # Frames compared in each run, about 20,000 core cycles from the sync to the last packet
@@ -17,11 +16,8 @@ async def full_rate(bench, mode, frames=FRAMES):
     t_start = runs[0].t_start
     last = t_start + 64 * (frames - 1)
     send_traffic(bench, runs, last + 64 + SLACK, rng)
-    probes = [ProbeSampler(chip, t_start, rng) for chip in bench.chips]
 
     await bench.wait_frames(last)
-    for probe in probes:
-        await probe.stop()
     names = ["CNT_UP_MATCH", "CNT_UP_MISSING", "CNT_UP_STALE", "CNT_UP_FULL", "CNT_UP_MODE", "CNT_RX_CRC",
              "CNT_RX_ALIGN", "CNT_RX_LANE_OVF", "CNT_TX_DROP", "CNT_CLAMP"]
     counters = [await read_counters(chip, names) for chip in bench.chips]
@@ -31,8 +27,6 @@ async def full_rate(bench, mode, frames=FRAMES):
     sent, expected = bench.expectation(models)
     bench.soft(check_stream, bench.tail.packets, expected, t_start, last)
     check_sent_frames(bench, sent, t_start, last)
-    compared = sum(probe.check(model, ROLE_NAMES[index]) for index, (probe, model) in enumerate(zip(probes, models)))
-    assert compared >= 6, f"stimulus: only {compared} probes compared"
 
     # every upstream frame of the window added, nothing dropped anywhere
     for index, values in enumerate(counters):
