@@ -1,9 +1,10 @@
-"""Beam SNR of a point source seen by all 48 antennas of the chain, against float64 delay-and-sum."""
+"""Accuracy through the chain: beam SNR and fractional-delay error of the tail against float64."""
 
 import numpy as np
 
 from chain_env import CHIPS, SLACK, chain_test, check_sent_frames, first_stamp
-from ngp_env import APS, ANTENNAS, BEAMS, SNR_BAND, SNR_LENGTH, check_stream, packet_rows, snr_db, stream
+from ngp_env import (APS, ANTENNAS, BEAMS, FD_BAND, FD_LENGTH, SNR_BAND, SNR_LENGTH, check_stream, fd_error_of_rows,
+                     packet_rows, snr_db, stream)
 from ngp_model import reference
 from ngp_model.tables import Bank
 
@@ -83,3 +84,48 @@ async def test_chain_beam_snr(bench):
     bench.log.info("chain beam SNR: chips %.3f dB, float64 delay-and-sum %.3f dB", chain_db, float_db)
     print(f"chain beam SNR: chips {chain_db:.3f} dB, float64 {float_db:.3f} dB")
     assert abs(chain_db - float_db) <= 0.1, f"beam SNR of the chain {chain_db:.3f} dB, float64 {float_db:.3f} dB"
+
+
+# The chain adds three beams, so the tail multiplier is a third of the single chip's.
+CHAIN_FD_SCALE = 5 | 15 << 16
+
+
+@chain_test(cycles=16000)
+async def test_chain_fractional_delay_accuracy(bench):
+    """Every chip delays one multitone by the same mu per beam, and the tail's beams are compared with float64."""
+    rng = bench.rng
+    coefs = reference.quantize_coefs(reference.design_farrow_cubic(FD_BAND))
+    steps = 16
+    mu = np.array([(s * 65536) // steps + 65536 // (2 * steps) for s in range(steps)])
+    configs = [bench.config(index, mode=2, coefs=coefs, scales=np.full(64, CHAIN_FD_SCALE)) for index in range(CHIPS)]
+    banks = [Bank(c0=np.tile(mu, 2)) for _ in range(CHIPS)]
+    load = int(rng.integers(0, 1 << 40))
+    runs = await bench.bring_up(configs, banks, load)
+    n = configs[0].n
+
+    x = reference.multitone(FD_BAND, FD_LENGTH, seed=1)
+    lead = 256
+    origin = runs[0].t_start
+    for chip, run in zip(bench.chips, runs):
+        stamps = np.arange(first_stamp(chip, lead, n, run), origin + n * (FD_LENGTH + 200), n)
+        index = ((stamps - origin) // n) % FD_LENGTH
+        samples = np.zeros((stamps.size, APS, 2), dtype=np.int64)
+        samples[:, :, 0] = x.real[index][:, None]
+        samples[:, :, 1] = x.imag[index][:, None]
+        chip.send(stream(rng, stamps, n, lead, samples, None, (1, 64)))
+
+    settle = 64
+    last = origin + n * (settle + FD_LENGTH) + 64
+    await bench.wait_frames(last)
+    models = bench.models(runs, last + 64)
+    sent, expected = bench.expectation(models)
+    packets = bench.tail.packets
+    bench.soft(check_stream, packets, expected, origin, last)
+    check_sent_frames(bench, sent, origin, last)
+
+    chain_db = fd_error_of_rows(packet_rows(packets), x, mu, origin, n, settle, CHIPS * ANTENNAS, CHAIN_FD_SCALE)
+    float_db = reference.fd_error_db(coefs, FD_BAND, fixed=False, mu_steps=steps, length=FD_LENGTH, seed=1)
+    bench.log.info("chain fractional-delay error over %.2f of Nyquist: %.2f dB, float64 %.2f dB",
+                   FD_BAND, chain_db, float_db)
+    print(f"chain fractional-delay error: {chain_db:.2f} dB, float64 {float_db:.2f} dB")
+    assert abs(chain_db - float_db) <= 1.0, f"chain error {chain_db:.2f} dB, float64 {float_db:.2f} dB, more than 1 dB apart"

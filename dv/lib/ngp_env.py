@@ -427,6 +427,29 @@ def packet_rows(packets):
 
 
 
+FD_BAND = 0.9
+FD_LENGTH = 1024
+FD_SCALE = 15 | 15 << 16
+
+
+def fd_error_of_rows(rows, x, mu, origin, n, settle, antennas=ANTENNAS, scale=FD_SCALE):
+    """In-band error of beams 0 to len(mu) - 1 over one period, against the ideal delay of 19 + mu samples."""
+    gain = antennas * 128 * (scale & 0xFFFF) / 2 ** (scale >> 16)
+    length = x.size
+    inside = np.abs(np.fft.fftfreq(length)) <= FD_BAND / 2
+    error = power = 0.0
+    for beam, delay in enumerate(mu):
+        j, slot = beam // 4, beam % 4
+        ideal = reference.fractional_delay(x, 19 + delay / 65536)
+        for pol in range(2):
+            output = np.zeros(length, dtype=complex)
+            for m in range(settle, settle + length):
+                output[m % length] = rows[origin + n * m + j][2 * slot + pol] / gain
+            error += np.sum(np.abs(np.fft.fft(output - ideal)[inside]) ** 2)
+            power += np.sum(np.abs(np.fft.fft(ideal)[inside]) ** 2)
+    return 10 * np.log10(error / power)
+
+
 SNR_BAND = 0.5
 SNR_LENGTH = 2048
 SNR_SCALE = 96 | 16 << 16

@@ -8,10 +8,11 @@ import cocotb
 import numpy as np
 from cocotb.triggers import ReadOnly, SimTimeoutError, with_timeout
 
-from ngp_env import (ANTENNAS, APS, BEAMS, CORE_PERIOD_PS, DECERR, MASK32, OKAY, REGS, SLVERR, SNR_BAND, SNR_LENGTH,
-                     SNR_SCALE, Bench, Config, InBeat, check_counters, check_stream, irq_bits, irq_names, model_lags,
-                     out_latency, packet_rows, point_source, random_bank, random_coefs, random_samples, random_scales,
-                     read_counters, read_probe, run_model, signed, snr_db, soft, sparse_flags, stream)
+from ngp_env import (ANTENNAS, APS, BEAMS, CORE_PERIOD_PS, DECERR, FD_BAND, FD_LENGTH, FD_SCALE, MASK32, OKAY, REGS,
+                     SLVERR, SNR_BAND, SNR_LENGTH, SNR_SCALE, Bench, Config, InBeat, check_counters, check_stream,
+                     fd_error_of_rows, irq_bits, irq_names, model_lags, out_latency, packet_rows, point_source,
+                     random_bank, random_coefs, random_samples, random_scales, read_counters, read_probe, run_model,
+                     signed, snr_db, soft, sparse_flags, stream)
 from ngp_model import farrow, reference
 from ngp_model.chip import ROLE_TAIL
 from ngp_model.tables import Bank
@@ -995,29 +996,6 @@ async def test_mode_change_epoch(bench):
 
 
 # accuracy
-
-FD_BAND = 0.9
-FD_LENGTH = 1024
-FD_SCALE = 15 | 15 << 16
-
-
-def fd_error_of_rows(rows, x, mu, origin, n, settle):
-    """In-band error of beams 0 to len(mu) - 1 over one period, against the ideal delay of 19 + mu samples."""
-    gain = ANTENNAS * 128 * (FD_SCALE & 0xFFFF) / 2 ** (FD_SCALE >> 16)
-    length = x.size
-    inside = np.abs(np.fft.fftfreq(length)) <= FD_BAND / 2
-    error = power = 0.0
-    for beam, delay in enumerate(mu):
-        j, slot = beam // 4, beam % 4
-        ideal = reference.fractional_delay(x, 19 + delay / 65536)
-        for pol in range(2):
-            output = np.zeros(length, dtype=complex)
-            for m in range(settle, settle + length):
-                output[m % length] = rows[origin + n * m + j][2 * slot + pol] / gain
-            error += np.sum(np.abs(np.fft.fft(output - ideal)[inside]) ** 2)
-            power += np.sum(np.abs(np.fft.fft(ideal)[inside]) ** 2)
-    return 10 * np.log10(error / power)
-
 
 @bench_test(cycles=30000)
 async def test_fractional_delay_accuracy(bench):
