@@ -55,6 +55,78 @@ header, and a cycle watchdog in every test.
      - the fractional-delay error of a SciPy-designed set against float64
    * - ``test_beam_snr``
      - beam SNR of a noise-like point source against float64
+   * - ``test_full_rate_mode1`` to ``test_full_rate_mode3``
+     - modes 1 to 3 in the single role over 20,000 cycles, as
+       ``test_full_rate_bitexact`` does for mode 0
+
+Chain
+=====
+
+The chain bench (``dv/chain``) puts three chips under one top, on one core
+clock and one sync, each with its own input stream, tables, settings and MAC
+port. The lanes of each chip reach the next chip through the lane channel
+model of ``dv/lib/ngp_lanes.py``, with a random skew of 0 to 32 link cycles
+per lane, idle and bubble jitter, and link clocks one picosecond (about 390
+ppm) off the nominal period either way. The chips sit at positions 0, 1 and
+2, or at 13, 14 and 15, where the first chip is a middle chip with no
+upstream (the head role needs position 0) and the tail holds its rows for
+3,840 cycles.
+
+We run each chip's model alone and add the frames as the specification says,
+so the expected tail packets are the sum of the three chips and the tail's own
+scaling. A word-level model of the receiver is fed the very words each
+receiver gets, and it tells which upstream frames can be committed. Every
+test also checks the frames each transmitter sends against the same sums,
+the column rules of the transmitters, input ready in every cycle, the delay
+probe of every chip on random pairs and ticks against its model, and has a
+cycle watchdog.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it shows
+   * - ``test_full_rate_mode0`` to ``test_full_rate_mode3``
+     - each mode at positions 0 to 2 over 20,000 cycles: every frame summed,
+       tail packets bit-exact, nothing dropped or stale
+   * - ``test_full_rate_far_mode0``, ``test_full_rate_far_mode3``
+     - the same at positions 13 to 15
+   * - ``test_crc_error``, ``test_slipped_word``,
+       ``test_lane_alignment_loss``
+     - bit flips, repeated, dropped and inserted words mid-frame on either
+       link: the frame hit loses only its upstream part, the receive counters
+       equal the receiver model's, and a control bit flipped on a data word
+       costs nothing
+   * - ``test_chain_beam_snr``,
+       ``test_chain_fractional_delay_accuracy``
+     - the accuracy targets through the chain, against float64
+   * - ``test_mu_wrap_switch_mode0``, ``test_mu_wrap_switch_mode3``
+     - mu wrapping just before a block edge where a switch reverses the
+       delay rate, probed on both sides of the edge
+   * - ``test_tail_saturation``
+     - a coherent full-scale tone on all 48 antennas, with the saturation
+       counters of the tail
+   * - ``test_wrong_position``
+     - the tail at the middle's position rejects every frame by its header
+   * - ``test_stale_status``
+     - the head's timebase loaded 256 ticks behind: every frame reaches the
+       middle stale and ``STATUS.UP_STALE`` is set
+   * - ``test_mode_changes_from_0``, ``test_mode_changes_from_3``,
+       ``test_mode_changes_from_1``, ``test_mode_changes_back_to_0``
+     - the twelve mode changes, three per test, under traffic at positions
+       13 to 15, with the epoch pending and shadow writes refused for the
+       tail's whole hold
+   * - ``test_middle_rx_reset``, ``test_middle_tx_reset``,
+       ``test_middle_core_reset``
+     - a reset of one domain of the middle chip under traffic: each tail
+       frame is the full sum or the sum without what the reset cut, only
+       near the reset, and the chain recovers by itself (after a core reset,
+       by the configuration and timebase load the specification asks for)
+   * - ``test_skew_window_edge``
+     - the middle-to-tail link delayed a little more on each frame, down to
+       one link cycle: frames that arrive in time are added, later ones go
+       out local-only and are discarded as stale, and no later arrival is
+       added while an earlier one was refused
 
 Units
 =====
@@ -83,8 +155,3 @@ rules are already in the specification.
 * A reset of each link domain alone at random points mid-frame under traffic,
   with no mixed frame emitted and an access in the first cycle after each
   reset.
-* Three chips at positions 0, 1 and 2 with random lane skew and jitter: every
-  frame summed, the chain output equal to the sum of each chip alone, and a
-  wrong position setting that shows the stale status.
-* An upstream frame at the edge of the skew window, and a lane losing
-  alignment mid-frame.

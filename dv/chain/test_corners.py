@@ -201,7 +201,10 @@ async def test_wrong_position(bench):
     runs, first, last = await local_run(bench, 1, 32)
     await bench.wait_frames(last)
     names = ["CNT_RX_CRC", "CNT_UP_MATCH", "CNT_UP_MISSING", "CNT_UP_STALE"]
+    receiver = bench.links[1].expected
+    rejected_before = len(receiver.rejected)
     counters = await read_counters(bench.tail, names)
+    rejected_after = len(receiver.rejected)
     status = await bench.tail.read(REGS.STATUS)
     models = bench.models(runs, last + 64)
     sent_ticks = [frame.tick for frame in bench.checkers[1].frames]
@@ -209,11 +212,11 @@ async def test_wrong_position(bench):
     sent, expected = bench.expectation(models, lost)
     bench.soft(check_stream, bench.tail.packets, expected, first, last)
     check_sent_frames(bench, sent, first, last)
-    rejected = len(bench.links[1].expected.rejected)
-    assert rejected >= 32 and not bench.links[1].expected.committed, \
-        f"stimulus: the receiver model rejected {rejected} frames and committed {len(bench.links[1].expected.committed)}"
-    if counters["CNT_RX_CRC"] != rejected or counters["CNT_UP_MATCH"]:
-        bench.finding(f"tail at the middle's position: counters {counters}, receiver model rejected {rejected}")
+    assert rejected_before >= 32 and not receiver.committed, \
+        f"stimulus: the receiver model rejected {rejected_before} frames and committed {len(receiver.committed)}"
+    if not rejected_before <= counters["CNT_RX_CRC"] <= rejected_after or counters["CNT_UP_MATCH"]:
+        bench.finding(f"tail at the middle's position: counters {counters}, receiver model rejected "
+                      f"{rejected_before} to {rejected_after}")
     bench.log.info("wrong position: tail STATUS %#x, counters %s", status, counters)
 
 
