@@ -88,28 +88,29 @@ async def test_skew_window_edge(bench):
                "late": bench.expectation(models, lost_in_model | {(1, f.tick) for f in models[1].local_frames})[1]}
     chosen = match_options(bench, options, lambda tick: ["matched", "late"], t_start, last)
 
-    # margin in ticks from the arrival of the trailer at the receiver to the frame's own tick
-    margins = {tick: tick - tb_at(time) for tick, time in link.completions.items() if t_start <= tick <= last}
-    matched = [margins[t] for t, name in chosen.items() if name == "matched" and t in margins]
-    late = sorted((margins[t], t) for t, name in chosen.items() if name == "late" and t in margins)
+    # arrival of each frame's trailer at the receiver, in ticks after the frame's own tick
+    arrivals = {tick: tb_at(time) - tick for tick, time in link.completions.items() if t_start <= tick <= last}
+    matched = [arrivals[t] for t, name in chosen.items() if name == "matched" and t in arrivals]
+    late = [arrivals[t] for t, name in chosen.items() if name == "late" and t in arrivals]
     assert late and matched, f"stimulus: {len(late)} late and {len(matched)} matched frames"
-    edge_late, edge_matched = max(late)[0], min(matched)
+    latest_added, earliest_refused = max(matched), min(late)
     fine = [t for t in chosen if fine_from - 600 <= t <= fine_to]
     fine_late = sum(1 for t in fine if chosen[t] == "late")
-    bench.log.info("latest refused arrival %.2f ticks before the frame tick, earliest added %.2f, fine ramp %d "
-                   "frames of which %d late; tail counters %s", edge_late, edge_matched, len(fine), fine_late,
+    bench.log.info("latest added arrival %.2f ticks after the frame's tick, earliest refused %.2f, fine ramp %d "
+                   "frames of which %d late; tail counters %s", latest_added, earliest_refused, len(fine), fine_late,
                    counters)
-    print(f"skew window edge: refused at a margin of {edge_late:.2f} ticks, added at {edge_matched:.2f}")
+    print(f"skew window edge: added up to {latest_added:.2f} ticks after the frame's tick, refused from "
+          f"{earliest_refused:.2f}")
 
     # one core cycle of slack for the phase of the crossing into the core clock
-    if edge_late > edge_matched + 1.0:
-        bench.finding(f"a frame arriving {edge_late:.2f} ticks before its tick was refused while one arriving at "
-                      f"{edge_matched:.2f} was added")
+    if latest_added > earliest_refused + 1.0:
+        bench.finding(f"a frame arriving {earliest_refused:.2f} ticks after its tick was refused while one arriving "
+                      f"{latest_added:.2f} ticks after its tick was added")
     if not 0 < fine_late < len(fine):
         bench.finding(f"the fine ramp did not cross the edge: {fine_late} of {len(fine)} frames late")
-    if edge_matched - edge_late > 2.5:
-        bench.finding(f"the closest arrivals on either side of the edge are {edge_matched - edge_late:.2f} ticks "
-                      f"apart, the ramp did not resolve the edge to about a cycle")
+    if earliest_refused - latest_added > 2.5:
+        bench.finding(f"the closest arrivals on either side of the edge are {earliest_refused - latest_added:.2f} "
+                      f"ticks apart, the ramp did not resolve the edge to about a cycle")
     recovered = [t for t in chosen if t > fine_to + 64 * 4 and chosen[t] != "matched"]
     if recovered:
         bench.finding(f"frames {recovered[:4]} still late once the delay was removed")
