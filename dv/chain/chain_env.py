@@ -224,15 +224,15 @@ class ChainBench:
         for task in tasks:
             await task
 
-    def check_errors(self):
-        problems = []
+    def check_errors(self, findings=()):
+        problems = list(findings)
         for chip in self.chips:
             problems += [f"{ROLE_NAMES[self.chips.index(chip)]}: {error}" for error in chip.errors]
         for index, monitor in enumerate(self.monitors):
             problems += [f"{ROLE_NAMES[index]} transmit lanes: {error}" for error in monitor.errors]
         for index, checker in enumerate(self.checkers):
             problems += [f"{ROLE_NAMES[index]} transmit columns: {error}" for error in checker.errors]
-        assert not problems, f"{len(problems)} monitor errors, first: {problems[0]}"
+        assert not problems, f"{len(problems)} failed checks and monitor errors: " + " | ".join(problems[:8])
 
     # configuration and start
 
@@ -445,9 +445,8 @@ def chain_test(cycles, positions=NEAR, channel=None):
                                      f"(TB {bench.tb})") from None
             await bench.finish_probes()
             await bench.quiesce()
-            bench.check_errors()
             findings = bench.findings + [f for chip in bench.chips for f in chip.findings]
-            assert not findings, f"{len(findings)} failed checks: " + " | ".join(findings)
+            bench.check_errors(findings)
         return cocotb.test(test)
     return decorate
 
