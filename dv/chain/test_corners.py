@@ -96,9 +96,10 @@ async def test_mu_wrap_switch_mode0(bench):
     await mu_wrap_switch(bench, 0, 24)
 
 
-@chain_test(cycles=16000)
+@chain_test(cycles=20000)
 async def test_mu_wrap_switch_mode3(bench):
-    await mu_wrap_switch(bench, 3, 4)
+    # eight blocks leave time to write a whole bank of 32 beams before each edge
+    await mu_wrap_switch(bench, 3, 8)
 
 
 # saturation
