@@ -124,7 +124,9 @@ async def test_middle_tx_reset(bench):
     drops = (await read_counters(middle, ["CNT_TX_DROP"]))["CNT_TX_DROP"]
     models = bench.models(runs, last + 64)
     options, _ = options_for(bench, models, link_losses(bench, 1, t_start, last), [1])
-    window = (reset_tick - 192, release_tick + 192)
+
+    # The middle sends frame f about H + 200 cycles after its tick, so the reset reaches back that far.
+    window = (reset_tick - 256 * bench.positions[1] - 448, release_tick + 192)
     chosen = match_options(bench, options, lambda tick: ["full", "lost on link 1"]
                            if window[0] <= tick <= window[1] else ["full"], t_start, last)
     order_check(bench, t_start)
