@@ -199,7 +199,7 @@ async def test_middle_core_reset(bench):
     middle_frames = [frame for frame in models[1].local_frames if frame.tick < reset_tick] + again.local_frames
     models[1] = SimpleNamespace(local_frames=middle_frames, t_start=models[1].t_start)
     options, _ = options_for(bench, models, set(), [0, 1])
-    window = (reset_tick - 64 * 6, restart.t_start + 64 * 3)
+    window = (reset_tick - 256 * bench.positions[1] - 448, restart.t_start + 64 * 3)
     chosen = match_options(bench, options, lambda tick: ["full", "lost on link 1", "lost on link 0"]
                            if window[0] <= tick <= window[1] else ["full"], t_start, last)
     order_check(bench, t_start)
