@@ -18,7 +18,7 @@ MACRO_FILES := rtl/ngp_macros_sim.f
 
 SYNTH_SDC := syn/ngp_top.sdc
 SYNTH_UNITS := ngp_ctrl ngp_beamformer ngp_ingest ngp_branch_filter ngp_beam_lane \
-  ngp_adder_tree ngp_model_engine ngp_aligner ngp_tail
+  ngp_adder_tree ngp_model_engine ngp_aligner ngp_tail ngp_link_tx ngp_link_rx
 
 include tools/flow.mk
 
@@ -68,7 +68,9 @@ chain.shards := 4
 SIMS := $(SIMULATOR) verilator
 SIM ?= $(SIMS)
 BENCH ?= $(BENCHES)
-shard_names = $(if $($1.shards),$(foreach i,$(shell seq $($1.shards)),$1.$i),$1)
+# A test filter of your own runs each bench whole
+SHARDING := $(if $(COCOTB_TEST_FILTER),,yes)
+shard_names = $(if $(and $(SHARDING),$($1.shards)),$(foreach i,$(shell seq $($1.shards)),$1.$i),$1)
 RUNS := $(foreach s,$(SIM),$(foreach b,$(BENCH),$(foreach n,$(call shard_names,$b),$(BUILD)/$s/$n/exit)))
 
 .PHONY: ci lint elab test model mutants mutants-ci synth clean FORCE
@@ -117,7 +119,7 @@ $(BUILD)/verilator/$1/model/done: FORCE
 	@timeout -k 30 $($1.seconds) $(PYTHON) tools/cocotb_bench.py build --sim verilator \
 	  --dir $$(@D) $$(call bench_args,$1) > $$(@D)/run.log 2>&1 && touch $$@ || true
 endef
-$(foreach b,$(BENCHES),$(if $($b.shards),$(eval $(call shared_build_rule,$b))))
+$(foreach b,$(BENCHES),$(if $(and $(SHARDING),$($b.shards)),$(eval $(call shared_build_rule,$b))))
 
 # Murphi models, outside CI
 MODEL_DIR := dv/murphi
@@ -139,7 +141,7 @@ $(BUILD)/model/%.ok: $(MODEL_DIR)/%.m
 
 # Mutants: deliberate test bugs from dv/mutants/table.csv, each run on a copy.
 # MUTANT_UNITS lists the units whose own tests pass, which CI runs.
-MUTANT_UNITS := wrappers phasor model_engine branch_filter ingest beam_lane aligner tail ctrl
+MUTANT_UNITS := wrappers phasor model_engine branch_filter ingest beam_lane aligner tail ctrl link_tx link_rx
 UNITS ?=
 
 mutants:

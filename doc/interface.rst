@@ -310,11 +310,18 @@ produced for ticks ``t >= T_START`` only, and the first frame out is frame
 stamped before ``T_START`` read as missing, the filter history is flagged, and
 the tables are rebased to ``T_START``.
 
-Clearing ``ENABLE`` stops the datapath at once. A frame that was not complete
-at the aligner output is never emitted, on the link or as a beam packet.
-Clearing ``ENABLE`` does not reset registers, counters, tables or the
-timebase. A timebase load while running stops the datapath and starts it
-again with a new ``T_START`` from the loaded value.
+Clearing ``ENABLE`` stops the datapath in the first cycle in which ``ENABLE``
+reads 0. A row, sample or readout that would reach its stage in that cycle or
+later is not handled and counts nothing. A frame is emitted only if its last
+row left the aligner before that cycle, so a frame that was not complete at
+the aligner output is never emitted, on the link or as a beam packet. Rows of
+the cut frame that the tail scaled before the stop still count in
+``SAT_CNT``. Packets already in the output FIFO still go out. Clearing
+``ENABLE`` does not reset registers, counters, the power integration, tables
+or the timebase, and the upstream buffer keeps its slots and queue. A timebase
+load while running stops the datapath as a clear of ``ENABLE`` would in the
+cycle after the load, and starts it again with a new ``T_START`` from the
+loaded value.
 
 Input stream
 ============
@@ -756,7 +763,9 @@ Committed frames form a queue in commit order, and only its head is examined.
 In every cycle other than a readout start, a head stamped earlier than the next
 readout's frame, or later than it by more than 384 ticks, is discarded and
 counted, one per cycle, so the discards of the table above are made ahead of
-the readout. A matched frame's slot is freed at the end of its readout. A slot
+the readout. A matched frame's slot is freed at the end of the last cycle of
+its readout. A slot freed by a discard, a failed verdict or the end of a
+readout can be taken by a first column from the next cycle. A slot
 is allocated at a frame's first column, and a frame that finds no free slot is
 dropped whole (``CNT_UP_FULL``) and its verdict ignored. A verdict commits only
 the frame with its sequence number. A core reset frees every slot. The
@@ -877,10 +886,11 @@ An ALIGN word counts only on the lane its index names. A word that fails the
 ALIGN form (inverted sequence number, lane index or zero bits) is a data word.
 The receiver pops at most one word per lane per link cycle.
 
-While searching, every lane whose head is a data word is popped on its own.
-When all four heads are ALIGN and their sequence numbers are equal, the
-receiver is aligned and takes that column. Otherwise every lane that is behind
-is popped, lane ``l`` being behind when another lane ``m`` has
+While searching, every lane whose head is a data word is popped on its own,
+and no ALIGN head is popped in that cycle. When no head is a data word but a
+lane FIFO is empty, nothing is popped. When all four heads are ALIGN and their
+sequence numbers are equal, the receiver is aligned and takes that column.
+Otherwise every lane that is behind is popped, lane ``l`` being behind when another lane ``m`` has
 ``(seq[m] - seq[l]) mod 256`` from 1 to 127. All heads are compared before any
 lane pops. Heads exactly 128 apart therefore hold until a lane FIFO
 overflows.
@@ -902,7 +912,7 @@ and ``CNT_RX_LANE_OVF`` counts one. While aligned, an overflow is also an
 alignment loss. Flushing every lane, not only the one that overflowed, keeps a
 stale ALIGN word of a quiet lane from being matched with fresh ones later. For
 the same reason a lane that writes no word for 256 link cycles has its FIFO
-flushed, which is not counted.
+flushed. That flush is not counted and is not by itself an alignment loss.
 
 A single corrupted, dropped, inserted or repeated word on one lane costs at
 most the frame it hit, with lane skew up to 32 link cycles, and the receiver is
@@ -983,8 +993,11 @@ Header beat 1 holds the count sum of beam ``b`` in ``[16b+14:16b]``, with bit
 has the 8-bit I in ``[16e+7:16e]`` and Q in ``[16e+15:16e+8]``. ``o_out_tlast``
 is high on beat 17.
 
-An output FIFO holds at least four packets. A packet is written only if the
-whole packet fits when its first row arrives. Otherwise it is dropped whole,
+The output FIFO holds four packets. A packet is written only if the whole
+packet fits in the cycle in which its first row leaves the aligner. A packet
+holds its place until its last beat is accepted, and a place freed in a cycle
+can be taken from the next one. With the MAC ready, the packets in the FIFO go
+out back to back. A packet that does not fit is dropped whole,
 ``CNT_PKT_DROP`` increments and ``IRQ_STATUS.PKT_DROP`` is set. The beamformer
 never waits for the MAC. ``CNT_PKT_SENT`` counts packets whose last beat was
 accepted.
@@ -1244,7 +1257,8 @@ Counters
      - lane FIFO overflows, one per flush of all four lanes
    * - ``0x120``
      - ``CNT_UP_MISSING``
-     - local-only frames sent with the upstream-missing flag
+     - local-only frames sent with the upstream-missing flag (a frame cut at
+       the aligner output by a stop is not counted)
    * - ``0x124``
      - ``CNT_UP_STALE``
      - stale and far-future upstream frames discarded

@@ -80,8 +80,9 @@ package ngp_pkg;
   } role_e;
 
   // Schedule tag: one per core cycle, travels with the data it describes.
-  // tick advances by one per cycle while valid; staged selects the shadow
-  // value of every staged setting (pending epoch and tick >= epoch).
+  // tick advances by one per cycle while valid, except after a timebase load,
+  // whose first tag has run, restart and staged clear; staged selects the
+  // shadow value of every staged setting (pending epoch and tick >= epoch).
   typedef struct packed {
     logic valid;
     logic run;
@@ -137,6 +138,13 @@ package ngp_pkg;
     logic [NUM_ANT-1:0] flag;
     sample_t [NUM_AP-1:0] sample;
   } ingest_out_t;
+
+  // Where a pair takes its delay state from
+  typedef enum logic [1:0] {
+    FROM_ORIGIN = 2'd0,
+    FROM_SECOND = 2'd1,
+    FROM_STORE  = 2'd2
+  } pair_source_e;
 
   // Engine and phasor to lanes: one pair result per cycle
   typedef struct packed {
