@@ -63,11 +63,16 @@ chain.dut := ngp_top
 # A bench with NAME.shards := K runs its tests in K parts side by side, named
 # NAME.1 to NAME.K. On Verilator the parts share one build.
 top.shards := 4
-chain.shards := 4
+chain.shards := 8
+
+# The chain is run in the simulator only. Its Verilator build takes about 5,500
+# CPU seconds, so ALL_SIMS=1 adds it outside CI.
+chain.sims := $(SIMULATOR)
 
 SIMS := $(SIMULATOR) verilator
 SIM ?= $(SIMS)
-BENCH ?= $(BENCHES)
+# The longest benches start first
+BENCH ?= $(filter chain top,$(BENCHES)) $(filter-out chain top,$(BENCHES))
 # A test filter of your own runs each bench whole
 SHARDING := $(if $(COCOTB_TEST_FILTER),,yes)
 shard_names = $(if $(and $(SHARDING),$($1.shards)),$(foreach i,$(shell seq $($1.shards)),$1.$i),$1)
