@@ -11,9 +11,9 @@ from pathlib import Path
 import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly, SimTimeoutError, with_timeout
+from ngp_env import RegisterMap as HeaderMap
 
 ROOT = Path(__file__).resolve().parents[3]
-HEADER = ROOT / "sw" / "ngp_regs.h"
 PACKAGE = ROOT / "rtl" / "ngp_pkg.sv"
 
 CORE_PERIOD_PS = 2778
@@ -27,37 +27,8 @@ EPOCH_MIN_LEAD = 2048
 START_BOUNDARIES = 3
 
 
-class RegisterMap:
-    """Every #define of sw/ngp_regs.h without the NGP_ prefix. Array macros become functions."""
-
-    DEFINE = re.compile(r"^\s*#define\s+NGP_(\w+?)(\(([\w\s,]*)\))?\s+(.+?)\s*$")
-
-    def __init__(self, path=HEADER):
-        self.values = {}
-        self.arrays = {}
-        text = re.sub(r"/\*.*?\*/", "", Path(path).read_text(), flags=re.S)
-        for line in text.splitlines():
-            match = self.DEFINE.match(line)
-            if not match:
-                continue
-            name, arguments, body = match.group(1), match.group(3), match.group(4)
-            body = re.sub(r"\b(0[xX][0-9a-fA-F]+|\d+)[uU]?[lL]*\b", r"\1", body)
-            if not re.fullmatch(r"[\w\s()+\-*<>|&~]*", body):
-                raise ValueError(f"{path.name}: cannot read NGP_{name}")
-            if arguments is not None:
-                names = [a.strip() for a in arguments.split(",")]
-                self.arrays[name] = eval(f"lambda {', '.join(names)}: {body}", {})
-            else:
-                self.values[name] = eval(body, {}, dict(self.values))
-
-    def __getattr__(self, name):
-        if name in ("values", "arrays"):
-            raise AttributeError(name)
-        if name in self.values:
-            return self.values[name]
-        if name in self.arrays:
-            return self.arrays[name]
-        raise AttributeError(f"NGP_{name} is not defined in {HEADER.name}")
+class RegisterMap(HeaderMap):
+    """The register header's map, with names for addresses in messages."""
 
     def name_of(self, address):
         for name, value in self.values.items():
