@@ -133,25 +133,43 @@ Units
 
 The units with their own benches are the wrappers, the ingest, the branch
 filters, the beam lanes with the adder tree, the model engine, the phasor, the
-aligner and the tail. Each bench checks its unit against the model's functions
-for that step and carries the unit's directed cases: the buffer limits and
-epochs of the ingest, mu wrapping and rate reversal in the lanes, bursts,
-errors and switch edges of the table slave, epochs that raise and lower the
-mode in the engine, and every case that the Murphi models of the aligner
-produced.
+aligner, the tail, the control unit and the two link units. Each bench checks
+its unit against the model's functions for that step and carries the unit's
+directed cases: the buffer limits and epochs of the ingest, mu wrapping and
+rate reversal in the lanes, bursts, errors and switch edges of the table
+slave, epochs that raise and lower the mode in the engine, every case that the
+Murphi models of the aligner produced, and the crossing FIFO's resets of
+either or both sides at seventeen clock ratios and phases.
 
-Planned for the link
+The control unit's bench drives ``ngp_ctrl`` alone and checks every counter,
+interrupt and register read against an event model in every cycle, with the
+register map taken from the software header.
+
+The link benches drive their unit through the lane channel model of
+``dv/lib/ngp_lanes.py`` and check every CRC against ``zlib.crc32``.
+
+* ``link_tx``: frames bit-exact in the head and middle roles in every mode,
+  link clocks 390 ppm off, ALIGN spacing and IDLE fill, IDLE and ALIGN only in
+  the other roles, 120 frames at full rate with no drop, and resets of either
+  side mid-frame with a row in the first cycle after a core reset.
+* ``link_rx``: a clean link, skew and jitter with either clock faster, a
+  corrupted ALIGN sequence number with zero skew and with one lane 32 link
+  cycles late or early, a flipped control bit, dropped, inserted and repeated
+  data words, lanes coming up at different times, random bit errors, lane
+  overflow, bad CRC and header, a full crossing FIFO, resets of either side
+  mid-frame, the roles that ignore the lanes, every counterexample of the
+  search model at full size, and four random fault campaigns compared with a
+  word-level model of the search.
+
+Top-level link tests
 ====================
 
-These tests come with the link units and the three-chip chain bench, whose
-rules are already in the specification.
-
-* A flipped control bit on one lane's ALIGN word, a dropped and an inserted
-  data word mid-frame, and lanes coming up at different times. Each loses at
-  most the frame it hit.
-* An ALIGN sequence number corrupted into another value, with zero skew and
-  with one lane 32 link cycles late. The check field turns the word into data,
-  and the next frame is received intact.
-* A reset of each link domain alone at random points mid-frame under traffic,
-  with no mixed frame emitted and an access in the first cycle after each
-  reset.
+``dv/top/test_link.py`` runs one chip with its lanes on the channel model.
+The head and middle roles send frames that are checked column by column
+against the model, and the middle and tail roles receive frames that the model
+builds, with tail packets bit-exact. ``test_link_bad_frames`` puts sixteen
+kinds of lane fault on received frames, and each costs only its frame's
+upstream part. ``test_link_lane_dark``, ``test_link_rx_reset`` and
+``test_link_tx_reset`` cover a dark lane and a reset of each link domain alone
+under traffic. ``dv/top/test_start_stop.py`` compares a stop and restart, a
+timebase load while running and random MAC stalls with the model.
