@@ -9,52 +9,64 @@ without failing it.
 Features not built yet
 ======================
 
-* The link receiver and transmitter (``ngp_link_rx``, ``ngp_link_tx``) are not
-  built. The link ports are idle: ``o_tx_valid`` is low and the receive lanes
-  are ignored. The aligner's upstream side is built and tested at the
-  receiver's interface only.
-* The three-chip chain testbench is not built, because it needs the link
-  units. The chain invariant and the corner case of an upstream frame at the
-  edge of the skew window are covered at the aligner's unit interface only.
-* The ALIGN check field and the 128-word lane FIFOs of the receiver exist only
-  in the specification, as does the receiver's alignment search.
-* The coverage and formal targets are not built. The requirements add them
-  once every unit runs at the top level, which waits for the link units.
+* The coverage and formal targets are not built. Every unit now runs at the
+  top level, so they are the next step.
 * The place-and-route target is not built, and no routed netlist has been
   checked for equivalence or simulated from an unknown start.
 
 Targets
 =======
 
-* The core clock of 360 MHz is missed at the slow corner by the synthesis
-  estimate of the layout. Two runs of ``make synth`` gave -56 ps, on the
-  64-bit epoch gap of the ingest checks, and then -83 ps, on the stamp
-  increment of the same pipeline once the gap was split. The fix is to take
-  the stride add of the stamp off the mode decode, which has not been done.
-  On the netlist before buffering the worst path is the skew buffer's read
-  address into its macros (-1,516 ps), which the estimate expects layout to
-  repair, and registering that address a cycle early is the cleaner fix.
-* The link clocks are not timed, because the link units are not built.
-* ``make ci`` takes about 17 minutes on 8 cores against an aim of ten, because
-  the top-level bench runs for about nine minutes in the simulator.
-* The flop count is 626,225, about twice the plan's figure for the whole
-  design, because of pipeline registers in the filters and lanes. The history
-  windows and lane contexts alone are 313,344 flops against about 290k.
+* The core clock of 360 MHz is met at the slow corner by the synthesis
+  estimate of the layout with only 2 ps to spare, on the tail's scaling
+  product. Two earlier runs missed it by 68 ps (the schedule tick increment,
+  since split into halves) and by 13 ps (the input lead of the ingest checks,
+  since moved to the last check stage). Before buffering, the worst path is a
+  beam lane's weight product (-417 ps), which the estimate expects layout to
+  repair. Each multiply already has its own stage, so shortening it would
+  change the lane latency.
+* ``make ci`` takes longer than its aim of half an hour on 8 cores, mostly for
+  the chain bench in the simulator and the mutants, and it would not stay far
+  inside the CI limit on a 2-core machine. The measured time is in the README.
+* The flop count is 637,905, about twice the plan's figure for the whole
+  design, because of pipeline registers in the filters and lanes.
 
 Tests and checks
 ================
 
-* The whole-chip reference model does not model clearing ``ENABLE``, a
-  timebase load while running, link lane timing, transmitter drops or the
-  time at which a packet is dropped. Tests that touch these check what the
-  specification fixes without the model, as their comments say.
-* The reference model frees a stale upstream frame's slot at the next readout,
-  while the design purges it in the background. ``CNT_UP_FULL`` and the match
-  of a frame that arrives on a full buffer can therefore differ between the
-  two, and no test compares them in that situation.
-* Four deliberate faults in the reset handshake of the clock-crossing FIFO
-  survive its unit tests at the clock ratios tested. They make the handshake
-  independent of the synchronizer delays and could not be shown failing.
+* The chain bench runs in the simulator only. Its Verilator build takes about
+  5,500 CPU seconds, which does not fit in CI next to everything else.
+  ``make test BENCH=chain ALL_SIMS=1`` adds it, and it has not been run with
+  the link units in Verilator.
+* The specification gives no cycle for the start of a readout in the aligner
+  or for the commit deadline of an upstream frame relative to ``f + H``. The
+  chain's ``test_skew_window_edge`` therefore finds the edge of the skew
+  window by stepping the link delay and checks that no later frame is added
+  while an earlier one was refused, to within one core cycle.
+* ``CNT_TX_DROP`` around a transmit reset depends on the length of the
+  crossing FIFO's restart handshake, which the specification does not give as
+  a number. ``test_link_tx_reset`` checks it between bounds.
+* There is no top-level test of ``CNT_UP_FULL`` through the link. The upstream
+  buffer's purge and slot timing are checked at the aligner's unit interface
+  and in the model's own tests.
+* No test reads the power integration across a stop, stops the chip while an
+  epoch or table switch is pending, or stops a head or middle chip. Nor does
+  the specification say whether a start empties the coarse delay buffers of
+  samples stamped after the next start tick.
+* Two deliberate faults in the reset handshake of the clock-crossing FIFO
+  survive every test and carry waivers in ``dv/mutants/cdc_reset.csv``. One
+  zeroes the write pointer a cycle after the stop flag rises, the other gives
+  the write side's view of the read pointer two synchronizer stages instead of
+  three. Neither should change what the ports show, because the pointer
+  synchronizers have one stage more than the flag synchronizers, but the
+  equivalence checker gave no answer with two clocks, so this is argued and
+  not proved. Five more faults of the same kind, tried on one seed and not in
+  the table, also survived. That table is run by hand and not in CI.
+* A forged ALIGN word, in which both the sequence number and its inverted copy
+  are wrong in a consistent way, costs the receiver two or three frames. The
+  search model does not cover it.
+* The relock bound of 400 link cycles is checked in the receiver's bench. The
+  RTL assertion bounds only a run of search cycles on ALIGN heads.
 
 Design limits
 =============
@@ -62,3 +74,5 @@ Design limits
 * The model-table slave serves one burst at a time, alternating reads and
   writes. A master that stalls its write data or holds off read data blocks
   the other channel until it resumes.
+* A core reset returns ``CTRL`` to the single role, so the receiver ignores
+  its lanes until software sets the role again.

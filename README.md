@@ -39,13 +39,13 @@ The specification of everything seen at the ports and registers is
 make ci
 ```
 
-runs `make lint`, `make elab` and `make test`. `.ci/run` installs what these
-need and calls it. The tools behind each step and their versions are listed in
-[tools/README.rst](tools/README.rst).
+runs `make lint`, `make elab`, `make test` and the mutants of `make mutants`.
+`.ci/run` installs what these need and calls it. The tools behind each step
+and their versions are listed in [tools/README.rst](tools/README.rst).
 
 ## Features
 
-These work and are tested in both simulators:
+These work and are tested in both simulators, the chain in the simulator:
 
 - The 512-bit input stream with its timestamp, antenna flags and framing, the
   input checks (late, early, bad timestamp, epoch straddle) and their counters,
@@ -60,17 +60,21 @@ These work and are tested in both simulators:
   switches at block edges, exact forward differences, and the CORDIC phasor.
 - All four modes, staged settings and mode changes at epochs.
 - The reduction aligner with its hold per chain position, skew buffer,
-  six-frame upstream buffer and matching rules, tested at the receiver's
-  interface.
+  six-frame upstream buffer and matching rules.
+- The four-lane link: the transmitter's gearbox, store-and-forward framing
+  with CRC-32, IDLE fill and ALIGN columns, and the receiver's lane FIFOs,
+  alignment search (model-checked in Murphi), deskew of up to 32 link cycles,
+  frame checks and commit by verdict.
+- Chains of three chips in every mode at positions 0 to 2 and 13 to 15,
+  through a lane channel model with skew, jitter, clock offsets and faults.
 - The tail with per-beam scaling, saturation counters, beam packets and a
   four-packet output FIFO that drops whole packets when the MAC is too slow.
 - The register map of the specification, interrupts and the delay probe.
 
-The link transmitter and receiver are not built yet, so the link ports are
-idle and a chain cannot be formed. See
-[doc/known_issues.rst](doc/known_issues.rst) for this and every failing test
-and missed target. The design review and its covering tests are in
-[doc/design_review.rst](doc/design_review.rst).
+The chain bench runs in the simulator only (see the known issues). See
+[doc/known_issues.rst](doc/known_issues.rst) for every failing test, missed
+target and feature not built yet. The design review and its covering tests are
+in [doc/design_review.rst](doc/design_review.rst).
 
 ## Measured results
 
