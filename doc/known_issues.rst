@@ -24,10 +24,12 @@ Targets
   since moved to the last check stage). Before buffering, the worst path is a
   beam lane's weight product (-417 ps), which the estimate expects layout to
   repair. Each multiply already has its own stage, so shortening it would
-  change the lane latency.
-* ``make ci`` takes longer than its aim of half an hour on 8 cores, mostly for
-  the chain bench in the simulator and the mutants, and it would not stay far
-  inside the CI limit on a 2-core machine. The measured time is in the README.
+  change the lane latency. That run was made before the last fix to the tail's
+  output FIFO (a slot counter), and no full run was made after it.
+* ``make ci`` took 1,795 s on 8 cores, at its aim of half an hour, mostly for
+  the chain bench in the simulator and the mutants. It has not been run on a
+  2-core machine. From the work it does it would take well over an hour there,
+  which is not far inside the CI limit.
 * The flop count is 637,905, about twice the plan's figure for the whole
   design, because of pipeline registers in the filters and lanes.
 

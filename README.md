@@ -82,18 +82,21 @@ Each figure names the make target that measured it.
 
 | Result | Figure | Target | Measured by |
 |---|---|---|---|
-| Tests, every bench in both simulators | 184 passed, 0 failed | all pass | `make test` |
-| Fractional-delay error over 0.9 of Nyquist, SciPy-designed cubic set | chip -24.05 dB, float64 -24.14 dB | within 1 dB | `make test`, top-level `test_fractional_delay_accuracy` |
-| Beam SNR of a noise-like point source | chip 12.388 dB, float64 12.418 dB | within 0.1 dB | `make test`, top-level `test_beam_snr` |
-| Beam packets bit-exact to the model, full rate, 20,000 cycles | all frames, none missing | bit-exact | `make test`, top-level `test_full_rate_bitexact` |
-| Deliberate test bugs (mutants) killed | 29 of 30, the other waived with its reason; the control unit's 7 rows run outside CI | every mutant killed or waived | `make mutants` |
-| Murphi states, aligner messages and readout | 1,877 and 698,121, about 50 s | under five minutes | `make model` |
-| Core clock at the slow corner, layout estimate | misses 2,778 ps by 83 ps (best of two runs: 56 ps) | met | `make synth` |
-| Cells, flops, area | 3,231,339 cells, 626,225 flops, 594,139 um2 with 156 macros | | `make synth` |
-| Flops of the history windows and lane contexts | 313,344 | about 290k in the plan | `make synth` |
+| Tests, every bench (the chain in the simulator only) | 366 passed, 0 failed | all pass | `make test` |
+| Throughput and exactness, chain of three in modes 0 to 3, positions 0 to 2, 20,000 cycles | every frame summed and bit-exact, input ready never low on any chip | bit-exact, nothing lost | `make test`, chain `test_full_rate_mode0` to `test_full_rate_mode3` |
+| The same at positions 13 to 15 | modes 0 and 3, every frame bit-exact | bit-exact, nothing lost | `make test`, chain `test_full_rate_far_mode0`, `test_full_rate_far_mode3` |
+| Throughput and exactness, single role, modes 0 to 3 | every frame bit-exact, input ready never low | bit-exact, nothing lost | `make test`, top-level `test_full_rate_bitexact` and `test_full_rate_mode1` to `test_full_rate_mode3` |
+| Robustness, a CRC error, a slipped word and a lane losing alignment mid-frame | only the frame hit loses its upstream part | only that frame | `make test`, chain `test_crc_error`, `test_slipped_word`, `test_lane_alignment_loss` |
+| Fractional-delay error over 0.9 of Nyquist, SciPy-designed cubic set | chip -24.05 dB, float64 -24.14 dB (the same through the chain) | within 1 dB | `make test`, top-level `test_fractional_delay_accuracy`, chain `test_chain_fractional_delay_accuracy` |
+| Beam SNR of a noise-like point source, one chip | chip 12.388 dB, float64 12.418 dB | within 0.1 dB | `make test`, top-level `test_beam_snr` |
+| Beam SNR through the chain of three | chips 17.445 dB, float64 17.477 dB | within 0.1 dB | `make test`, chain `test_chain_beam_snr` |
+| Deliberate test bugs (mutants) killed | 38 of 38, none waived | every mutant killed or waived | `make mutants` |
+| Murphi states: aligner messages, aligner readout, receiver search | 1,877, 698,121 and 942,274, each under 130 s | under five minutes | `make model` |
+| Core clock at the slow corner, layout estimate | meets 2,778 ps with 2 ps to spare | met | `make synth` |
+| Link clocks at the slow corner, netlist before buffering | receive +656 ps, transmit +708 ps against 2,560 ps | met | `make synth` |
+| Cells, flops, area | 3,270,226 cells, 637,905 flops, 609,723 um2 with 208 macros | | `make synth` |
 
-`make ci` took about 17 minutes on 8 cores, over its ten-minute aim, mostly
-for the top-level bench in the simulator. The synthesis figures are by unit in
-the output of `make synth`. The link
-clocks have no timed path yet, because the link units are not built.
-
+`make ci` took 1,795 s on 8 cores, at its aim of half an hour, mostly for the
+chain bench in the simulator and the mutants. The synthesis figures are by
+unit in the output of `make synth`, from a run made before the last fix to the
+tail's output FIFO, which changed a slot counter and no datapath.
