@@ -91,6 +91,47 @@ class RegisterMap:
 REGS = RegisterMap()
 
 
+def register_table(regs=REGS):
+    """Access, reset value and field mask of every register, by address, from the specification."""
+    table = {}
+
+    def add(address, access, reset=0, mask=MASK32):
+        table[address] = (access, reset, mask)
+
+    add(regs.ID, "RO", regs.ID_VALUE)
+    add(regs.VERSION, "RO", regs.VERSION_VALUE)
+    add(regs.CTRL, "RW", 0, regs.CTRL_ENABLE | regs.CTRL_ROLE_MASK | regs.CTRL_POSITION_MASK)
+    add(regs.STATUS, "RO")
+    add(regs.IRQ_STATUS, "W1C")
+    add(regs.IRQ_ENABLE, "RW", 0, regs.IRQ_ALL)
+    for name in ("TB_LOAD_LO", "TB_LOAD_HI", "EPOCH_LO", "EPOCH_HI", "SWITCH_LO", "SWITCH_HI",
+                 "PROBE_TICK_LO", "PROBE_TICK_HI"):
+        add(getattr(regs, name), "RW")
+    add(regs.TB_ARM, "ARM")
+    for name in ("TB_LO", "TB_HI", "MODE_ACTIVE", "PROBE_STATE", "PROBE_MU", "PROBE_WX_I", "PROBE_WX_Q",
+                 "PROBE_WY_I", "PROBE_WY_Q"):
+        add(getattr(regs, name), "RO")
+    for name in ("EPOCH_ARM", "SWITCH_ARM", "PROBE_ARM"):
+        add(getattr(regs, name), "WO")
+    add(regs.MODE, "RW", 0, 0x3)
+    add(regs.PWR_SAMPLES, "RW", regs.PWR_SAMPLES_RESET, 0x1FFFF)
+    add(regs.PROBE_SEL, "RW", 0, regs.PROBE_SEL_ANTENNA_MASK | regs.PROBE_SEL_SLOT_MASK)
+    for name, value in regs.values.items():
+        if name.startswith("CNT_"):
+            add(value, "RO")
+    for p in range(regs.NUM_AP):
+        add(regs.POWER(p), "RO")
+    for a in range(regs.NUM_ANT):
+        add(regs.FLAGCNT(a), "RO")
+        add(regs.COARSE_DELAY(a), "RW", 0, 0xFF)
+    for i, value in enumerate(np.asarray(farrow.RESET_COEFS).ravel()):
+        add(regs.FARROW(i), "FARROW", int(value) & MASK32)
+    for i in range(regs.NUM_SCALE):
+        add(regs.TAIL_SCALE(i), "RW", regs.TAIL_SCALE_RESET, regs.TAIL_SCALE_MULT_MASK | regs.TAIL_SCALE_SHIFT_MASK)
+        add(regs.SAT_CNT(i), "RO")
+    return table
+
+
 def read_latencies(path=PACKAGE):
     """Latency constants of the design, from their own localparam lines only.
 

@@ -4,6 +4,7 @@ import cocotb
 
 from ctrl_env import (COUNTERS, EPOCH_ALIGN, EPOCH_MIN_LEAD, EVENTS, IRQ_NAMES, MASK32, OKAY, REGS, SCHED_LEAD,
                       SLVERR, START_BOUNDARIES, STATUS_INPUTS, ctrl_test, field_of, irq_bit, signed)
+from ngp_env import register_table
 from ngp_model import farrow
 
 ANTENNAS = 16
@@ -13,47 +14,6 @@ DELAY_W = 8
 COEF_W = 18
 SCALE_W = 21
 WEIGHT_W = 18
-
-
-def register_table():
-    """Access, reset value and field mask of every register, by address."""
-    regs = REGS
-    table = {}
-
-    def add(address, access, reset=0, mask=MASK32):
-        table[address] = (access, reset, mask)
-
-    add(regs.ID, "RO", regs.ID_VALUE)
-    add(regs.VERSION, "RO", regs.VERSION_VALUE)
-    add(regs.CTRL, "RW", 0, regs.CTRL_ENABLE | regs.CTRL_ROLE_MASK | regs.CTRL_POSITION_MASK)
-    add(regs.STATUS, "RO")
-    add(regs.IRQ_STATUS, "W1C")
-    add(regs.IRQ_ENABLE, "RW", 0, regs.IRQ_ALL)
-    for name in ("TB_LOAD_LO", "TB_LOAD_HI", "EPOCH_LO", "EPOCH_HI", "SWITCH_LO", "SWITCH_HI",
-                 "PROBE_TICK_LO", "PROBE_TICK_HI"):
-        add(getattr(regs, name), "RW")
-    add(regs.TB_ARM, "ARM")
-    for name in ("TB_LO", "TB_HI", "MODE_ACTIVE", "PROBE_STATE", "PROBE_MU", "PROBE_WX_I", "PROBE_WX_Q",
-                 "PROBE_WY_I", "PROBE_WY_Q"):
-        add(getattr(regs, name), "RO")
-    for name in ("EPOCH_ARM", "SWITCH_ARM", "PROBE_ARM"):
-        add(getattr(regs, name), "WO")
-    add(regs.MODE, "RW", 0, 0x3)
-    add(regs.PWR_SAMPLES, "RW", regs.PWR_SAMPLES_RESET, 0x1FFFF)
-    add(regs.PROBE_SEL, "RW", 0, regs.PROBE_SEL_ANTENNA_MASK | regs.PROBE_SEL_SLOT_MASK)
-    for name in COUNTERS:
-        add(getattr(regs, name), "RO")
-    for p in range(regs.NUM_AP):
-        add(regs.POWER(p), "RO")
-    for a in range(regs.NUM_ANT):
-        add(regs.FLAGCNT(a), "RO")
-        add(regs.COARSE_DELAY(a), "RW", 0, 0xFF)
-    for i, value in enumerate(v for row in farrow.RESET_COEFS for v in row):
-        add(regs.FARROW(i), "FARROW", value & MASK32)
-    for i in range(regs.NUM_SCALE):
-        add(regs.TAIL_SCALE(i), "RW", regs.TAIL_SCALE_RESET, regs.TAIL_SCALE_MULT_MASK | regs.TAIL_SCALE_SHIFT_MASK)
-        add(regs.SAT_CNT(i), "RO")
-    return table
 
 
 def farrow_read(value):
@@ -149,7 +109,7 @@ async def wait_epoch_free(bench):
 async def test_register_map(bench):
     regs = REGS
     rng = bench.random
-    table = register_table()
+    table = register_table(REGS)
     await check_reset_values(bench, table)
 
     # unmapped addresses, also above the 4 KB map, where the mapped offsets must not alias
@@ -721,7 +681,7 @@ async def test_probe(bench):
 async def test_core_reset_mid_traffic(bench):
     regs = REGS
     rng = bench.random
-    table = register_table()
+    table = register_table(REGS)
 
     # a running unit with events, a pending epoch, an armed probe and set registers
     await bench.write(regs.CTRL, regs.ROLE_TAIL << regs.CTRL_ROLE_SHIFT | 3 << regs.CTRL_POSITION_SHIFT)
