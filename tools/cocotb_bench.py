@@ -99,8 +99,6 @@ def run_poppy(args, build, sources, modules):
         GPI_USERS=f"{find_libpython.find_libpython()};{config.pygpi_entry_point()}",
         PYTHONPATH=os.pathsep.join(python_path(args) + sys.path),
     )
-    if args.shard:
-        env["COCOTB_TEST_FILTER"] = shard_filter(args)
     command = [
         "poppy", "sim", "-f", str(sources), *args.compile_options,
         "--top", args.toplevel,
@@ -147,8 +145,6 @@ def run_verilator(args, build, sources, modules):
     else:
         runner = build_verilator(args, build, sources)
         build_dir = build
-    if args.shard:
-        os.environ["COCOTB_TEST_FILTER"] = shard_filter(args)
     try:
         runner.test(
             test_module=modules,
@@ -189,6 +185,8 @@ def run(args):
         build_verilator(args, build, sources)
         return 0
     modules = test_modules(args)
+    if args.shard:
+        os.environ["COCOTB_TEST_FILTER"] = shard_filter(args)
     if args.sim == "verilator":
         return run_verilator(args, build, sources, modules)
     return run_poppy(args, build, sources, modules)
