@@ -97,8 +97,12 @@ test:
 	@$(MAKE) -f $(firstword $(MAKEFILE_LIST)) --no-print-directory -k $(PARALLEL) $(RUNS)
 	@$(PYTHON) tools/cocotb_bench.py report $(RUNS)
 
+# Bound checkers of dv/sva/ join every bench, so the concurrent twins of the
+# formal properties run under every test
+SVA_FILES := $(sort $(wildcard dv/sva/*.sv))
+
 bench_args = --toplevel $($1.top) --dut "$($1.dut)" --tests $($1.tests) --seed $(SEED) \
-  --files $(TOP_FILES) $(MACRO_FILES) $($1.files) --options="$($1.options)"
+  --files $(TOP_FILES) $(MACRO_FILES) $(SVA_FILES) $($1.files) --options="$($1.options)"
 
 $(BUILD)/%/exit: row = $(basename $(notdir $*))
 $(BUILD)/%/exit: sim = $(firstword $(subst /, ,$*))

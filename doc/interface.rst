@@ -323,6 +323,26 @@ load while running stops the datapath as a clear of ``ENABLE`` would in the
 cycle after the load, and starts it again with a new ``T_START`` from the
 loaded value.
 
+A start does not empty the coarse delay buffers. A beat written before a stop
+whose stamp is ``T_START`` or later is read at its tick after the next start,
+like any other written beat, unless a later beat has reused its entry. In
+mode 3 the input lead of up to 2040 ticks reaches past ``T_START`` when the
+chip is started again within about 1000 ticks of the stop, so this case occurs
+in normal operation.
+
+An epoch that is pending at a stop stays pending, and writes to the shadow
+registers are still refused. After the next start, data tagged ``E`` or later
+uses the shadow values as before, and the epoch stops being pending when the
+first row tagged ``E`` or later passes the tail scaling stage. When ``E`` is earlier
+than ``T_START`` this is the first row of the new run, and the mode in force
+at ``T_START`` is the shadow mode.
+
+A table switch that is pending at a stop stays pending. The engine evaluates
+no block while stopped, so the switch lands at the first block boundary that
+the engine evaluates after the start and that satisfies the rule of `Table
+switches`_. When that boundary is later than ``B0``, ``IRQ_STATUS.SWITCH_LATE``
+is set.
+
 Input stream
 ============
 
