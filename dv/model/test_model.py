@@ -912,6 +912,90 @@ def test_timebase_load_while_running_restarts_from_the_loaded_value():
     assert second.counters["CNT_FRAMES"] == len(chip.frames) + 8
 
 
+def test_start_keeps_the_coarse_delay_buffers():
+    rng = np.random.default_rng(54)
+    chip = ChipModel(mode=3, coarse=rng.integers(0, 8, 16), readout_lag=26, align_lag=36, out_lag=110)
+    t_start = chip.enable(100)
+    chip.arm_switch(100, 0, random_bank(rng))
+    lead = 2000
+    stop = t_start + 2048 + 100
+    again = stop + 300
+    beats = timely_beats(rng, range(t_start - 512, again + lead + 4096, 8), lead)
+    chip.add_beats(beats.values())
+    chip.stop(stop)
+    chip.run(stop + 64)
+    second = chip.restarted(again)
+    second.add_beats(beats.values())
+    second.run(second.t_start + 1024)
+    assert second.t_start == 512 * (again // 512 + 3)
+
+    # beats stamped T_START or later that were written before the stop are read, so only
+    # the stamps presented while stopped and those before T_START are missing
+    carried = [b for b in beats.values() if b.tb < stop and b.ts >= second.t_start]
+    assert carried
+    dropped = {b.ts for b in beats.values() if stop <= b.tb < again}
+    missing = sum(1 for t in range(second.t_start, second.t_start + 1024, 8) for d in chip.initial.coarse
+                  if t - 8 * int(d) in dropped or t - 8 * int(d) < second.t_start)
+    assert missing
+    assert second.counters["CNT_UNDERRUN"] == chip.counters["CNT_UNDERRUN"] + missing
+
+    # without them the first samples of the run are missing
+    bare = chip.restarted(again)
+    bare.carried_writes = []
+    bare.add_beats(beats.values())
+    bare.run(bare.t_start + 1024)
+    assert bare.counters["CNT_UNDERRUN"] > chip.counters["CNT_UNDERRUN"]
+
+
+def test_epoch_pending_at_a_stop_takes_effect_at_the_next_start():
+    chip, t_start, beats, rng = stopped_chip(55)
+    epoch = 512 * ((t_start + 2048 + 600) // 512 + 1)
+    assert chip.arm_epoch(t_start + 500, epoch, mode=1)
+    stop = epoch - 200
+    chip.add_beats(beats.values())
+    chip.stop(stop)
+    chip.run(stop + 64)
+    assert chip.pending_at(stop)[0]
+
+    second = chip.restarted(stop + 100)
+    assert second.t_start > epoch
+    assert second.settings_at(second.t_start).mode == 1
+    assert second.active_settings(second.t_start).mode == 0
+    done = second.epochs[0].done_tb
+    assert done == second.t_start + second.tail_lag
+    assert second.pending_at(done - 1)[0] and not second.pending_at(done)[0]
+    more = timely_beats(rng, range(second.t_start - 128, second.t_start + 2048, 2))
+    second.add_beats(more.values())
+    second.run(second.t_start + 512)
+    assert {frame.mode for frame in second.frames} == {1}
+
+
+def test_switch_pending_at_a_stop_lands_at_the_next_start():
+    chip, t_start, beats, rng = stopped_chip(56)
+    bank = random_bank(rng)
+    tick = t_start + 1024
+    chip.arm_switch(t_start + 200, tick, bank)
+    chip.add_beats(beats.values())
+    stop = t_start + 700
+    chip.stop(stop)
+    chip.run(stop + 64)
+    assert chip.pending_at(stop)[1]
+    assert not chip.switches[-1].late
+
+    second = chip.restarted(stop + 200)
+    second.run(second.t_start + 256)
+    switch = second.switches[0]
+    assert switch.landing == second.t_start and switch.late
+    assert "SWITCH_LATE" in second.irq_status
+    assert second._bank_for(second.t_start).bank is bank
+
+    # a switch tick after the next start lands on time
+    third = chip.restarted(stop + 200)
+    third.switches[0].tick = third.t_start + 512
+    third.run(third.t_start + 256)
+    assert third.switches[0].landing == third.t_start + 512 and not third.switches[0].late
+
+
 def test_output_fifo_drops_whole_packets_during_a_stall():
     arrivals = [(64 * k, 64 * k + 36) for k in range(12)]
     times = tail.output_fifo(arrivals, lambda tb: not 100 <= tb < 500, present_lag=110)

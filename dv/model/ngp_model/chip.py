@@ -114,6 +114,8 @@ class Switch:
     accepted: bool = False
     landing: Optional[int] = None
     late: bool = False
+    # start tick of the run in which a switch pending at a stop lands
+    restart: Optional[int] = None
 
 
 @dataclass
@@ -268,6 +270,8 @@ class ChipModel:
 
         self.enable_tb = None
         self.t_start = None
+        self.buffer_base = 0
+        self.carried_writes = []
         self.epochs = []
         self.switches = []
         self.beats = []
@@ -315,7 +319,9 @@ class ChipModel:
     def restarted(self, tb):
         """The next run after stop(): same role, active settings, bank and counters, enabled at tb.
 
-        Call it after run(). The returned model adds this run's counters to its own.
+        Call it after run(). The returned model adds this run's counters to its own. The
+        coarse delay buffers keep their entries, and an epoch or table switch that was
+        pending at the stop stays pending into the new run.
         """
         assert self.stop_tb is not None and hasattr(self, "counters"), "stop and run the model first"
         settings = self.active_settings(self.stop_tb)
@@ -327,8 +333,31 @@ class ChipModel:
         landed = self._bank_for(last_block) if last_block is not None else None
         model.carried_bank = landed.bank if landed is not None else self.carried_bank
         model.previous = self
-        model.enable(tb)
+        t_start = model.enable(tb)
+
+        # The buffer index runs on across the start as across an epoch, so a beat written
+        # before the stop keeps its entry.
+        model.buffer_base = self._index(t_start, self._segment_starts())
+        model.carried_writes = self.carried_writes + self.writes
+
+        # An epoch before T_START is in force from the first row of the new run, and stops
+        # being pending when that row passes the tail.
+        for epoch in self.epochs:
+            if epoch.arm_tb <= self.stop_tb < epoch.done_tb:
+                done = max(epoch.tick, t_start) + model.hold + model.tail_lag
+                model.epochs.append(Epoch(epoch.arm_tb, epoch.tick, epoch.settings, done))
+
+        # The engine evaluates no block while stopped.
+        for switch in self.switches:
+            if switch.accepted and self._evaluation_start(switch.landing) >= self.stop_tb:
+                model.switches.append(Switch(switch.arm_tb, switch.tick, switch.bank, restart=t_start))
         return model
+
+    def pending_at(self, tb):
+        """Whether an epoch and a table switch are pending at TB tb, as STATUS shows them. Call it after run()."""
+        epoch = self._pending_epoch(tb) is not None
+        switch = any(s.accepted and s.arm_tb <= tb < self._evaluation_start(s.landing) for s in self.switches)
+        return epoch, switch
 
     def set_mac_ready(self, ready, until=None, fifo_lag=None):
         """TREADY of the MAC by TB, so that the output FIFO decides which packets go.
@@ -434,7 +463,7 @@ class ChipModel:
             if epoch.tick > self.t_start and (known_at is None or epoch.arm_tb <= known_at):
                 starts.append((epoch.tick, epoch.settings, True))
         out = []
-        base = 0
+        base = self.buffer_base
         for n, (start, settings, is_epoch) in enumerate(starts):
             if n:
                 previous_start, previous, _ = starts[n - 1]
@@ -479,6 +508,8 @@ class ChipModel:
                 continue
             block = self._block_after(switch.tick)
             first = block
+            if switch.restart is not None:
+                block = max(block, switch.restart)
             while switch.arm_tb > self._evaluation_start(block) - SWITCH_MARGIN:
                 block += 64 * self.settings_at(block).n
             switch.landing = block
@@ -566,6 +597,9 @@ class ChipModel:
         antenna_of_ap = np.repeat(np.arange(ANTENNAS), 2)
         aps = np.arange(APS)
         position = 0
+        for _, index, stamp, samples, beat_flags in self.carried_writes:
+            tags[index], written[index] = stamp, True
+            data[index], flagged[index] = samples, beat_flags
 
         reads = []
         for segment in segments:
@@ -691,6 +725,7 @@ class ChipModel:
             if counters[counter]:
                 self.irq_status.add(name)
 
+        self.writes = writes
         segments = self._segments(end)
         reads = self._read_buffers(segments, writes)
         span = segments[-1].end - self.t_start
