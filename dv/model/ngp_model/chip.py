@@ -535,6 +535,7 @@ class ChipModel:
         self.flagcnt = np.zeros(ANTENNAS, dtype=np.int64)
         if self.previous is not None:
             power_sum, power_count = self.previous.power_state
+            power_sum = power_sum.copy()
             self.power = self.previous.power.copy()
             self.flagcnt = self.previous.flagcnt.copy()
         period = max(1, min(int(self.pwr_samples) & 0x1FFFF, 65536))
