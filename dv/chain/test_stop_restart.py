@@ -1,0 +1,185 @@
+"""A stop and start of the head, then of the middle chip, under traffic."""
+
+import cocotb
+from types import SimpleNamespace
+
+from chain_env import CHIPS, ROLE_NAMES, SLACK, chain_test, chip_settings, compare_frames, match_options, \
+    send_traffic
+from ngp_env import LATENCIES, REGS, model_lags, random_bank, read_counters
+
+MODE = 1
+WRITE_WINDOW = 16
+UP_COUNTERS = ["CNT_UP_MISSING", "CNT_UP_STALE", "CNT_UP_FULL", "CNT_UP_MODE", "CNT_UP_MATCH"]
+COUNTERS = ["CNT_UNDERRUN", "CNT_IN_LATE", "CNT_IN_EARLY", "CNT_IN_TS", "CNT_FRAMES"] + UP_COUNTERS
+
+
+def busy_phases(hold):
+    """TB phases of frame completions at the aligner output and of readout starts, modulo 64."""
+    readout = model_lags()["readout_lag"]
+    align = readout + LATENCIES.get("ALIGN_LAT", 0)
+    return {(63 + hold + align) % 64} | {(hold + lag) % 64 for lag in range(readout, align + 1)}
+
+
+def clear_tb(tb, phases, boundary=None):
+    while True:
+        window = range(tb, tb + WRITE_WINDOW + 1)
+        if not any(t % 64 in phases for t in window) and (boundary is None or all(t % boundary for t in window[1:])):
+            return tb
+        tb += 1
+
+
+async def write_enable(chip, tb, enable):
+    """Sets or clears ENABLE from TB tb and returns the TB window of the write."""
+    ctrl = await chip.read(REGS.CTRL)
+    await chip.until_tb(tb)
+    value = ctrl | REGS.CTRL_ENABLE if enable else ctrl & ~REGS.CTRL_ENABLE
+    first, last = await chip.write(REGS.CTRL, value)
+    assert last - first < WRITE_WINDOW, f"CTRL write took TB {first} to {last}"
+    return first, last
+
+
+async def stop_and_start(bench, index, stop_from):
+    """Stops chip index clear of its busy phases and starts it again about 300 ticks later."""
+    chip = bench.chips[index]
+    stop = clear_tb(stop_from, busy_phases(256 * bench.positions[index]))
+    stop_window = await write_enable(chip, stop, False)
+    start = clear_tb(stop + 300, set(), boundary=512)
+    await bench.cycles(60)
+    status = await chip.read(REGS.STATUS)
+    if status & REGS.STATUS_RUNNING:
+        bench.finding(f"{ROLE_NAMES[index]} STATUS {status:#x} after ENABLE cleared")
+    stopped = await read_counters(chip, COUNTERS)
+    start_window = await write_enable(chip, start, True)
+    t_start = 512 * (start_window[1] // 512 + 3)
+    bench.log.info("%s stopped at TB %d, started at TB %d, T_START %d", ROLE_NAMES[index], stop_window[0],
+                   start_window[0], t_start)
+    return SimpleNamespace(stop=stop_window, start=start_window, t_start=t_start, counters=stopped)
+
+
+def split_run(chip, run, window, end, upstream=()):
+    """Models of a chip's run up to its stop and from its start, and the local frames it emitted."""
+    first = run.config.model()
+    first.enable(run.load)
+    for arm_tb, tick, bank in run.switches:
+        first.arm_switch(arm_tb, tick, bank)
+    first.add_beats(chip.model_beats())
+    for frame in upstream:
+        first.add_upstream(frame)
+    first.stop(window.stop[0] + 1)
+    first.run(window.stop[0] + 65)
+    second = first.restarted(window.start[1])
+    assert second.t_start == window.t_start
+    second.add_beats(chip.model_beats())
+    second.run(end)
+    emitted = {frame.tick for frame in first.frames}
+    local = [frame for frame in first.local_frames if frame.tick in emitted] + second.local_frames
+    return first, second, local
+
+
+def check_stopped_counters(bench, name, values, model):
+    wrong = [f"{counter} read {values[counter]}, model {model.counters[counter]}" for counter in COUNTERS
+             if values[counter] != model.counters[counter]]
+    if wrong:
+        bench.finding(f"{name} counters while stopped: " + "; ".join(wrong))
+
+
+@chain_test(cycles=14000)
+async def test_head_then_middle_stop_and_start(bench):
+    rng = bench.rng
+    configs = [chip_settings(bench, index, MODE, rng) for index in range(CHIPS)]
+    banks = [random_bank(rng) for _ in range(CHIPS)]
+    runs = await bench.bring_up(configs, banks, int(rng.integers(1 << 32, 1 << 40)))
+    t_start = runs[0].t_start
+    halting = [cocotb.start_soon(bench.probes[index].stop()) for index in (0, 1)]
+
+    # The whole test is planned from the first stop on, so the input runs to the end.
+    horizon = t_start + 64 * 80
+    send_traffic(bench, runs, horizon + SLACK, rng)
+    for task in halting:
+        await task
+
+    head = await stop_and_start(bench, 0, t_start + 64 * 6)
+    middle = await stop_and_start(bench, 1, head.t_start + 64 * 3)
+    last = middle.t_start + 64 * 4
+    assert last + 64 * 4 < horizon
+
+    # The middle stops once frame last has left its aligner, and the tail in the readout of
+    # frame last, so that the tail's counters hold every frame up to it. A stopped tail
+    # would otherwise go on receiving frames and discard them as stale.
+    align = model_lags()["readout_lag"] + LATENCIES.get("ALIGN_LAT", 0)
+    done = last + 256 * bench.positions[1] + align + 64
+    stop = clear_tb(done, busy_phases(256 * bench.positions[1]))
+    assert stop + WRITE_WINDOW < done + 63, "stimulus: no stop of the middle between frames last and last + 64"
+    await write_enable(bench.middle, stop, False)
+    tail = bench.tail
+    await tail.until_tb(last + 256 * bench.positions[2] + model_lags()["readout_lag"] + 24)
+    await write_enable(tail, tail.tb, False)
+    await bench.cycles(600)
+    tail_counters = await read_counters(tail, COUNTERS)
+
+    # expectation
+    end = last + 64
+    committed = {frame.tick: frame.to_model() for frame in bench.links[0].expected.committed}
+    head_first, head_second, head_local = split_run(bench.head, runs[0], head, end)
+    middle_first, middle_second, middle_local = split_run(
+        bench.middle, runs[1], middle, end,
+        [frame for tick, frame in sorted(committed.items()) if tick < middle.stop[0]])
+    tail_model = runs[2].model(tail, end)
+    models = [SimpleNamespace(local_frames=head_local), SimpleNamespace(local_frames=middle_local), tail_model]
+    bench.last_models = [None, None, tail_model]
+
+    lost = set()
+    for link in range(CHIPS - 1):
+        received = set(bench.links[link].committed)
+        lost |= {(link, frame.tick) for frame in bench.checkers[link].frames
+                 if t_start <= frame.tick <= last and frame.tick not in received}
+    sent, full = bench.expectation(models, lost)
+    options = {"full": full}
+    lost_head = lost | {(0, frame.tick) for frame in head_local}
+    options["lost on link 0"] = bench.expectation(models, lost_head)[1]
+
+    # Frames near the middle's start may find its upstream buffer still holding frames from
+    # while it was stopped, so only those may lose the head's part.
+    near = (middle.t_start, middle.t_start + 64)
+    chosen = match_options(bench, options, lambda tick: ["full", "lost on link 0"] if near[0] <= tick <= near[1]
+                           else ["full"], t_start, last - 64)
+    extra = sorted(tick for tick, name in chosen.items() if name != "full")
+    bench.log.info("link losses %s, frames after the middle's start without the head's part %s", sorted(lost),
+                   [(tick - middle.t_start) // 64 for tick in extra])
+
+    # frames on the links equal to the sums wherever they were sent, and no other frame
+    for index in range(CHIPS - 1):
+        frames = [frame.to_model() for frame in bench.checkers[index].frames if t_start <= frame.tick <= last - 64]
+        message = compare_frames(frames, sent[index], f"{ROLE_NAMES[index]} link")
+        if message:
+            bench.finding(message)
+        ticks = [frame.tick for frame in bench.checkers[index].frames]
+        wanted = {frame.tick for frame in sent[index]}
+        others = [tick for tick in ticks if tick < last and tick not in wanted]
+        if others or len(ticks) != len(set(ticks)):
+            bench.finding(f"{ROLE_NAMES[index]} sent frames {[(t - t_start) // 64 for t in others]} that the model "
+                          f"does not send, and {len(ticks) - len(set(ticks))} twice (frame numbers from T_START)")
+    head_ticks = {frame.tick for frame in bench.checkers[0].frames}
+    gap = [tick for tick in range(t_start, last - 63, 64) if tick not in head_ticks]
+    expected_gap = [tick for tick in range(t_start, last - 63, 64) if tick not in {f.tick for f in head_local}]
+    if gap != expected_gap:
+        bench.finding(f"head sent no frame for {gap[:3]}..., the model for {expected_gap[:3]}...")
+
+    # each chip's counters just after its stop, the middle's with the head stopped before
+    check_stopped_counters(bench, "head", head.counters, head_first)
+    check_stopped_counters(bench, "middle", middle.counters, middle_first)
+    bench.log.info("middle counters at its stop %s", middle.counters)
+
+    # The tail never stopped. It adds every frame the middle sent, with or without the
+    # head's part.
+    tail_expected = dict(tail_model.counters)
+    matched = [frame.tick for frame in full.frames if frame.tick <= last and frame.chips > 1]
+    tail_expected["CNT_UP_MATCH"] = len(matched)
+    tail_expected["CNT_UP_MISSING"] = (last - t_start) // 64 - len([tick for tick in matched if tick < last])
+    tail_expected["CNT_UP_STALE"] = tail_expected["CNT_UP_FULL"] = tail_expected["CNT_UP_MODE"] = 0
+    tail_expected["CNT_FRAMES"] = (last - t_start) // 64
+    wrong = [f"{name} read {tail_counters[name]}, expected {tail_expected[name]}" for name in COUNTERS
+             if tail_counters[name] != tail_expected[name]]
+    if wrong:
+        bench.finding("tail counters: " + "; ".join(wrong))
+    bench.log.info("tail counters %s", tail_counters)
