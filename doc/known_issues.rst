@@ -48,13 +48,32 @@ Tests and checks
 * ``CNT_TX_DROP`` around a transmit reset depends on the length of the
   crossing FIFO's restart handshake, which the specification does not give as
   a number. ``test_link_tx_reset`` checks it between bounds.
-* There is no top-level test of ``CNT_UP_FULL`` through the link. The upstream
-  buffer's purge and slot timing are checked at the aligner's unit interface
-  and in the model's own tests.
-* No test reads the power integration across a stop, stops the chip while an
-  epoch or table switch is pending, or stops a head or middle chip. Nor does
-  the specification say whether a start empties the coarse delay buffers of
-  samples stamped after the next start tick.
+* ``test_stop_counts_no_later_underrun`` fails in the simulator. After a
+  stop, ``CNT_UNDERRUN`` still counts the missing samples of about the next 64
+  ticks (36 samples of all 16 antennas in mode 1), although their buffer
+  reads come after the stop and should count nothing. The other stop tests
+  keep missing samples away from their stops, so this does not reach them.
+* ``test_stop_with_epoch_pending`` fails in the simulator. An epoch that is
+  pending at a stop ends while the chip is still stopped, about when the
+  timebase passes its tick. ``EPOCH_PENDING`` then clears and ``MODE_ACTIVE``
+  shows the new mode before the first row of the next run reaches the tail.
+  The packets of that run are bit-exact in the new mode.
+* ``test_stop_with_switch_pending`` fails in the simulator. A switch that is
+  pending at a stop lands at ``T_START`` of the next run, as the packets
+  show, but ``IRQ_STATUS.SWITCH_LATE`` is not set.
+* The specification does not say whether the upstream buffer's background
+  purge runs while the chip is stopped, or which frame it compares with
+  before the first readout after a start. The design does purge while
+  stopped: a tail stopped with frames still arriving counted 9 of them in
+  ``CNT_UP_STALE`` within about 700 cycles. The chain's
+  ``test_head_then_middle_stop_and_start`` therefore stops the middle before
+  the tail at its end, does not check the middle's upstream counters after
+  its own stop, and lets the first two frames after the middle's start go
+  out without the head's part.
+* The model continues the coarse delay buffer index across a timebase load
+  as it does across a start in the same timebase. The specification gives
+  the index rule for epochs only. No test reads a beat written before a
+  timebase load.
 * Two deliberate faults in the reset handshake of the clock-crossing FIFO
   survive every test and carry waivers in ``dv/mutants/cdc_reset.csv``. One
   zeroes the write pointer a cycle after the stop flag rises, the other gives

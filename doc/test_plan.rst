@@ -58,6 +58,27 @@ header, and a cycle watchdog in every test.
    * - ``test_full_rate_mode1`` to ``test_full_rate_mode3``
      - modes 1 to 3 in the single role over 20,000 cycles, as
        ``test_full_rate_bitexact`` does for mode 0
+   * - ``test_power_across_stop``
+     - ``POWER`` read while stopped and again once the integration that
+       spans the stop has completed, with beats presented while stopped left
+       out of it
+   * - ``test_restart_reads_buffered_beats``
+     - mode 3 with an input lead near 2,000 ticks, started again less than
+       800 ticks after a stop: beats written before the stop and stamped
+       ``T_START`` or later are read, and the packets on both sides of the
+       stop are bit-exact
+   * - ``test_stop_counts_no_later_underrun``
+     - a stop while every sample read is missing: ``CNT_UNDERRUN`` stops
+       with the datapath
+   * - ``test_stop_with_epoch_pending``
+     - a stop before the tick of a pending epoch and a start after it:
+       shadow writes refused while stopped, the epoch pending until the
+       first row of the new run passes the tail, and that run in the new
+       mode
+   * - ``test_stop_with_switch_pending``
+     - a stop before the engine starts on the block of a pending switch and
+       a start after it: the switch stays pending, table writes are refused,
+       and it lands at ``T_START`` with ``SWITCH_LATE`` set
 
 Chain
 =====
@@ -127,6 +148,12 @@ cycle watchdog.
        one link cycle: frames that arrive in time are added, later ones go
        out local-only and are discarded as stale, and no later arrival is
        added while an earlier one was refused
+   * - ``test_head_then_middle_stop_and_start``
+     - the head and then the middle stopped and started again under
+       traffic: each chip's counters at its stop, every frame sent on the
+       links, the tail's counters, and tail packets bit-exact, with the
+       head's part allowed to be missing only in the first two frames after
+       the middle's start
 
 Units
 =====
@@ -173,3 +200,13 @@ upstream part. ``test_link_lane_dark``, ``test_link_rx_reset`` and
 ``test_link_tx_reset`` cover a dark lane and a reset of each link domain alone
 under traffic. ``dv/top/test_start_stop.py`` compares a stop and restart, a
 timebase load while running and random MAC stalls with the model.
+
+``test_link_upstream_full`` sends four frames on time to a tail at position 1,
+stalls the link, and then sends a stale frame and seven frames from frame 12
+on back to back, ahead of their readouts. The stale frame is discarded and
+the seventh frame finds all six slots held. We record when the lane-level
+receiver takes each frame's ALIGN column and trailer, and the test requires
+the model of the upstream buffer to give the same outcome for every crossing
+latency from 0 to 48 cycles. The packets and the upstream counters, with
+one ``CNT_UP_FULL`` and one ``CNT_UP_STALE``, are then compared with the
+model.
