@@ -116,7 +116,7 @@ def power_models(first_model, start_window, beats, before, after):
     return models
 
 
-@bench_test(cycles=16000)
+@bench_test(cycles=10000)
 async def test_power_across_stop(bench):
     rng = bench.rng
     period = 96
@@ -177,7 +177,7 @@ def check_power(p, value, expected, when):
 
 # buffered beats across a quick restart
 
-@bench_test(cycles=20000)
+@bench_test(cycles=16000)
 async def test_restart_reads_buffered_beats(bench):
     rng = bench.rng
     config = Config(mode=3, coarse=rng.integers(0, 24, ANTENNAS), coefs=random_coefs(rng), scales=random_scales(rng))
@@ -232,7 +232,7 @@ async def test_restart_reads_buffered_beats(bench):
 
 # missing samples at a stop
 
-@bench_test(cycles=12000)
+@bench_test(cycles=8000)
 async def test_stop_counts_no_later_underrun(bench):
     rng = bench.rng
     config = Config(mode=1, coarse=rng.integers(0, 8, ANTENNAS), coefs=random_coefs(rng), scales=random_scales(rng))
@@ -268,7 +268,7 @@ async def test_stop_counts_no_later_underrun(bench):
 
 # a pending epoch at a stop
 
-@bench_test(cycles=24000)
+@bench_test(cycles=16000)
 async def test_stop_with_epoch_pending(bench):
     rng = bench.rng
     regs = REGS
@@ -345,7 +345,7 @@ async def test_stop_with_epoch_pending(bench):
 
 # a pending table switch at a stop
 
-@bench_test(cycles=24000)
+@bench_test(cycles=14000)
 async def test_stop_with_switch_pending(bench):
     rng = bench.rng
     regs = REGS
@@ -461,7 +461,7 @@ def buffer_outcome(spans, position, locals_, crossing):
     return matched, counters
 
 
-@bench_test(cycles=20000)
+@bench_test(cycles=12000)
 async def test_link_upstream_full(bench):
     rng = bench.rng
     position = 1
