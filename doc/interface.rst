@@ -330,18 +330,24 @@ mode 3 the input lead of up to 2040 ticks reaches past ``T_START`` when the
 chip is started again within about 1000 ticks of the stop, so this case occurs
 in normal operation.
 
-An epoch that is pending at a stop stays pending, and writes to the shadow
-registers are still refused. After the next start, data tagged ``E`` or later
-uses the shadow values as before, and the epoch stops being pending when the
-first row tagged ``E`` or later passes the tail scaling stage. When ``E`` is earlier
-than ``T_START`` this is the first row of the new run, and the mode in force
-at ``T_START`` is the shadow mode.
+The schedule's tags keep running while the datapath is stopped, so an epoch
+that is pending at a stop is passed on time. It stops being pending, and every
+active value takes its shadow value, when tag ``E`` passes the tail scaling
+stage, exactly as while running. Software that stops the chip to reconfigure
+it therefore never waits for a start to write its shadows again. When the chip
+is started again before tag ``E`` has passed, data tagged ``E`` or later uses
+the shadow values as usual.
 
-A table switch that is pending at a stop stays pending. The engine evaluates
-no block while stopped, so the switch lands at the first block boundary that
-the engine evaluates after the start and that satisfies the rule of `Table
-switches`_. When that boundary is later than ``B0``, ``IRQ_STATUS.SWITCH_LATE``
-is set.
+A table switch that is pending at a stop does not land while the datapath is
+stopped, because the engine evaluates no block then. It lands at the first
+block boundary that the engine evaluates after the next start and that
+satisfies the rule of `Table switches`_. ``IRQ_STATUS.SWITCH_LATE`` reports an
+arm that came too late for its tick, so a switch that was armed in time and
+lands later only because of a stop does not set it.
+
+The upstream buffer's discards ahead of the readout follow the schedule too,
+so while the datapath is stopped the buffer goes on discarding stale and
+far-future frames at its head and counting them in ``CNT_UP_STALE``.
 
 Input stream
 ============
