@@ -947,7 +947,7 @@ def test_start_keeps_the_coarse_delay_buffers():
     assert bare.counters["CNT_UNDERRUN"] > chip.counters["CNT_UNDERRUN"]
 
 
-def test_epoch_pending_at_a_stop_takes_effect_at_the_next_start():
+def test_epoch_pending_at_a_stop_ends_on_time_while_stopped():
     chip, t_start, beats, rng = stopped_chip(55)
     epoch = 512 * ((t_start + 2048 + 600) // 512 + 1)
     assert chip.arm_epoch(t_start + 500, epoch, mode=1)
@@ -957,17 +957,45 @@ def test_epoch_pending_at_a_stop_takes_effect_at_the_next_start():
     chip.run(stop + 64)
     assert chip.pending_at(stop)[0]
 
-    second = chip.restarted(stop + 100)
-    assert second.t_start > epoch
+    # tag E passes the tail at its own time, long before the next start
+    done = epoch + chip.hold + chip.tail_lag
+    assert chip.pending_at(done - 1)[0] and not chip.pending_at(done)[0]
+    assert chip.active_settings(done - 1).mode == 0 and chip.active_settings(done).mode == 1
+
+    second = chip.restarted(done + 100)
+    assert second.t_start > done
+    assert second.epochs[0].done_tb == done
+    assert not second.pending_at(second.enable_tb)[0]
     assert second.settings_at(second.t_start).mode == 1
-    assert second.active_settings(second.t_start).mode == 0
-    done = second.epochs[0].done_tb
-    assert done == second.t_start + second.tail_lag
-    assert second.pending_at(done - 1)[0] and not second.pending_at(done)[0]
+    assert second.active_settings(second.enable_tb).mode == 1
     more = timely_beats(rng, range(second.t_start - 128, second.t_start + 2048, 2))
     second.add_beats(more.values())
     second.run(second.t_start + 512)
     assert {frame.mode for frame in second.frames} == {1}
+
+
+def test_epoch_pending_at_a_stop_applies_from_its_tag_after_an_early_start():
+    chip, t_start, beats, rng = stopped_chip(57)
+    epoch = 512 * ((t_start + 2048 + 600) // 512 + 1)
+    assert chip.arm_epoch(t_start + 500, epoch, mode=1)
+    stop = t_start + 700
+    chip.add_beats(beats.values())
+    chip.stop(stop)
+    chip.run(stop + 64)
+
+    # started again well before E, so the new run changes mode at E as a running chip would
+    second = chip.restarted(stop + 100)
+    assert second.t_start < epoch
+    done = epoch + second.hold + second.tail_lag
+    assert second.epochs[0].done_tb == done
+    assert second.pending_at(done - 1)[0] and not second.pending_at(done)[0]
+    assert second.settings_at(epoch - 1).mode == 0 and second.settings_at(epoch).mode == 1
+    stamps = list(range(second.t_start - 64, epoch)) + list(range(epoch, epoch + 1024, 2))
+    second.add_beats(timely_beats(rng, stamps).values())
+    second.run(epoch + 512)
+    modes = {frame.tick: frame.mode for frame in second.frames}
+    assert {modes[tick] for tick in modes if tick < epoch} == {0}
+    assert {modes[tick] for tick in modes if tick >= epoch} == {1}
 
 
 def test_switch_pending_at_a_stop_lands_at_the_next_start():
@@ -982,11 +1010,15 @@ def test_switch_pending_at_a_stop_lands_at_the_next_start():
     assert chip.pending_at(stop)[1]
     assert not chip.switches[-1].late
 
+    # still pending while stopped, past the block it was armed for
+    assert chip.pending_at(tick + 512)[1]
+
+    # armed in time, so a landing put off by the stop is not late
     second = chip.restarted(stop + 200)
     second.run(second.t_start + 256)
     switch = second.switches[0]
-    assert switch.landing == second.t_start and switch.late
-    assert "SWITCH_LATE" in second.irq_status
+    assert switch.landing == second.t_start > tick
+    assert not switch.late
     assert second._bank_for(second.t_start).bank is bank
 
     # a switch tick after the next start lands on time
@@ -994,6 +1026,22 @@ def test_switch_pending_at_a_stop_lands_at_the_next_start():
     third.switches[0].tick = third.t_start + 512
     third.run(third.t_start + 256)
     assert third.switches[0].landing == third.t_start + 512 and not third.switches[0].late
+
+
+def test_late_switch_pending_at_a_stop_stays_late():
+    chip, t_start, beats, rng = stopped_chip(58)
+    bank = random_bank(rng)
+    tick = t_start + 1024
+    chip.arm_switch(tick - 100, tick, bank)
+    chip.add_beats(beats.values())
+    stop = tick - 20
+    chip.stop(stop)
+    chip.run(stop + 64)
+    assert chip.pending_at(stop)[1] and chip.switches[-1].late
+
+    second = chip.restarted(stop + 200)
+    second.run(second.t_start + 256)
+    assert second.switches[0].landing == second.t_start and second.switches[0].late
 
 
 def test_output_fifo_drops_whole_packets_during_a_stall():
@@ -1075,3 +1123,46 @@ def test_bad_frame_holds_its_slot_until_the_verdict():
     chip.run(f + 64 * 6)
     assert chip.counters["CNT_UP_FULL"] == 1
     assert [frame.chips for frame in chip.frames][-2:] == [2, 2]
+
+
+def test_buffer_discards_by_the_schedule_while_stopped():
+    chip = ChipModel(role=ROLE_TAIL, position=1, mode=0, readout_lag=26)
+    t_start = chip.enable(0)
+    f = t_start + 64 * 4
+    stop = chip.readout_tb(f) + 10
+    # on-time frames up to f + 7, and a far-future one committed while stopped
+    for tick in [t_start + 64 * k for k in range(12)]:
+        chip.add_upstream_span(upstream_frame(tick), chip.readout_tb(tick) - 200, chip.readout_tb(tick) - 150)
+    far = chip.readout_tb(f + 128)
+    chip.add_upstream_span(upstream_frame(f + 64 * 20), far, far + 50)
+    chip.stop(stop, idle_until=chip.readout_tb(f + 64 * 7) + 30)
+    chip.run(f + 64 * 12)
+    assert [frame.chips for frame in chip.frames] == [2] * 4
+    # f + 64 to f + 64 * 7 go stale as the schedule passes them, and the far-future frame
+    # goes as soon as it reaches the head
+    assert chip.counters["CNT_UP_MATCH"] == 5
+    assert chip.counters["CNT_UP_STALE"] == 8
+
+    # without the purge while stopped nothing is discarded
+    quiet = ChipModel(role=ROLE_TAIL, position=1, mode=0, readout_lag=26)
+    quiet.enable(0)
+    quiet.upstream = chip.upstream
+    quiet.stop(stop)
+    quiet.run(f + 64 * 12)
+    assert quiet.counters["CNT_UP_STALE"] == 0
+
+
+def test_buffer_discard_while_stopped_follows_the_readout_grid():
+    chip = ChipModel(role=ROLE_TAIL, position=1, mode=0, readout_lag=26)
+    t_start = chip.enable(0)
+    f = t_start + 64 * 4
+    stop = chip.readout_tb(f) + 10
+    chip.add_upstream_span(upstream_frame(f), chip.readout_tb(f) - 200, chip.readout_tb(f) - 150)
+    chip.add_upstream_span(upstream_frame(f + 64), stop + 5, stop + 40)
+    counts = []
+    for until in (chip.readout_tb(f + 64), chip.readout_tb(f + 64) + 2):
+        chip.stop(stop, idle_until=until)
+        chip.run(f + 64 * 4)
+        counts.append(chip.counters["CNT_UP_STALE"])
+    # frame f + 64 is the next scheduled readout up to its readout cycle, and stale after it
+    assert counts == [0, 1]

@@ -116,6 +116,8 @@ class Switch:
     late: bool = False
     # start tick of the run in which a switch pending at a stop lands
     restart: Optional[int] = None
+    # set for a switch carried across a stop, whose lateness was decided by its arm
+    armed_late: Optional[bool] = None
 
 
 @dataclass
@@ -196,6 +198,21 @@ class UpstreamBuffer:
             else:
                 item.free_tb = cycle + 1
 
+    def idle(self, until, scheduled):
+        """Every cycle before until without a readout start, as while the datapath is stopped.
+
+        The purge compares the head with scheduled(cycle), the frame of the next readout
+        start that the schedule would make at or after that cycle.
+        """
+        cycle = self.cycle
+        if cycle is None:
+            cycle = min([item.start_tb for item in self.starts[:1]] + [until])
+        while cycle < until:
+            self.next = scheduled(cycle)
+            self._events(cycle, purge=True)
+            cycle += 1
+        self.cycle = until
+
     def _advance(self, until):
         """Every cycle before until, skipping those in which nothing can happen."""
         cycle = self.cycle
@@ -262,6 +279,7 @@ class ChipModel:
         self.align_lag = readout_lag if align_lag is None else align_lag
         self.out_lag = out_lag
         self.stop_tb = None
+        self.idle_until = None
         self.previous = None
         self.carried_bank = None
         self.mac_ready = None
@@ -311,17 +329,24 @@ class ChipModel:
         self.t_start = 512 * (tb // 512 + START_BOUNDARIES)
         return self.t_start
 
-    def stop(self, tb):
+    def stop(self, tb, idle_until=None):
         """tb is the TB value in the first cycle with ENABLE clear, or, for a timebase load,
-        the value the old timebase would have had in the first cycle after the load."""
+        the value the old timebase would have had in the first cycle after the load.
+
+        With idle_until, the upstream buffer goes on discarding by the schedule while
+        stopped, up to that TB, which is when its counters are read. Without it the model
+        follows the buffer only up to the stop.
+        """
         self.stop_tb = tb
+        self.idle_until = idle_until
 
     def restarted(self, tb):
         """The next run after stop(): same role, active settings, bank and counters, enabled at tb.
 
         Call it after run(). The returned model adds this run's counters to its own. The
-        coarse delay buffers keep their entries, and an epoch or table switch that was
-        pending at the stop stays pending into the new run.
+        coarse delay buffers keep their entries. An epoch that was pending at the stop ends
+        by the schedule, whether or not the chip was started again by then, and a table
+        switch that was pending lands in the new run. The upstream buffer is not carried.
         """
         assert self.stop_tb is not None and hasattr(self, "counters"), "stop and run the model first"
         settings = self.active_settings(self.stop_tb)
@@ -340,24 +365,31 @@ class ChipModel:
         model.buffer_base = self._index(t_start, self._segment_starts())
         model.carried_writes = self.carried_writes + self.writes
 
-        # An epoch before T_START is in force from the first row of the new run, and stops
-        # being pending when that row passes the tail.
+        # Tags run on while stopped, so a pending epoch keeps the end it had. Until then the
+        # active values are those at the stop, and data from tag E on uses the shadows.
         for epoch in self.epochs:
             if epoch.arm_tb <= self.stop_tb < epoch.done_tb:
-                done = max(epoch.tick, t_start) + model.hold + model.tail_lag
-                model.epochs.append(Epoch(epoch.arm_tb, epoch.tick, epoch.settings, done))
+                model.epochs.append(replace(epoch))
 
-        # The engine evaluates no block while stopped.
+        # The engine evaluates no block while stopped, and SWITCH_LATE follows the arm only.
         for switch in self.switches:
             if switch.accepted and self._evaluation_start(switch.landing) >= self.stop_tb:
-                model.switches.append(Switch(switch.arm_tb, switch.tick, switch.bank, restart=t_start))
+                model.switches.append(Switch(switch.arm_tb, switch.tick, switch.bank, restart=t_start,
+                                             armed_late=switch.late))
         return model
 
     def pending_at(self, tb):
         """Whether an epoch and a table switch are pending at TB tb, as STATUS shows them. Call it after run()."""
         epoch = self._pending_epoch(tb) is not None
-        switch = any(s.accepted and s.arm_tb <= tb < self._evaluation_start(s.landing) for s in self.switches)
+        switch = any(s.accepted and s.arm_tb <= tb < self._switch_end(s) for s in self.switches)
         return epoch, switch
+
+    def _switch_end(self, switch):
+        """TB from which a switch is no longer pending, which a stop puts off past the next start."""
+        end = self._evaluation_start(switch.landing)
+        if self.stop_tb is not None and end >= self.stop_tb:
+            return float("inf")
+        return end
 
     def set_mac_ready(self, ready, until=None, fifo_lag=None):
         """TREADY of the MAC by TB, so that the output FIFO decides which packets go.
@@ -513,7 +545,10 @@ class ChipModel:
             while switch.arm_tb > self._evaluation_start(block) - SWITCH_MARGIN:
                 block += 64 * self.settings_at(block).n
             switch.landing = block
-            switch.late = block != first
+            if switch.armed_late is not None:
+                switch.late = switch.armed_late
+            else:
+                switch.late = block != first
             pending_until = self._evaluation_start(block)
 
     def _bank_for(self, block):
@@ -858,7 +893,14 @@ class ChipModel:
                 counters["CNT_UP_MISSING"] += 1
                 self.irq_status.add("UP_MISSING")
             out.append(combine(local, matched))
+
+        if self.stop_tb is not None and self.idle_until is not None:
+            buffer.idle(self.idle_until, self._scheduled_frame)
         return out
+
+    def _scheduled_frame(self, tb):
+        """Frame of the first readout start the schedule makes at or after TB tb."""
+        return -(-(tb - self.hold - self.readout_lag) // 64) * 64
 
     def _tail(self, frame):
         settings = self.settings_at(frame.tick)
