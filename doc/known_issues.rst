@@ -53,14 +53,22 @@ Tests and checks
   ticks (36 samples of all 16 antennas in mode 1), although their buffer
   reads come after the stop and should count nothing. The other stop tests
   keep missing samples away from their stops, so this does not reach them.
-* ``test_stop_with_epoch_pending`` fails in both simulators. An epoch that is
-  pending at a stop ends while the chip is still stopped, about when the
-  timebase passes its tick. ``EPOCH_PENDING`` then clears and ``MODE_ACTIVE``
-  shows the new mode before the first row of the next run reaches the tail.
-  The packets of that run are bit-exact in the new mode.
-* ``test_stop_with_switch_pending`` fails in both simulators. A switch that is
-  pending at a stop lands at ``T_START`` of the next run, as the packets
-  show, but ``IRQ_STATUS.SWITCH_LATE`` is not set.
+* ``test_stop_with_switch_pending`` fails in the simulator, and it is listed
+  for Verilator too, where it has not been run since it changed. The switch is
+  armed in time, and the chip is stopped well before the engine would start
+  on the switch block and started again after that block. From 5 to 9 cycles
+  before that block's evaluation would start (mode 1), while the chip is
+  still stopped, ``SWITCH_PENDING`` clears and ``ACTIVE_BANK`` changes,
+  although the engine evaluates no block while stopped and the switch should
+  stay pending until the engine starts on the block at ``T_START``. The
+  packets after the start are bit-exact with the new bank and
+  ``SWITCH_LATE`` stays clear, as the specification asks.
+* The end of an epoch is checked only between bounds, because the
+  specification gives no cycle for the tail scaling stage.
+  ``test_stop_with_epoch_pending`` accepts an end from the cycle in which the
+  row tagged ``E`` reaches the aligner to a frame after the model's end. The
+  design ended it about 45 cycles after the timebase passed ``E`` (mode 1 to 2,
+  stopped), and the model, which counts the whole tail latency, about 109.
 * The specification does not say whether the upstream buffer's background
   purge runs while the chip is stopped, or which frame it compares with
   before the first readout after a start. The design does purge while
@@ -70,6 +78,9 @@ Tests and checks
   the tail at its end, does not check the middle's upstream counters after
   its own stop, and lets the first two frames after the middle's start go
   out without the head's part.
+* The model keeps the end of an epoch that is pending at a timebase load at
+  the tick the old timebase gives it. The specification gives no rule for
+  this case, and no test covers it.
 * The model continues the coarse delay buffer index across a timebase load
   as it does across a start in the same timebase. The specification gives
   the index rule for epochs only. No test reads a beat written before a

@@ -71,14 +71,16 @@ header, and a cycle watchdog in every test.
      - a stop while every sample read is missing: ``CNT_UNDERRUN`` stops
        with the datapath
    * - ``test_stop_with_epoch_pending``
-     - a stop before the tick of a pending epoch and a start after it:
-       shadow writes refused while stopped, the epoch pending until the
-       first row of the new run passes the tail, and that run in the new
-       mode
+     - a stop before the tick of a pending epoch and a start once it has
+       ended: shadow writes refused while it is pending, the epoch ending
+       while stopped between its row reaching the aligner and a frame after
+       the model's end, ``MODE_ACTIVE`` and shadow writes back before the
+       start, and the run after the start in the new mode
    * - ``test_stop_with_switch_pending``
      - a stop before the engine starts on the block of a pending switch and
-       a start after it: the switch stays pending, table writes are refused,
-       and it lands at ``T_START`` with ``SWITCH_LATE`` set
+       a start after that block: the switch stays pending while stopped,
+       table writes are refused, and it lands at ``T_START`` without
+       ``SWITCH_LATE``
 
 Chain
 =====

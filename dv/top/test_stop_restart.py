@@ -268,6 +268,17 @@ async def test_stop_counts_no_later_underrun(bench):
 
 # a pending epoch at a stop
 
+async def poll_status(bench, until, step):
+    """STATUS read every step cycles up to TB until, as (first TB, last TB, value) of each read."""
+    reads = []
+    while bench.tb < until:
+        first = bench.tb
+        value = await bench.read(REGS.STATUS)
+        reads.append((first, bench.tb, value))
+        await bench.cycles(step)
+    return reads
+
+
 @bench_test(cycles=16000)
 async def test_stop_with_epoch_pending(bench):
     rng = bench.rng
@@ -280,10 +291,19 @@ async def test_stop_with_epoch_pending(bench):
     _, arm_tb = await arm_epoch(bench, epoch)
     run.epochs.append((arm_tb, epoch, new))
 
-    # stopped before the epoch tick, started so that T_START is past it
-    stop, start = plan(epoch - 300, 200)
+    # The tags run on while stopped, so the epoch ends by the model's schedule before the
+    # start. The specification gives no cycle for the tail, so the end may fall anywhere
+    # from the row tagged E reaching the aligner to a frame after the model's end.
+    timing = config.model()
+    timing.enable(run.load)
+    assert timing.arm_epoch(arm_tb, epoch, **new)
+    done = timing.epochs[0].done_tb
+    earliest = epoch + timing.hold + timing.readout_lag
+    latest = done + 64
+
+    # stopped before the epoch tick, started once it has ended, so that T_START is past it
+    stop, start = plan(epoch - 300, latest + 150 - (epoch - 300))
     t_restart = 512 * (start // 512 + 3)
-    assert t_restart > epoch
     last = t_restart + 64 * 8
     # a lead past the schedule lead keeps the beats dropped around the stop out of its last reads
     lead = int(rng.integers(20, 50)) * 4
@@ -302,29 +322,24 @@ async def test_stop_with_epoch_pending(bench):
     await bench.expect(regs.MODE_ACTIVE, config.mode, "MODE_ACTIVE while stopped with the epoch pending")
     before = bench.take_packets()
 
-    # pending from the stop until the first row of the new run reaches the tail
-    start_window = await write_ctrl_at(bench, start, regs.CTRL_ENABLE)
-    cleared = None
-    while bench.tb < t_restart - 40 and cleared is None:
-        status = await bench.read(regs.STATUS)
-        if not status & regs.STATUS_EPOCH_PENDING:
-            cleared = bench.tb
-        await bench.cycles(16)
+    # the epoch ends while the chip is still stopped
+    await bench.until_tb(epoch - 64)
+    reads = await poll_status(bench, latest + 8, 8)
+    assert reads[-1][1] < start, "stimulus: the STATUS polls reach the start"
+    cleared = next((first for first, _, value in reads if not value & regs.STATUS_EPOCH_PENDING), None)
+    early = [first for first, last_tb, value in reads if last_tb < earliest and not value & regs.STATUS_EPOCH_PENDING]
+    late = [first for first, _, value in reads if first > latest and value & regs.STATUS_EPOCH_PENDING]
+    bench.log.info("epoch %d first seen ended at TB %s while stopped, model ends it at TB %d", epoch, cleared, done)
+    soft(bench, expect, not early, f"epoch {epoch} ended by TB {early[:1]}, before its row reached the aligner "
+                                   f"at TB {earliest}")
+    soft(bench, expect, not late and cleared is not None,
+         f"epoch {epoch} still pending while stopped at TB {late[:1] or reads[-1][0]}, model ends it at TB {done}")
     active = await bench.read(regs.MODE_ACTIVE)
-    soft(bench, expect, cleared is None, f"epoch {epoch} no longer pending at TB {cleared}, before T_START {t_restart}")
-    soft(bench, expect, active == config.mode, f"MODE_ACTIVE {active} before the first row of the new run, "
-                                               f"expected {config.mode}")
-    while not bench.packets:
-        assert bench.tb < t_restart + 64 + SLACK, "no packet after the start"
-        await bench.cycles(8)
-    first_packet = bench.packets[0].first_tb
-    status = await bench.read(regs.STATUS)
-    soft(bench, expect, not status & regs.STATUS_EPOCH_PENDING, f"STATUS {status:#x} at TB {bench.tb}: epoch "
-                                                                f"still pending after the packet of frame {bench.packets[0].tick}")
-    active = await bench.read(regs.MODE_ACTIVE)
-    soft(bench, expect, active == new["mode"], f"MODE_ACTIVE {active} after the first row of the new run, "
+    soft(bench, expect, active == new["mode"], f"MODE_ACTIVE {active} while stopped after the epoch, "
                                                f"expected {new['mode']}")
+    await bench.write(regs.MODE, new["mode"])
 
+    start_window = await write_ctrl_at(bench, start, regs.CTRL_ENABLE)
     await bench.until_tb(last + 64 + 110 + 200)
     end_window = await finish(bench)
     after = bench.take_packets()
@@ -333,10 +348,11 @@ async def test_stop_with_epoch_pending(bench):
     beats = bench.model_beats()
     first_model = window_models(lambda tb: chip_model(run, beats, tb, stop=tb), stop_window, COUNTERS)
     assert first_model.pending_at(stop_window[1] + 1)[0], "stimulus: the model's epoch is not pending at the stop"
+    assert first_model.epochs[0].done_tb == done
     model = restarted_model(first_model, start_window, beats, end_window)
-    done = model.epochs[0].done_tb
-    bench.log.info("epoch %d, stop at TB %d, T_START %d, model ends the epoch at TB %d, first packet at TB %d",
-                   epoch, stop_window[0], t_restart, done, first_packet)
+    assert not model.pending_at(start_window[0])[0], "stimulus: the model's epoch is pending at the start"
+    bench.log.info("epoch %d, stop at TB %d, start at TB %d, T_START %d", epoch, stop_window[0], start_window[0],
+                   t_restart)
     assert {frame.mode for frame in model.frames} == {new["mode"]}
     check_packets(bench, before, first_model, run.t_start)
     check_packets(bench, after, model, t_restart)
@@ -354,10 +370,10 @@ async def test_stop_with_switch_pending(bench):
     run = await bring_up(bench, config, random_bank(rng), int(rng.integers(0, 1 << 40)))
     n = config.n
 
-    # Stopped well before the engine starts on the switch block, and started so that
-    # T_START is past it.
+    # Stopped well before the engine starts on the switch block, and started after that
+    # block, so that T_START is past it.
     tick = run.t_start + 1536
-    stop, start = plan(tick - 64 * n - 64 - 400, 200)
+    stop, start = plan(tick - 64 * n - 64 - 400, 64 * n + 64 + 400 + 150)
     t_restart = 512 * (start // 512 + 3)
     assert t_restart > tick
     last = t_restart + 64 * 8
@@ -386,11 +402,24 @@ async def test_stop_with_switch_pending(bench):
     assert not irq & regs.IRQ_SWITCH_LATE, f"IRQ_STATUS {irq:#x}: SWITCH_LATE while stopped"
     before = bench.take_packets()
 
+    # still pending past the block it was armed for, while stopped
+    await bench.until_tb(tick + 64)
+    status = await bench.read(regs.STATUS)
+    assert bench.tb + WRITE_WINDOW < start, "stimulus: the STATUS read reaches the start"
+    soft(bench, expect, status & regs.STATUS_SWITCH_PENDING,
+         f"STATUS {status:#x}: switch for tick {tick} no longer pending at TB {bench.tb}, while stopped")
+    soft(bench, expect, status & regs.STATUS_ACTIVE_BANK == bank_before,
+         f"STATUS {status:#x}: active bank changed by TB {bench.tb}, while stopped")
+
+    # Armed in time, the switch lands at T_START and SWITCH_LATE stays clear.
     start_window = await write_ctrl_at(bench, start, regs.CTRL_ENABLE)
     await bench.until_tb(t_restart + 64 * 2)
     status = await bench.read(regs.STATUS)
     assert not status & regs.STATUS_SWITCH_PENDING, f"STATUS {status:#x}: switch still pending after T_START"
     assert status & regs.STATUS_ACTIVE_BANK != bank_before, f"STATUS {status:#x}: active bank unchanged after T_START"
+    irq = await bench.read(regs.IRQ_STATUS)
+    soft(bench, expect, not irq & regs.IRQ_SWITCH_LATE, f"IRQ_STATUS {irq:#x}: SWITCH_LATE set by a switch that was "
+                                                        f"armed in time and landed at T_START")
     await bench.until_tb(last + 64 + 110 + 200)
     end_window = await finish(bench)
     after = bench.take_packets()
@@ -404,6 +433,7 @@ async def test_stop_with_switch_pending(bench):
     landed = model.switches[0]
     bench.log.info("switch for tick %d pending at the stop at TB %d, lands at %d (T_START %d), late %s", tick,
                    stop_window[0], landed.landing, t_restart, landed.late)
+    assert landed.landing == t_restart and not landed.late, "stimulus: the model's switch does not land on time at T_START"
 
     # with the switch lost at the stop, the new run would use the first bank
     lost = first_model.restarted(start_window[1])
@@ -526,3 +556,4 @@ async def test_link_upstream_full(bench):
     await check_link_counters(bench, model)
     soft(bench, check_irq, await bench.check_irq_line(), model)
     side.stop()
+
