@@ -69,15 +69,13 @@ Tests and checks
   row tagged ``E`` reaches the aligner to a frame after the model's end. The
   design ended it about 45 cycles after the timebase passed ``E`` (mode 1 to 2,
   stopped), and the model, which counts the whole tail latency, about 109.
-* The specification does not say whether the upstream buffer's background
-  purge runs while the chip is stopped, or which frame it compares with
-  before the first readout after a start. The design does purge while
-  stopped: a tail stopped with frames still arriving counted 9 of them in
-  ``CNT_UP_STALE`` within about 700 cycles. The chain's
+* The model does not carry the upstream buffer across a start. The chain's
   ``test_head_then_middle_stop_and_start`` therefore stops the middle before
-  the tail at its end, does not check the middle's upstream counters after
-  its own stop, and lets the first two frames after the middle's start go
-  out without the head's part.
+  the tail at its end, checks the middle's upstream counters only 60 cycles
+  after its own stop, and lets the first two frames after the middle's start
+  go out without the head's part. The discards while stopped are checked at
+  the top level by ``test_link_upstream_discards_while_stopped``, which does
+  not start the chip again.
 * The model keeps the end of an epoch that is pending at a timebase load at
   the tick the old timebase gives it. The specification gives no rule for
   this case, and no test covers it.

@@ -212,3 +212,12 @@ the model of the upstream buffer to give the same outcome for every crossing
 latency from 0 to 48 cycles. The packets and the upstream counters, with
 one ``CNT_UP_FULL`` and one ``CNT_UP_STALE``, are then compared with the
 model.
+
+``test_link_upstream_discards_while_stopped`` stops a tail at position 1 after
+the readout of frame 4 while frames go on arriving on time, with a far-future
+frame sent behind frame 9. The upstream counters are read twice while
+stopped, four and eight frames after the stop, and compared with the model,
+whose stale and far-future discards follow the schedule. The model must give
+the same counts for every cycle of the stop write and of the reads and for
+crossing latencies from 0 to 48 cycles, and a buffer that stopped discarding
+at the stop must read fewer.

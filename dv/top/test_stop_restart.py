@@ -1,4 +1,4 @@
-"""Top-level tests of what a stop and a start keep: power, buffered beats, a pending epoch or switch, and a full upstream buffer."""
+"""Top-level tests of what a stop and a start keep: power, buffered beats, a pending epoch or switch, a full upstream buffer, and the discards of that buffer while stopped."""
 
 import cocotb
 import numpy as np
@@ -557,3 +557,77 @@ async def test_link_upstream_full(bench):
     soft(bench, check_irq, await bench.check_irq_line(), model)
     side.stop()
 
+
+# upstream frames while stopped
+
+def stopped_buffer_model(config, run, spans, crossing, stop, until):
+    """Upstream counters of a tail stopped at TB stop, with the buffer followed up to TB until."""
+    model = config.model()
+    model.enable(run.load)
+    for frame, start, verdict in spans:
+        unpacked, reason = check_frame(frame.columns, config.position)
+        assert reason is None, f"frame {frame.tick} rejected: {reason}"
+        model.add_upstream_span(unpacked, start + crossing, verdict + crossing)
+    model.stop(stop, idle_until=until)
+    model.run(stop + 64)
+    return {name: model.counters[name] for name in UP_COUNTERS}
+
+
+@bench_test(cycles=9000)
+async def test_link_upstream_discards_while_stopped(bench):
+    rng = bench.rng
+    position = 1
+    mode = 1
+    config = local_config(rng, ROLE_TAIL, position, mode)
+    side = Link(bench, position, skew=[0] * 4, ppm=0, bubble_rate=0, idle_rate=0).start()
+    times = LaneTimes(bench, side)
+    run = await bring_up(bench, config, random_bank(rng), int(rng.integers(0, 1 << 40)))
+    t_start = run.t_start
+    timing = config.model()
+
+    # Frames on time through a stop after the readout of frame 4. While stopped the
+    # frames go stale one by one as the schedule passes them, and a far-future frame
+    # sent behind frame 9 goes as soon as it reaches the head.
+    stop_frame = t_start + 64 * 4
+    stop = clear_tb(timing.readout_tb(stop_frame) + 8, busy_phases(config.hold, True))
+    reads = [timing.readout_tb(stop_frame + 64 * k) + 32 for k in (4, 8)]
+    ticks = range(t_start, stop_frame + 64 * 11, 64)
+    far = upstream_frame(rng, stop_frame + 64 * 16, mode, 0)
+    schedule = [(send_tb(config, tick), [upstream_frame(rng, tick, mode, 0)]) for tick in ticks]
+    schedule[9][1].append(far)
+
+    async def feed():
+        for tb, frames in schedule:
+            await bench.until_tb(tb)
+            for frame in frames:
+                side.source.send(pack_frame(frame), tag=frame.tick)
+
+    feeder = cocotb.start_soon(feed())
+    ctrl = await bench.read(REGS.CTRL)
+    stop_window = await write_ctrl_at(bench, stop, ctrl & ~REGS.CTRL_ENABLE)
+    values = []
+    for tb in reads:
+        await bench.until_tb(tb)
+        first = bench.tb
+        counters = await read_counters(bench, UP_COUNTERS)
+        values.append(((first, bench.tb), counters))
+    await feeder
+    side.stop()
+
+    # the model's counts must hold for any cycle of the stop write and of the reads
+    for window, counters in values:
+        outcomes = [stopped_buffer_model(config, run, times.spans, crossing, stop_tb, until)
+                    for crossing in CROSSING[::4] for stop_tb in (stop_window[0] + 1, stop_window[1] + 1)
+                    for until in (window[0], window[1] + 1)]
+        expected = outcomes[0]
+        assert all(outcome == expected for outcome in outcomes), \
+            f"stimulus: the model's counters at TB {window} depend on the cycle: {outcomes}"
+        bench.log.info("stopped at TB %d, upstream counters at TB %d: %s, model %s", stop_window[0], window[0],
+                       counters, expected)
+        wrong = [f"{name} read {counters[name]}, model {expected[name]}" for name in UP_COUNTERS
+                 if counters[name] != expected[name]]
+        soft(bench, expect, not wrong, f"stopped, at TB {window[0]}: " + "; ".join(wrong))
+
+        # a buffer that stopped discarding at the stop would read otherwise
+        quiet = stopped_buffer_model(config, run, times.spans, CROSSING[0], stop_window[0] + 1, None)
+        assert quiet["CNT_UP_STALE"] < expected["CNT_UP_STALE"], "stimulus: no discard while stopped"
