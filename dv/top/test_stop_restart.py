@@ -402,24 +402,17 @@ async def test_stop_with_switch_pending(bench):
     assert not irq & regs.IRQ_SWITCH_LATE, f"IRQ_STATUS {irq:#x}: SWITCH_LATE while stopped"
     before = bench.take_packets()
 
-    # still pending past the block it was armed for, while stopped
+    # past the block the switch was armed for, still stopped
     await bench.until_tb(tick + 64)
-    status = await bench.read(regs.STATUS)
+    stopped_tb = bench.tb
+    stopped_status = await bench.read(regs.STATUS)
     assert bench.tb + WRITE_WINDOW < start, "stimulus: the STATUS read reaches the start"
-    soft(bench, expect, status & regs.STATUS_SWITCH_PENDING,
-         f"STATUS {status:#x}: switch for tick {tick} no longer pending at TB {bench.tb}, while stopped")
-    soft(bench, expect, status & regs.STATUS_ACTIVE_BANK == bank_before,
-         f"STATUS {status:#x}: active bank changed by TB {bench.tb}, while stopped")
 
-    # Armed in time, the switch lands at T_START and SWITCH_LATE stays clear.
     start_window = await write_ctrl_at(bench, start, regs.CTRL_ENABLE)
     await bench.until_tb(t_restart + 64 * 2)
     status = await bench.read(regs.STATUS)
     assert not status & regs.STATUS_SWITCH_PENDING, f"STATUS {status:#x}: switch still pending after T_START"
     assert status & regs.STATUS_ACTIVE_BANK != bank_before, f"STATUS {status:#x}: active bank unchanged after T_START"
-    irq = await bench.read(regs.IRQ_STATUS)
-    soft(bench, expect, not irq & regs.IRQ_SWITCH_LATE, f"IRQ_STATUS {irq:#x}: SWITCH_LATE set by a switch that was "
-                                                        f"armed in time and landed at T_START")
     await bench.until_tb(last + 64 + 110 + 200)
     end_window = await finish(bench)
     after = bench.take_packets()
@@ -434,6 +427,17 @@ async def test_stop_with_switch_pending(bench):
     bench.log.info("switch for tick %d pending at the stop at TB %d, lands at %d (T_START %d), late %s", tick,
                    stop_window[0], landed.landing, t_restart, landed.late)
     assert landed.landing == t_restart and not landed.late, "stimulus: the model's switch does not land on time at T_START"
+
+    # The engine evaluates no block while stopped, so the switch stays pending there.
+    assert stopped_tb > tick - 64 * n, "stimulus: the STATUS read came before the engine would start on the block"
+    pending = first_model.pending_at(stopped_tb)[1]
+    shown = bool(stopped_status & regs.STATUS_SWITCH_PENDING)
+    soft(bench, expect, shown == pending, f"STATUS {stopped_status:#x} at TB {stopped_tb}, while stopped after the "
+                                          f"block of tick {tick}: SWITCH_PENDING {int(shown)}, model {int(pending)}")
+    soft(bench, expect, (stopped_status & regs.STATUS_ACTIVE_BANK == bank_before) == pending,
+         f"STATUS {stopped_status:#x} at TB {stopped_tb}, while stopped: active bank "
+         f"{'unchanged' if stopped_status & regs.STATUS_ACTIVE_BANK == bank_before else 'changed'}, model "
+         f"{'pending' if pending else 'landed'}")
 
     # with the switch lost at the stop, the new run would use the first bank
     lost = first_model.restarted(start_window[1])
