@@ -74,8 +74,8 @@ header, and a cycle watchdog in every test.
      - a stop before the tick of a pending epoch and a start once it has
        ended: shadow writes refused while it is pending, the epoch ending
        while stopped between its row reaching the aligner and a frame after
-       the model's end, ``MODE_ACTIVE`` and shadow writes back before the
-       start, and the run after the start in the new mode
+       the model's end, the new ``MODE_ACTIVE`` and shadow writes taken
+       again before the start, and the run after the start in the new mode
    * - ``test_stop_with_switch_pending``
      - a stop before the engine starts on the block of a pending switch and
        a start after that block: the switch stays pending while stopped,
