@@ -71,14 +71,16 @@ header, and a cycle watchdog in every test.
      - a stop while every sample read is missing: ``CNT_UNDERRUN`` stops
        with the datapath
    * - ``test_stop_with_epoch_pending``
-     - a stop before the tick of a pending epoch and a start after it:
-       shadow writes refused while stopped, the epoch pending until the
-       first row of the new run passes the tail, and that run in the new
-       mode
+     - a stop before the tick of a pending epoch and a start once it has
+       ended: shadow writes refused while it is pending, the epoch ending
+       while stopped between its row reaching the aligner and a frame after
+       the model's end, the new ``MODE_ACTIVE`` and shadow writes taken
+       again before the start, and the run after the start in the new mode
    * - ``test_stop_with_switch_pending``
      - a stop before the engine starts on the block of a pending switch and
-       a start after it: the switch stays pending, table writes are refused,
-       and it lands at ``T_START`` with ``SWITCH_LATE`` set
+       a start after that block: the switch stays pending while stopped,
+       table writes are refused, and it lands at ``T_START`` without
+       ``SWITCH_LATE``
 
 Chain
 =====
@@ -210,3 +212,12 @@ the model of the upstream buffer to give the same outcome for every crossing
 latency from 0 to 48 cycles. The packets and the upstream counters, with
 one ``CNT_UP_FULL`` and one ``CNT_UP_STALE``, are then compared with the
 model.
+
+``test_link_upstream_discards_while_stopped`` stops a tail at position 1 after
+the readout of frame 4 while frames go on arriving on time, with a far-future
+frame sent behind frame 9. The upstream counters are read twice while
+stopped, four and eight frames after the stop, and compared with the model,
+whose stale and far-future discards follow the schedule. The model must give
+the same counts for every cycle of the stop write and of the reads and for
+crossing latencies from 0 to 48 cycles, and a buffer that stopped discarding
+at the stop must read fewer.

@@ -1,4 +1,4 @@
-"""Top-level tests of what a stop and a start keep: power, buffered beats, a pending epoch or switch, and a full upstream buffer."""
+"""Top-level tests of what a stop and a start keep: power, buffered beats, a pending epoch or switch, a full upstream buffer, and the discards of that buffer while stopped."""
 
 import cocotb
 import numpy as np
@@ -268,6 +268,17 @@ async def test_stop_counts_no_later_underrun(bench):
 
 # a pending epoch at a stop
 
+async def poll_status(bench, until, step):
+    """STATUS read every step cycles up to TB until, as (first TB, last TB, value) of each read."""
+    reads = []
+    while bench.tb < until:
+        first = bench.tb
+        value = await bench.read(REGS.STATUS)
+        reads.append((first, bench.tb, value))
+        await bench.cycles(step)
+    return reads
+
+
 @bench_test(cycles=16000)
 async def test_stop_with_epoch_pending(bench):
     rng = bench.rng
@@ -280,10 +291,19 @@ async def test_stop_with_epoch_pending(bench):
     _, arm_tb = await arm_epoch(bench, epoch)
     run.epochs.append((arm_tb, epoch, new))
 
-    # stopped before the epoch tick, started so that T_START is past it
-    stop, start = plan(epoch - 300, 200)
+    # The tags run on while stopped, so the epoch ends by the model's schedule before the
+    # start. The specification gives no cycle for the tail, so the end may fall anywhere
+    # from the row tagged E reaching the aligner to a frame after the model's end.
+    timing = config.model()
+    timing.enable(run.load)
+    assert timing.arm_epoch(arm_tb, epoch, **new)
+    done = timing.epochs[0].done_tb
+    earliest = epoch + timing.hold + timing.readout_lag
+    latest = done + 64
+
+    # stopped before the epoch tick, started once it has ended, so that T_START is past it
+    stop, start = plan(epoch - 300, latest + 150 - (epoch - 300))
     t_restart = 512 * (start // 512 + 3)
-    assert t_restart > epoch
     last = t_restart + 64 * 8
     # a lead past the schedule lead keeps the beats dropped around the stop out of its last reads
     lead = int(rng.integers(20, 50)) * 4
@@ -302,29 +322,24 @@ async def test_stop_with_epoch_pending(bench):
     await bench.expect(regs.MODE_ACTIVE, config.mode, "MODE_ACTIVE while stopped with the epoch pending")
     before = bench.take_packets()
 
-    # pending from the stop until the first row of the new run reaches the tail
-    start_window = await write_ctrl_at(bench, start, regs.CTRL_ENABLE)
-    cleared = None
-    while bench.tb < t_restart - 40 and cleared is None:
-        status = await bench.read(regs.STATUS)
-        if not status & regs.STATUS_EPOCH_PENDING:
-            cleared = bench.tb
-        await bench.cycles(16)
+    # the epoch ends while the chip is still stopped
+    await bench.until_tb(epoch - 64)
+    reads = await poll_status(bench, latest + 8, 8)
+    assert reads[-1][1] < start, "stimulus: the STATUS polls reach the start"
+    cleared = next((first for first, _, value in reads if not value & regs.STATUS_EPOCH_PENDING), None)
+    early = [first for first, last_tb, value in reads if last_tb < earliest and not value & regs.STATUS_EPOCH_PENDING]
+    late = [first for first, _, value in reads if first > latest and value & regs.STATUS_EPOCH_PENDING]
+    bench.log.info("epoch %d first seen ended at TB %s while stopped, model ends it at TB %d", epoch, cleared, done)
+    soft(bench, expect, not early, f"epoch {epoch} ended by TB {early[:1]}, before its row reached the aligner "
+                                   f"at TB {earliest}")
+    soft(bench, expect, not late and cleared is not None,
+         f"epoch {epoch} still pending while stopped at TB {late[:1] or reads[-1][0]}, model ends it at TB {done}")
     active = await bench.read(regs.MODE_ACTIVE)
-    soft(bench, expect, cleared is None, f"epoch {epoch} no longer pending at TB {cleared}, before T_START {t_restart}")
-    soft(bench, expect, active == config.mode, f"MODE_ACTIVE {active} before the first row of the new run, "
-                                               f"expected {config.mode}")
-    while not bench.packets:
-        assert bench.tb < t_restart + 64 + SLACK, "no packet after the start"
-        await bench.cycles(8)
-    first_packet = bench.packets[0].first_tb
-    status = await bench.read(regs.STATUS)
-    soft(bench, expect, not status & regs.STATUS_EPOCH_PENDING, f"STATUS {status:#x} at TB {bench.tb}: epoch "
-                                                                f"still pending after the packet of frame {bench.packets[0].tick}")
-    active = await bench.read(regs.MODE_ACTIVE)
-    soft(bench, expect, active == new["mode"], f"MODE_ACTIVE {active} after the first row of the new run, "
+    soft(bench, expect, active == new["mode"], f"MODE_ACTIVE {active} while stopped after the epoch, "
                                                f"expected {new['mode']}")
+    await bench.write(regs.MODE, new["mode"])
 
+    start_window = await write_ctrl_at(bench, start, regs.CTRL_ENABLE)
     await bench.until_tb(last + 64 + 110 + 200)
     end_window = await finish(bench)
     after = bench.take_packets()
@@ -333,10 +348,11 @@ async def test_stop_with_epoch_pending(bench):
     beats = bench.model_beats()
     first_model = window_models(lambda tb: chip_model(run, beats, tb, stop=tb), stop_window, COUNTERS)
     assert first_model.pending_at(stop_window[1] + 1)[0], "stimulus: the model's epoch is not pending at the stop"
+    assert first_model.epochs[0].done_tb == done
     model = restarted_model(first_model, start_window, beats, end_window)
-    done = model.epochs[0].done_tb
-    bench.log.info("epoch %d, stop at TB %d, T_START %d, model ends the epoch at TB %d, first packet at TB %d",
-                   epoch, stop_window[0], t_restart, done, first_packet)
+    assert not model.pending_at(start_window[0])[0], "stimulus: the model's epoch is pending at the start"
+    bench.log.info("epoch %d, stop at TB %d, start at TB %d, T_START %d", epoch, stop_window[0], start_window[0],
+                   t_restart)
     assert {frame.mode for frame in model.frames} == {new["mode"]}
     check_packets(bench, before, first_model, run.t_start)
     check_packets(bench, after, model, t_restart)
@@ -354,10 +370,10 @@ async def test_stop_with_switch_pending(bench):
     run = await bring_up(bench, config, random_bank(rng), int(rng.integers(0, 1 << 40)))
     n = config.n
 
-    # Stopped well before the engine starts on the switch block, and started so that
-    # T_START is past it.
+    # Stopped well before the engine starts on the switch block, and started after that
+    # block, so that T_START is past it.
     tick = run.t_start + 1536
-    stop, start = plan(tick - 64 * n - 64 - 400, 200)
+    stop, start = plan(tick - 64 * n - 64 - 400, 64 * n + 64 + 400 + 150)
     t_restart = 512 * (start // 512 + 3)
     assert t_restart > tick
     last = t_restart + 64 * 8
@@ -386,6 +402,12 @@ async def test_stop_with_switch_pending(bench):
     assert not irq & regs.IRQ_SWITCH_LATE, f"IRQ_STATUS {irq:#x}: SWITCH_LATE while stopped"
     before = bench.take_packets()
 
+    # past the block the switch was armed for, still stopped
+    await bench.until_tb(tick + 64)
+    stopped_tb = bench.tb
+    stopped_status = await bench.read(regs.STATUS)
+    assert bench.tb + WRITE_WINDOW < start, "stimulus: the STATUS read reaches the start"
+
     start_window = await write_ctrl_at(bench, start, regs.CTRL_ENABLE)
     await bench.until_tb(t_restart + 64 * 2)
     status = await bench.read(regs.STATUS)
@@ -404,6 +426,18 @@ async def test_stop_with_switch_pending(bench):
     landed = model.switches[0]
     bench.log.info("switch for tick %d pending at the stop at TB %d, lands at %d (T_START %d), late %s", tick,
                    stop_window[0], landed.landing, t_restart, landed.late)
+    assert landed.landing == t_restart and not landed.late, "stimulus: the model's switch does not land on time at T_START"
+
+    # The engine evaluates no block while stopped, so the switch stays pending there.
+    assert stopped_tb > tick - 64 * n, "stimulus: the STATUS read came before the engine would start on the block"
+    pending = first_model.pending_at(stopped_tb)[1]
+    shown = bool(stopped_status & regs.STATUS_SWITCH_PENDING)
+    soft(bench, expect, shown == pending, f"STATUS {stopped_status:#x} at TB {stopped_tb}, while stopped after the "
+                                          f"block of tick {tick}: SWITCH_PENDING {int(shown)}, model {int(pending)}")
+    soft(bench, expect, (stopped_status & regs.STATUS_ACTIVE_BANK == bank_before) == pending,
+         f"STATUS {stopped_status:#x} at TB {stopped_tb}, while stopped: active bank "
+         f"{'unchanged' if stopped_status & regs.STATUS_ACTIVE_BANK == bank_before else 'changed'}, model "
+         f"{'pending' if pending else 'landed'}")
 
     # with the switch lost at the stop, the new run would use the first bank
     lost = first_model.restarted(start_window[1])
@@ -526,3 +560,78 @@ async def test_link_upstream_full(bench):
     await check_link_counters(bench, model)
     soft(bench, check_irq, await bench.check_irq_line(), model)
     side.stop()
+
+
+# upstream frames while stopped
+
+def stopped_buffer_model(config, run, spans, crossing, stop, until):
+    """Upstream counters of a tail stopped at TB stop, with the buffer followed up to TB until."""
+    model = config.model()
+    model.enable(run.load)
+    for frame, start, verdict in spans:
+        unpacked, reason = check_frame(frame.columns, config.position)
+        assert reason is None, f"frame {frame.tick} rejected: {reason}"
+        model.add_upstream_span(unpacked, start + crossing, verdict + crossing)
+    model.stop(stop, idle_until=until)
+    model.run(stop + 64)
+    return {name: model.counters[name] for name in UP_COUNTERS}
+
+
+@bench_test(cycles=9000)
+async def test_link_upstream_discards_while_stopped(bench):
+    rng = bench.rng
+    position = 1
+    mode = 1
+    config = local_config(rng, ROLE_TAIL, position, mode)
+    side = Link(bench, position, skew=[0] * 4, ppm=0, bubble_rate=0, idle_rate=0).start()
+    times = LaneTimes(bench, side)
+    run = await bring_up(bench, config, random_bank(rng), int(rng.integers(0, 1 << 40)))
+    t_start = run.t_start
+    timing = config.model()
+
+    # Frames on time through a stop after the readout of frame 4. While stopped the
+    # frames go stale one by one as the schedule passes them, and a far-future frame
+    # sent behind frame 9 goes as soon as it reaches the head.
+    stop_frame = t_start + 64 * 4
+    stop = clear_tb(timing.readout_tb(stop_frame) + 8, busy_phases(config.hold, True))
+    reads = [timing.readout_tb(stop_frame + 64 * k) + 32 for k in (4, 8)]
+    ticks = range(t_start, stop_frame + 64 * 11, 64)
+    far = upstream_frame(rng, stop_frame + 64 * 16, mode, 0)
+    schedule = [(send_tb(config, tick), [upstream_frame(rng, tick, mode, 0)]) for tick in ticks]
+    schedule[9][1].append(far)
+
+    async def feed():
+        for tb, frames in schedule:
+            await bench.until_tb(tb)
+            for frame in frames:
+                side.source.send(pack_frame(frame), tag=frame.tick)
+
+    feeder = cocotb.start_soon(feed())
+    ctrl = await bench.read(REGS.CTRL)
+    stop_window = await write_ctrl_at(bench, stop, ctrl & ~REGS.CTRL_ENABLE)
+    values = []
+    for tb in reads:
+        await bench.until_tb(tb)
+        first = bench.tb
+        counters = await read_counters(bench, UP_COUNTERS)
+        values.append(((first, bench.tb), counters))
+    await feeder
+    side.stop()
+
+    # the model's counts must hold for any cycle of the stop write and of the reads
+    for window, counters in values:
+        outcomes = [stopped_buffer_model(config, run, times.spans, crossing, stop_tb, until)
+                    for crossing in CROSSING[::4] for stop_tb in (stop_window[0] + 1, stop_window[1] + 1)
+                    for until in (window[0], window[1] + 1)]
+        expected = outcomes[0]
+        assert all(outcome == expected for outcome in outcomes), \
+            f"stimulus: the model's counters at TB {window} depend on the cycle: {outcomes}"
+        bench.log.info("stopped at TB %d, upstream counters at TB %d: %s, model %s", stop_window[0], window[0],
+                       counters, expected)
+        wrong = [f"{name} read {counters[name]}, model {expected[name]}" for name in UP_COUNTERS
+                 if counters[name] != expected[name]]
+        soft(bench, expect, not wrong, f"stopped, at TB {window[0]}: " + "; ".join(wrong))
+
+        # a buffer that stopped discarding at the stop would read otherwise
+        quiet = stopped_buffer_model(config, run, times.spans, CROSSING[0], stop_window[0] + 1, None)
+        assert quiet["CNT_UP_STALE"] < expected["CNT_UP_STALE"], "stimulus: no discard while stopped"
