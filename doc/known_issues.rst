@@ -48,11 +48,6 @@ Tests and checks
 * ``CNT_TX_DROP`` around a transmit reset depends on the length of the
   crossing FIFO's restart handshake, which the specification does not give as
   a number. ``test_link_tx_reset`` checks it between bounds.
-* ``test_stop_counts_no_later_underrun`` fails in both simulators. After a
-  stop, ``CNT_UNDERRUN`` still counts the missing samples of about the next 64
-  ticks (36 samples of all 16 antennas in mode 1), although their buffer
-  reads come after the stop and should count nothing. The other stop tests
-  keep missing samples away from their stops, so this does not reach them.
 * ``test_stop_with_epoch_pending`` fails in both simulators. An epoch that is
   pending at a stop ends while the chip is still stopped, about when the
   timebase passes its tick. ``EPOCH_PENDING`` then clears and ``MODE_ACTIVE``

@@ -97,6 +97,12 @@ module ngp_top
   localparam int INGEST_TAG_DELAY = SCHED_LEAD + INGEST_READ_LAG;
   localparam int ENGINE_TAG_DELAY = SCHED_LEAD + LANE_LAG - ENGINE_LAT;
 
+  // Cycles from the buffer read to its underrun event, and from the lane's
+  // offset check to its clamp event
+  localparam int UNDERRUN_LAG = INGEST_LAT;
+  localparam int CLAMP_LAG = 3;
+  localparam int RUNNING_HISTORY = UNDERRUN_LAG > CLAMP_LAG ? UNDERRUN_LAG : CLAMP_LAG;
+
   // Control
   logic [TICK_W-1:0] tb;
   logic tb_running;
@@ -414,14 +420,27 @@ module ngp_top
   // A registered valid can still be high in the first cycle of a reset
   assign o_out_tvalid = tail_tvalid && i_rst_n;
 
+  // Running in the cycle in which each counted sample or row reached its
+  // stage. The tags were issued ahead of the timebase, so samples and rows of
+  // later ticks are still in the pipeline at a stop, and must not count.
+  logic [RUNNING_HISTORY-1:0] running_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      running_r <= '0;
+    end else begin
+      running_r <= {running_r[RUNNING_HISTORY-2:0], running};
+    end
+  end
+
   // Events into the counters
   always_comb begin
     events = '0;
     events.in_late = in_late;
     events.in_early = in_early;
     events.in_ts = in_ts;
-    events.underrun = underrun;
-    events.clamp = clamp;
+    events.underrun = running_r[UNDERRUN_LAG-1] ? underrun : '0;
+    events.clamp = running_r[CLAMP_LAG-1] ? clamp : '0;
     events.rx_crc = rx_crc;
     events.rx_align = rx_align;
     events.rx_lane_ovf = rx_lane_ovf;
