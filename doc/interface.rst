@@ -338,12 +338,11 @@ it therefore never waits for a start to write its shadows again. When the chip
 is started again before tag ``E`` has passed, data tagged ``E`` or later uses
 the shadow values as usual.
 
-A table switch that is pending at a stop does not land while the datapath is
-stopped, because the engine evaluates no block then. It lands at the first
-block boundary that the engine evaluates after the next start and that
-satisfies the rule of `Table switches`_. ``IRQ_STATUS.SWITCH_LATE`` reports an
-arm that came too late for its tick, so a switch that was armed in time and
-lands later only because of a stop does not set it.
+The engine also follows the schedule while the datapath is stopped, so table
+switches go on landing on time. A switch that is pending at a stop lands at
+the block given by the rule of `Table switches`_, whether the datapath is
+running then or not, and the next start rebases the table to ``T_START`` as
+described in `Table time`_. ``SWITCH_LATE`` is set only by that rule.
 
 The upstream buffer's discards ahead of the readout follow the schedule too,
 so while the datapath is stopped the buffer goes on discarding stale and
