@@ -123,7 +123,7 @@ def build_verilator(args, build, sources):
         hdl_toplevel=args.toplevel,
         build_dir=build,
         build_args=[
-            "--assert", "--timing", "-Wno-fatal",
+            "--assert", "--timing", "-Wno-fatal", "--coverage-line",
             "--x-assign", "unique", "--x-initial", "unique",
             "-f", str(sources), *args.compile_options,
             *(["--no-public-flat-rw", "--public-depth", "1"] if args.ports_only else []),
@@ -136,6 +136,9 @@ def build_verilator(args, build, sources):
 
 def run_verilator(args, build, sources, modules):
     sys.path[:0] = python_path(args)
+    # A data file left by an earlier run must not stand in for this one
+    coverage = build / "coverage.dat"
+    coverage.unlink(missing_ok=True)
     if args.build:
         # A shard runs the model that one shared build made
         from cocotb_tools.runner import get_runner
@@ -157,6 +160,7 @@ def run_verilator(args, build, sources, modules):
                 "+verilator+rand+reset+2",
                 f"+verilator+seed+{args.seed}",
                 "+verilator+error+limit+100",
+                f"+verilator+coverage+file+{coverage}",
                 *args.plusargs,
             ],
             results_xml=str(build / "results.xml"),
