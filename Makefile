@@ -80,7 +80,7 @@ shard_names = $(if $(and $(SHARDING),$($1.shards)),$(foreach i,$(shell seq $($1.
 bench_sims = $(if $(and $($1.sims),$(if $(ALL_SIMS),,yes)),$(filter $($1.sims),$(SIM)),$(SIM))
 RUNS := $(foreach b,$(BENCH),$(foreach s,$(call bench_sims,$b),$(foreach n,$(call shard_names,$b),$(BUILD)/$s/$n/exit)))
 
-.PHONY: ci lint elab test model mutants mutants-ci synth clean FORCE
+.PHONY: ci lint elab test coverage coverage-code model mutants mutants-ci synth clean FORCE
 
 ci: lint elab test mutants-ci
 
@@ -165,7 +165,24 @@ mutants-ci:
 synth: $(BUILD)/synth/$(SYNTH_TOP)/summary.txt
 	@cat $<
 
-# Later: coverage, formal and pnr
+# Coverage
+#
+# The Verilator runs of make test are the coverage runs, so this reads the
+# data they left and runs nothing again. Every bench counts, the chain too,
+# and a run without data fails. Each check below is a target of its own.
+COVERAGE_DIR := $(BUILD)/coverage
+COVERAGE_RUNS = $(foreach b,$(BENCHES),$(foreach n,$(call shard_names,$b),$(BUILD)/verilator/$n))
+COVERAGE_CHECKS := coverage-code
+
+coverage: $(COVERAGE_CHECKS)
+
+# Line and branch coverage of the shipped RTL
+coverage-code:
+	$(PYTHON) dv/coverage/report.py --out $(COVERAGE_DIR) --file-list $(TOP_FILES) \
+	  --exclusions dv/coverage/exclusions.txt --known dv/coverage/known_misses.txt \
+	  $(COVERAGE_RUNS:%=%/coverage.dat)
+
+# Later: formal and pnr
 
 clean:
 	rm -rf $(BUILD)
