@@ -34,9 +34,8 @@ def shipped_files(file_list):
 
 
 def merge(data, out):
-    missing = [str(path) for path in data if not Path(path).is_file() or Path(path).stat().st_size == 0]
-    if missing:
-        raise Failure("no coverage data from " + ", ".join(missing))
+    if not data:
+        raise Failure("no coverage data")
     out.mkdir(parents=True, exist_ok=True)
     merged, info = out / "merged.dat", out / "merged.info"
     steps = (
@@ -148,8 +147,10 @@ def cell(hit, total):
 
 
 def judge(args):
-    data = [Path(name) for name in args.data]
-    if not data:
+    # A run without data fails, and the rest are still reported
+    data = [Path(name) for name in args.data if Path(name).is_file() and Path(name).stat().st_size]
+    missing = [name for name in args.data if Path(name) not in data]
+    if not args.data:
         raise Failure("no coverage data files given")
     info = merge(data, Path(args.out))
     lines, branches = read_info(info)
@@ -157,7 +158,7 @@ def judge(args):
     known = read_known(Path(args.known))
 
     header = f"{'file':<30}{'lines':>21}{'branches':>21}   {'lines, excl.':>21}{'branches, excl.':>21}"
-    print(f"Line and branch coverage of {len(data)} runs, merged in {args.out}")
+    print(f"Line and branch coverage of {len(data)} of {len(args.data)} runs, merged in {args.out}")
     print(header)
     totals = defaultdict(lambda: [0, 0])
     misses = []
@@ -184,18 +185,21 @@ def judge(args):
         if percent(*totals[name + " excl"]) < TARGET:
             misses.append(("rtl/", name, f"{percent(*totals[name + ' excl']):.1f}%"))
 
-    failed = 0
+    failed, listed = len(missing), 0
+    for name in missing:
+        print(f"FAILED: no coverage data in {name}")
     for source, name, figure in misses:
         reason = known.pop((source, name), None)
         if reason is None:
             failed += 1
-            print(f"FAILED: {source} {name} {figure}, under {TARGET:.0f}%")
+            print(f"FAILED: {source} {name} {figure}, target {TARGET:.0f}%")
         else:
+            listed += 1
             print(f"known miss: {source} {name} {figure} ({reason})")
     for source, name in known:
         print(f"target met by a known miss: {source} {name}")
     print(f"annotated sources in {Path(args.out) / 'annotated'}")
-    print(f"{len(misses) - failed} known misses, {failed} failed")
+    print(f"{listed} known misses, {failed} failed")
     return 1 if failed else 0
 
 
