@@ -62,8 +62,10 @@ def read_info(info):
         key, _, value = text.partition(":")
         fields = value.split(",")
         if key == "SF":
-            path = Path(value).resolve()
-            source = path.relative_to(ROOT).as_posix() if path.is_relative_to(ROOT) else str(path)
+            # Sources are known by their path below rtl/, wherever the runs were
+            parts = Path(value).parts
+            top = len(parts) - 1 - parts[::-1].index("rtl") if "rtl" in parts else 0
+            source = "/".join(parts[top:])
         elif key == "DA" and source and len(fields) >= 2:
             lines[source][int(fields[0])] += int(fields[1])
         elif key == "BRDA" and source and len(fields) == 4:
