@@ -173,3 +173,38 @@ upstream part. ``test_link_lane_dark``, ``test_link_rx_reset`` and
 ``test_link_tx_reset`` cover a dark lane and a reset of each link domain alone
 under traffic. ``dv/top/test_start_stop.py`` compares a stop and restart, a
 timebase load while running and random MAC stalls with the model.
+
+Coverage
+========
+
+``make coverage`` measures the line and branch coverage of the shipped RTL,
+which is every file of ``rtl/ngp_top.f`` except the ASAP7 macro models. Every
+Verilator build of ``make test`` is instrumented, and each run leaves its own
+data file, so the target only merges what the last ``make test`` left and runs
+no bench again. It prints the lines and branches (the arms of every if and
+case) reached in each file and in the whole of ``rtl/``, with and without the
+exclusions, and writes annotated sources to ``build/coverage/annotated``,
+where a line never reached is marked ``%000000``.
+
+The target is 90% of the lines and of the branches, in each file and in the
+whole, counted with the exclusions. Every run of every bench must have left
+data, the eight parts of the chain included. A missing data file, a line of
+the merged data that cannot be read or a shipped file without any coverage
+point fails the target.
+
+An exclusion is for code that is not logic or cannot be reached.
+``dv/coverage/exclusions.txt`` names each one by the text of its line, with a
+reason, and a line that opens a conditional, a function or a ``begin`` takes
+its whole block along. We exclude:
+
+* the ``ifndef SYNTHESIS`` blocks of assertions and their check enables, and
+  the input jitter of the synchronizer, which exist in simulation only,
+* functions that set a parameter and so run only at elaboration,
+* branches that cannot be reached, with the reason,
+* branches that do run but that Verilator does not count because they end in
+  a ``return`` inside a function, each with the test that reaches them.
+
+Reachable logic gets a test instead. A miss that stays is written in the
+known issues and listed in ``dv/coverage/known_misses.txt`` as
+``file lines|branches  # reason``, so that it is printed and does not fail the
+target, in the way ``dv/known_failures.txt`` works for tests.
