@@ -199,7 +199,7 @@ def judge(args):
             listed += 1
             print(f"known miss: {source} {name} {figure} ({reason})")
     for source, name in known:
-        print(f"target met by a known miss: {source} {name}")
+        print(f"known miss now meets the target: {source} {name}")
     print(f"annotated sources in {Path(args.out) / 'annotated'}")
     print(f"{listed} known misses, {failed} failed")
     return 1 if failed else 0
