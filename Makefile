@@ -169,7 +169,8 @@ synth: $(BUILD)/synth/$(SYNTH_TOP)/summary.txt
 #
 # The Verilator runs of make test are the coverage runs, so this reads the
 # data they left and runs nothing again. Every bench counts, the chain too,
-# and a run without data fails. Each check below is a target of its own.
+# and a run without data fails. Each check is a target of its own, listed in
+# COVERAGE_CHECKS, and -k runs the rest when one fails.
 COVERAGE_DIR := $(BUILD)/coverage
 COVERAGE_RUNS = $(foreach b,$(BENCHES),$(foreach n,$(call shard_names,$b),$(BUILD)/verilator/$n))
 COVERAGE_CHECKS := coverage-code
