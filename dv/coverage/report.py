@@ -70,14 +70,25 @@ def read_info(info):
             lines[source][int(fields[0])] += int(fields[1])
         elif key == "BRDA" and source and len(fields) == 4:
             taken = 0 if fields[3] == "-" else int(fields[3])
-            branches[source][(int(fields[0]), fields[1], fields[2])] += taken
+            branches[source][(int(fields[0]), fields[2])] += taken
         elif text == "end_of_record":
             source = None
         elif key in ("TN", "BRF", "BRH", "LF", "LH", "FNF", "FNH"):
             pass
         else:
             raise Failure(f"{info.name}:{number}: cannot read '{text[:80]}'")
-    return lines, branches
+    return lines, defaultdict(dict, {source: decisions(arms) for source, arms in branches.items()})
+
+
+def decisions(arms):
+    """The lcov writer turns every line with more than one coverage point into
+    branches, so a line of a module placed twice shows up as one. We keep the
+    lines with at least two different arms (if and else, or both arms of ?:)
+    and count each arm once, summed over instances and runs."""
+    names = defaultdict(set)
+    for line, name in arms:
+        names[line].add(name)
+    return {key: value for key, value in arms.items() if len(names[key[0]]) > 1}
 
 
 def excluded_lines(source, text):
