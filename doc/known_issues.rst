@@ -9,8 +9,8 @@ without failing it.
 Features not built yet
 ======================
 
-* The coverage and formal targets are not built. Every unit now runs at the
-  top level, so they are the next step.
+* The formal target is not built. Every unit now runs at the top level, so
+  it is the next step.
 * The place-and-route target is not built, and no routed netlist has been
   checked for equivalence or simulated from an unknown start.
 
@@ -40,6 +40,19 @@ Tests and checks
   5,500 CPU seconds, which does not fit in CI next to everything else.
   ``make test BENCH=chain ALL_SIMS=1`` adds it, and it has not been run with
   the link units in Verilator.
+* ``make coverage`` needs the Verilator data of every bench, and the chain
+  runs in the simulator only, so the target fails on the eight missing files
+  of the chain and is not part of ``make ci``. Over the other benches it
+  gives 99.7% of the lines and 99.4% of the branches of the shipped RTL with
+  the exclusions (96.1% and 98.6% without), and every file is over 90%.
+* Verilator 5.052 never counts an arm that ends in a ``return`` inside a
+  function, although it runs. Such arms of the phasor and of the reset Farrow
+  coefficients are excluded, because a test is known to reach them. The
+  saturations of the beam lane's Horner step and weight rounding are counted
+  as not reached, since no test is known to reach them.
+* No bench measured in Verilator flushes the transmitter's framer while it
+  drops the columns of a cancelled frame, so those two lines of the framer
+  are never reached.
 * The specification gives no cycle for the start of a readout in the aligner
   or for the commit deadline of an upstream frame relative to ``f + H``. The
   chain's ``test_skew_window_edge`` therefore finds the edge of the skew

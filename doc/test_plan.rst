@@ -181,10 +181,12 @@ Coverage
 which is every file of ``rtl/ngp_top.f`` except the ASAP7 macro models. Every
 Verilator build of ``make test`` is instrumented, and each run leaves its own
 data file, so the target only merges what the last ``make test`` left and runs
-no bench again. It prints the lines and branches (the arms of every if and
-case) reached in each file and in the whole of ``rtl/``, with and without the
-exclusions, and writes annotated sources to ``build/coverage/annotated``,
-where a line never reached is marked ``%000000``.
+no bench again. It prints the lines and branches reached in each file and in
+the whole of ``rtl/``, with and without the exclusions, and writes annotated
+sources to ``build/coverage/annotated``, where a line never reached is marked
+``%000000``. A branch is one arm of an if (the else too, written or not) or of
+a ``?:``, counted once over every instance of its module. A case item counts
+as a line.
 
 The target is 90% of the lines and of the branches, in each file and in the
 whole, counted with the exclusions. Every run of every bench must have left
