@@ -123,7 +123,7 @@ def read_exclusions(path, lines):
         if not (ROOT / source).is_file():
             raise Failure(f"{path.name}:{number}: no file {source}")
         found = excluded_lines(source, text.strip())
-        if not found & set(lines[source]):
+        if not found & set(lines.get(source, ())):
             raise Failure(f"{path.name}:{number}: '{text.strip()}' meets no coverage point in {source}")
         excluded[source] |= found
     return excluded
