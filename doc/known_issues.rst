@@ -50,9 +50,6 @@ Tests and checks
   coefficients are excluded, because a test is known to reach them. The
   saturations of the beam lane's Horner step and weight rounding are counted
   as not reached, since no test is known to reach them.
-* No bench measured in Verilator flushes the transmitter's framer while it
-  drops the columns of a cancelled frame, so those two lines of the framer
-  are never reached.
 * The specification gives no cycle for the start of a readout in the aligner
   or for the commit deadline of an upstream frame relative to ``f + H``. The
   chain's ``test_skew_window_edge`` therefore finds the edge of the skew

@@ -150,8 +150,10 @@ The link benches drive their unit through the lane channel model of
 
 * ``link_tx``: frames bit-exact in the head and middle roles in every mode,
   link clocks 390 ppm off, ALIGN spacing and IDLE fill, IDLE and ALIGN only in
-  the other roles, 120 frames at full rate with no drop, and resets of either
-  side mid-frame with a row in the first cycle after a core reset.
+  the other roles, 120 frames at full rate with no drop, resets of either
+  side mid-frame with a row in the first cycle after a core reset, and core
+  resets that flush the crossing FIFOs while the framer drops the columns of a
+  frame stopped at the aligner.
 * ``link_rx``: a clean link, skew and jitter with either clock faster, a
   corrupted ALIGN sequence number with zero skew and with one lane 32 link
   cycles late or early, a flipped control bit, dropped, inserted and repeated

@@ -684,3 +684,28 @@ async def test_tx_held_in_reset(dut):
     assert len(inside) >= 8 and set(inside) <= set(dropped)
     assert len(dropped) <= len(inside) + 2
     assert len(clear) >= 5
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_core_reset_while_discarding(dut):
+    """Short core resets soon after frames stopped late at the aligner, so the
+    crossing FIFOs are flushed while the framer drops the stopped frame's columns.
+    The stopped frames never go out, and frames clear of the resets go out whole."""
+    bench = LinkTxBench(dut, SEED + 13, role=ROLE_HEAD, position=0)
+    await bench.start()
+    resets, stopped = [], []
+    for delay in (4, 10, 16, 24, 32, 44):
+        bench.add_frames(8)
+        stop = bench.rng.randrange(48, 64)
+        bench.add_stopped_frame(stop)
+        stopped.append(bench.slots[-1].frame.tick)
+        resets.append((ROWS * (len(bench.slots) - 1) + stop + delay, bench.rng.randrange(2, 6)))
+    bench.add_frames(8)
+    await bench.run(core_resets=resets)
+    complete = bench.complete_frames()
+    clear = bench.frames_clear_of(resets, complete)
+    lose = [tick for tick in complete if tick not in clear]
+    sent, dropped = bench.check(must_send=clear, may_lose=lose)
+    assert not set(stopped) & set(sent)
+    assert len(clear) >= 12
+    dut._log.info(f"{len(sent)} sent, {len(dropped)} dropped, {len(clear)} clear of the resets")
