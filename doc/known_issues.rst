@@ -43,7 +43,7 @@ Tests and checks
 * ``make coverage`` needs the Verilator data of every bench, and the chain
   runs in the simulator only, so the target fails on the eight missing files
   of the chain and is not part of ``make ci``. Over the other benches it
-  gives 99.8% of the lines and 99.4% of the branches of the shipped RTL with
+  gives 99.8% of the lines and 99.5% of the branches of the shipped RTL with
   the exclusions (96.1% and 98.6% without), and every file is over 90%.
 * Verilator 5.052 never counts an arm that ends in a ``return`` inside a
   function, although it runs. Such arms of the phasor and of the reset Farrow
