@@ -43,13 +43,13 @@ Tests and checks
 * ``make coverage`` needs the Verilator data of every bench, and the chain
   runs in the simulator only, so the target fails on the eight missing files
   of the chain and is not part of ``make ci``. Over the other benches it
-  gives 99.8% of the lines and 99.5% of the branches of the shipped RTL with
+  gives 100.0% of the lines and 99.7% of the branches of the shipped RTL with
   the exclusions (96.1% and 98.6% without), and every file is over 90%.
 * Verilator 5.052 never counts an arm that ends in a ``return`` inside a
-  function, although it runs. Such arms of the phasor and of the reset Farrow
-  coefficients are excluded, because a test is known to reach them. The
-  saturations of the beam lane's Horner step and weight rounding are counted
-  as not reached, since no test is known to reach them.
+  function, although it runs. Such arms of the phasor, the beam lane and the
+  reset Farrow coefficients are excluded, each with the test that reaches it.
+  For the beam lane's saturations this was seen by measuring a copy whose
+  functions set a result instead of returning early.
 * The specification gives no cycle for the start of a readout in the aligner
   or for the commit deadline of an upstream frame relative to ``f + H``. The
   chain's ``test_skew_window_edge`` therefore finds the edge of the skew

@@ -90,7 +90,7 @@ Each figure names the make target that measured it.
 | Fractional-delay error over 0.9 of Nyquist, SciPy-designed cubic set | chip -24.05 dB, float64 -24.14 dB (the same through the chain) | within 1 dB | `make test`, top-level `test_fractional_delay_accuracy`, chain `test_chain_fractional_delay_accuracy` |
 | Beam SNR of a noise-like point source, one chip | chip 12.388 dB, float64 12.418 dB | within 0.1 dB | `make test`, top-level `test_beam_snr` |
 | Beam SNR through the chain of three | chips 17.445 dB, float64 17.477 dB | within 0.1 dB | `make test`, chain `test_chain_beam_snr` |
-| Line and branch coverage of the shipped RTL, every bench but the chain | lines 99.8%, branches 99.5% with the exclusions (96.1% and 98.6% without), every file over 90% | 90% of lines and of branches, in every file | `make coverage` after `make test SIM=verilator` |
+| Line and branch coverage of the shipped RTL, every bench but the chain | lines 100.0% (2,542), branches 99.7% (773 of 775) with the exclusions (96.1% and 98.6% without), every file over 90% | 90% of lines and of branches, in every file | `make coverage` after `make test SIM=verilator` |
 | Deliberate test bugs (mutants) killed | 38 of 38, none waived | every mutant killed or waived | `make mutants` |
 | Murphi states: aligner messages, aligner readout, receiver search | 1,877, 698,121 and 942,274, each under 130 s | under five minutes | `make model` |
 | Core clock at the slow corner, layout estimate | meets 2,778 ps with 2 ps to spare | met | `make synth` |
