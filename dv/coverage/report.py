@@ -59,25 +59,32 @@ def read_info(info):
     branches = defaultdict(lambda: defaultdict(int))
     source = None
     for number, text in enumerate(info.read_text().splitlines(), 1):
-        key, _, value = text.partition(":")
-        fields = value.split(",")
-        if key == "SF":
-            # Sources are known by their path below rtl/, wherever the runs were
-            parts = Path(value).parts
-            top = len(parts) - 1 - parts[::-1].index("rtl") if "rtl" in parts else 0
-            source = "/".join(parts[top:])
-        elif key == "DA" and source and len(fields) >= 2:
-            lines[source][int(fields[0])] += int(fields[1])
-        elif key == "BRDA" and source and len(fields) == 4:
-            taken = 0 if fields[3] == "-" else int(fields[3])
-            branches[source][(int(fields[0]), fields[2])] += taken
-        elif text == "end_of_record":
-            source = None
-        elif key in ("TN", "BRF", "BRH", "LF", "LH", "FNF", "FNH"):
-            pass
-        else:
+        try:
+            source = read_record(text, source, lines, branches)
+        except ValueError:
             raise Failure(f"{info.name}:{number}: cannot read '{text[:80]}'")
     return lines, defaultdict(dict, {source: decisions(arms) for source, arms in branches.items()})
+
+
+def read_record(text, source, lines, branches):
+    """Adds one line of the lcov file and returns the source it is in."""
+    key, _, value = text.partition(":")
+    fields = value.split(",")
+    if key == "SF":
+        # Sources are known by their path below rtl/, wherever the runs were
+        parts = Path(value).parts
+        top = len(parts) - 1 - parts[::-1].index("rtl") if "rtl" in parts else 0
+        return "/".join(parts[top:])
+    if key == "DA" and source and len(fields) >= 2:
+        lines[source][int(fields[0])] += int(fields[1])
+    elif key == "BRDA" and source and len(fields) == 4:
+        taken = 0 if fields[3] == "-" else int(fields[3])
+        branches[source][(int(fields[0]), fields[2])] += taken
+    elif text == "end_of_record":
+        return None
+    elif key not in ("TN", "BRF", "BRH", "LF", "LH", "FNF", "FNH"):
+        raise ValueError(text)
+    return source
 
 
 def decisions(arms):
