@@ -179,8 +179,10 @@ The link benches drive their unit through the lane channel model of
 
 * ``link_tx``: frames bit-exact in the head and middle roles in every mode,
   link clocks 390 ppm off, ALIGN spacing and IDLE fill, IDLE and ALIGN only in
-  the other roles, 120 frames at full rate with no drop, and resets of either
-  side mid-frame with a row in the first cycle after a core reset.
+  the other roles, 120 frames at full rate with no drop, resets of either
+  side mid-frame with a row in the first cycle after a core reset, and core
+  resets that flush the crossing FIFOs while the framer drops the columns of a
+  frame stopped at the aligner.
 * ``link_rx``: a clean link, skew and jitter with either clock faster, a
   corrupted ALIGN sequence number with zero skew and with one lane 32 link
   cycles late or early, a flipped control bit, dropped, inserted and repeated
@@ -221,3 +223,40 @@ whose stale and far-future discards follow the schedule. The model must give
 the same counts for every cycle of the stop write and of the reads and for
 crossing latencies from 0 to 48 cycles, and a buffer that stopped discarding
 at the stop must read fewer.
+
+Coverage
+========
+
+``make coverage`` measures the line and branch coverage of the shipped RTL,
+which is every file of ``rtl/ngp_top.f`` except the ASAP7 macro models. Every
+Verilator build of ``make test`` is instrumented, and each run leaves its own
+data file, so the target only merges what the last ``make test`` left and runs
+no bench again. It prints the lines and branches reached in each file and in
+the whole of ``rtl/``, with and without the exclusions, and writes annotated
+sources to ``build/coverage/annotated``, where a line never reached is marked
+``%000000``. A branch is one arm of an if (the else too, written or not) or of
+a ``?:``, counted once over every instance of its module. A case item counts
+as a line.
+
+The target is 90% of the lines and of the branches, in each file and in the
+whole, counted with the exclusions. Every run of every bench must have left
+data, the eight parts of the chain included. A missing data file, a line of
+the merged data that cannot be read or a shipped file without any coverage
+point fails the target.
+
+An exclusion is for code that is not logic or cannot be reached.
+``dv/coverage/exclusions.txt`` names each one by the text of its line, with a
+reason, and a line that opens a conditional, a function or a ``begin`` takes
+its whole block along. We exclude:
+
+* the ``ifndef SYNTHESIS`` blocks of assertions and their check enables, and
+  the input jitter of the synchronizer, which exist in simulation only,
+* functions that set a parameter and so run only at elaboration,
+* branches that cannot be reached, with the reason,
+* branches that do run but that Verilator does not count because they end in
+  a ``return`` inside a function, each with the test that reaches them.
+
+Reachable logic gets a test instead. A miss that stays is written in the
+known issues and listed in ``dv/coverage/known_misses.txt`` as
+``file lines|branches  # reason``, so that it is printed and does not fail the
+target, in the way ``dv/known_failures.txt`` works for tests.
