@@ -998,7 +998,7 @@ def test_epoch_pending_at_a_stop_applies_from_its_tag_after_an_early_start():
     assert {modes[tick] for tick in modes if tick >= epoch} == {1}
 
 
-def test_switch_pending_at_a_stop_lands_at_the_next_start():
+def test_switch_pending_at_a_stop_lands_on_time_while_stopped():
     chip, t_start, beats, rng = stopped_chip(56)
     bank = random_bank(rng)
     tick = t_start + 1024
@@ -1010,22 +1010,70 @@ def test_switch_pending_at_a_stop_lands_at_the_next_start():
     assert chip.pending_at(stop)[1]
     assert not chip.switches[-1].late
 
-    # still pending while stopped, past the block it was armed for
-    assert chip.pending_at(tick + 512)[1]
+    # the engine starts on the block one block ahead, while the chip is stopped
+    assert chip.pending_at(tick - 65)[1] and not chip.pending_at(tick - 64)[1]
 
-    # armed in time, so a landing put off by the stop is not late
-    second = chip.restarted(stop + 200)
-    second.run(second.t_start + 256)
+    second = chip.restarted(stop + 600)
+    assert second.t_start > tick
+    assert not second.pending_at(second.enable_tb)[1]
+    more = timely_beats(rng, range(second.t_start - 64, second.t_start + 1024))
+    second.add_beats(more.values())
+    second.run(second.t_start + 512)
     switch = second.switches[0]
-    assert switch.landing == second.t_start > tick
-    assert not switch.late
+    assert (switch.landing, switch.late) == (tick, False)
     assert second._bank_for(second.t_start).bank is bank
 
-    # a switch tick after the next start lands on time
-    third = chip.restarted(stop + 200)
-    third.switches[0].tick = third.t_start + 512
-    third.run(third.t_start + 256)
-    assert third.switches[0].landing == third.t_start + 512 and not third.switches[0].late
+    # the rows use the new bank from T_START, with the table rebased there
+    scalar = ScalarChip(more, [(second.t_start, 0, chip.initial.coarse, farrow.RESET_COEFS)], [(tick, bank)])
+    rows = model_rows(second)
+    checked = 0
+    for t in range(second.t_start + 100, second.t_start + 512, 37):
+        sums, counts, _ = scalar.row(t)
+        assert np.array_equal(rows(t), sums), t
+        assert second.tick_counts[t - second.t_start].tolist() == counts
+        checked += sum(counts)
+    assert checked > 100
+
+    # a table left at its landing block would give other rows
+    fresh = {stamp: beat for stamp, beat in more.items() if stamp >= second.t_start}
+    unbased = ScalarChip(fresh, [(tick, 0, chip.initial.coarse, farrow.RESET_COEFS)], [(tick, bank)])
+    differ = [t for t in range(second.t_start + 100, second.t_start + 512, 37)
+              if not np.array_equal(unbased.row(t)[0], rows(t))]
+    assert differ
+
+
+def test_switch_for_a_tick_after_the_next_start_stays_pending():
+    chip, t_start, beats, rng = stopped_chip(59)
+    bank = random_bank(rng)
+    chip.arm_switch(t_start + 200, t_start + 4096, bank)
+    chip.add_beats(beats.values())
+    stop = t_start + 700
+    chip.stop(stop)
+    chip.run(stop + 64)
+
+    second = chip.restarted(stop + 200)
+    assert second.t_start < t_start + 4096 - 64
+    second.run(second.t_start + 256)
+    assert second.pending_at(second.t_start)[1]
+    assert not second.pending_at(t_start + 4096 - 64)[1]
+    assert (second.switches[0].landing, second.switches[0].late) == (t_start + 4096, False)
+    assert second._bank_for(second.t_start).bank is not bank
+
+
+def test_switch_in_evaluation_at_a_stop_still_lands():
+    chip, t_start, beats, rng = stopped_chip(60)
+    bank = random_bank(rng)
+    tick = t_start + 1024
+    chip.arm_switch(t_start + 200, tick, bank)
+    chip.add_beats(beats.values())
+    stop = tick - 30
+    chip.stop(stop)
+    chip.run(stop + 64)
+    assert not chip.pending_at(stop)[1]
+
+    second = chip.restarted(stop + 200)
+    second.run(second.t_start + 256)
+    assert second._bank_for(second.t_start).bank is bank
 
 
 def test_late_switch_pending_at_a_stop_stays_late():
@@ -1039,9 +1087,12 @@ def test_late_switch_pending_at_a_stop_stays_late():
     chip.run(stop + 64)
     assert chip.pending_at(stop)[1] and chip.switches[-1].late
 
+    # too late for tick, so it lands a block later, still while stopped
+    assert chip.pending_at(tick - 1)[1] and not chip.pending_at(tick)[1]
     second = chip.restarted(stop + 200)
     second.run(second.t_start + 256)
-    assert second.switches[0].landing == second.t_start and second.switches[0].late
+    assert (second.switches[0].landing, second.switches[0].late) == (tick + 64, True)
+    assert second._bank_for(second.t_start).bank is bank
 
 
 def test_output_fifo_drops_whole_packets_during_a_stall():

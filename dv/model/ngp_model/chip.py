@@ -114,10 +114,8 @@ class Switch:
     accepted: bool = False
     landing: Optional[int] = None
     late: bool = False
-    # start tick of the run in which a switch pending at a stop lands
-    restart: Optional[int] = None
-    # set for a switch carried across a stop, whose lateness was decided by its arm
-    armed_late: Optional[bool] = None
+    # carried across a stop, with the landing and lateness of the run before
+    carried: bool = False
 
 
 @dataclass
@@ -345,8 +343,8 @@ class ChipModel:
 
         Call it after run(). The returned model adds this run's counters to its own. The
         coarse delay buffers keep their entries. An epoch that was pending at the stop ends
-        by the schedule, whether or not the chip was started again by then, and a table
-        switch that was pending lands in the new run. The upstream buffer is not carried.
+        by the schedule, whether or not the chip was started again by then, and so does a
+        pending table switch, which the start then rebases. The upstream buffer is not carried.
         """
         assert self.stop_tb is not None and hasattr(self, "counters"), "stop and run the model first"
         settings = self.active_settings(self.stop_tb)
@@ -354,9 +352,8 @@ class ChipModel:
                           read_lag=self.read_lag, tail_lag=self.tail_lag, readout_lag=self.readout_lag,
                           align_lag=self.align_lag, out_lag=self.out_lag)
         model.initial = settings
-        last_block = max((b for b in self.blocks if b < self.stop_tb), default=None)
-        landed = self._bank_for(last_block) if last_block is not None else None
-        model.carried_bank = landed.bank if landed is not None else self.carried_bank
+        landed = self._bank_for(self.stop_tb - 1)
+        model.carried_bank = landed.bank if landed is not None else None
         model.previous = self
         t_start = model.enable(tb)
 
@@ -371,25 +368,18 @@ class ChipModel:
             if epoch.arm_tb <= self.stop_tb < epoch.done_tb:
                 model.epochs.append(replace(epoch))
 
-        # The engine evaluates no block while stopped, and SWITCH_LATE follows the arm only.
+        # The engine follows the schedule while stopped, so a switch not landed by the stop
+        # keeps its block. One that lands before T_START is rebased there by _block_state.
         for switch in self.switches:
-            if switch.accepted and self._evaluation_start(switch.landing) >= self.stop_tb:
-                model.switches.append(Switch(switch.arm_tb, switch.tick, switch.bank, restart=t_start,
-                                             armed_late=switch.late))
+            if switch.accepted and switch.landing >= self.stop_tb:
+                model.switches.append(replace(switch, carried=True))
         return model
 
     def pending_at(self, tb):
         """Whether an epoch and a table switch are pending at TB tb, as STATUS shows them. Call it after run()."""
         epoch = self._pending_epoch(tb) is not None
-        switch = any(s.accepted and s.arm_tb <= tb < self._switch_end(s) for s in self.switches)
+        switch = any(s.accepted and s.arm_tb <= tb < self._evaluation_start(s.landing) for s in self.switches)
         return epoch, switch
-
-    def _switch_end(self, switch):
-        """TB from which a switch is no longer pending, which a stop puts off past the next start."""
-        end = self._evaluation_start(switch.landing)
-        if self.stop_tb is not None and end >= self.stop_tb:
-            return float("inf")
-        return end
 
     def set_mac_ready(self, ready, until=None, fifo_lag=None):
         """TREADY of the MAC by TB, so that the output FIFO decides which packets go.
@@ -535,20 +525,18 @@ class ChipModel:
     def _resolve_switches(self):
         pending_until = None
         for switch in self.switches:
+            if switch.carried:
+                pending_until = self._evaluation_start(switch.landing)
+                continue
             switch.accepted = pending_until is None or switch.arm_tb >= pending_until
             if not switch.accepted:
                 continue
             block = self._block_after(switch.tick)
             first = block
-            if switch.restart is not None:
-                block = max(block, switch.restart)
             while switch.arm_tb > self._evaluation_start(block) - SWITCH_MARGIN:
                 block += 64 * self.settings_at(block).n
             switch.landing = block
-            if switch.armed_late is not None:
-                switch.late = switch.armed_late
-            else:
-                switch.late = block != first
+            switch.late = block != first
             pending_until = self._evaluation_start(block)
 
     def _bank_for(self, block):
