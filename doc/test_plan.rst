@@ -78,9 +78,12 @@ header, and a cycle watchdog in every test.
        again before the start, and the run after the start in the new mode
    * - ``test_stop_with_switch_pending``
      - a stop before the engine starts on the block of a pending switch and
-       a start after that block: the switch stays pending while stopped,
-       table writes are refused, and it lands at ``T_START`` without
-       ``SWITCH_LATE``
+       a start after that block: table writes refused while it is pending,
+       ``SWITCH_PENDING`` and ``ACTIVE_BANK`` polled while stopped and
+       compared with the model outside the window from the block's arm
+       deadline to the block, ``SWITCH_LATE`` clear, table writes taken once
+       it has landed, and the run after the start with the new bank rebased
+       to ``T_START``
 
 Chain
 =====

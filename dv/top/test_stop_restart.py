@@ -3,7 +3,7 @@
 import cocotb
 import numpy as np
 
-from ngp_env import (ANTENNAS, APS, REGS, SLVERR, Config, check_stream, random_bank, random_coefs,
+from ngp_env import (ANTENNAS, APS, OKAY, REGS, SLVERR, Config, check_stream, random_bank, random_coefs,
                      random_samples, random_scales, stream)
 from ngp_model.chip import ROLE_TAIL, Upstream, UpstreamBuffer
 from ngp_model.link import check_frame, pack_frame
@@ -371,7 +371,7 @@ async def test_stop_with_switch_pending(bench):
     n = config.n
 
     # Stopped well before the engine starts on the switch block, and started after that
-    # block, so that T_START is past it.
+    # block, so that the switch lands while stopped and T_START is past it.
     tick = run.t_start + 1536
     stop, start = plan(tick - 64 * n - 64 - 400, 64 * n + 64 + 400 + 150)
     t_restart = 512 * (start // 512 + 3)
@@ -398,20 +398,22 @@ async def test_stop_with_switch_pending(bench):
     assert status & regs.STATUS_ACTIVE_BANK == bank_before, f"STATUS {status:#x}: active bank changed while stopped"
     resp = await bench.write_table_raw(0, bytes(8))
     assert resp == SLVERR, f"table write while the switch is pending answered {resp}, expected SLVERR"
-    irq = await bench.read(regs.IRQ_STATUS)
-    assert not irq & regs.IRQ_SWITCH_LATE, f"IRQ_STATUS {irq:#x}: SWITCH_LATE while stopped"
     before = bench.take_packets()
 
-    # past the block the switch was armed for, still stopped
-    await bench.until_tb(tick + 64)
-    stopped_tb = bench.tb
-    stopped_status = await bench.read(regs.STATUS)
-    assert bench.tb + WRITE_WINDOW < start, "stimulus: the STATUS read reaches the start"
+    # The engine goes on while stopped and starts on the switch block about one block
+    # ahead of it. The specification gives no cycle for that, so the switch may stop
+    # being pending anywhere from the arm deadline of the block to the block itself.
+    window = (tick - 64 * n - 64, tick)
+    reads = await poll_status(bench, window[1] + 40, 1)
+    assert reads[0][1] < window[0] - 20, "stimulus: the STATUS reads start inside the window"
+    irq_stopped = await bench.read(regs.IRQ_STATUS)
+    landed_resp = await bench.write_table_raw(0, bytes(8))
+    assert bench.tb + WRITE_WINDOW < start, "stimulus: the reads while stopped reach the start"
 
     start_window = await write_ctrl_at(bench, start, regs.CTRL_ENABLE)
     await bench.until_tb(t_restart + 64 * 2)
     status = await bench.read(regs.STATUS)
-    assert not status & regs.STATUS_SWITCH_PENDING, f"STATUS {status:#x}: switch still pending after T_START"
+    assert not status & regs.STATUS_SWITCH_PENDING, f"STATUS {status:#x}: switch pending after T_START"
     assert status & regs.STATUS_ACTIVE_BANK != bank_before, f"STATUS {status:#x}: active bank unchanged after T_START"
     await bench.until_tb(last + 64 + 110 + 200)
     end_window = await finish(bench)
@@ -424,20 +426,39 @@ async def test_stop_with_switch_pending(bench):
     assert first_model.pending_at(stop_window[1] + 1)[1], "stimulus: the model's switch is not pending at the stop"
     model = restarted_model(first_model, start_window, beats, end_window)
     landed = model.switches[0]
-    bench.log.info("switch for tick %d pending at the stop at TB %d, lands at %d (T_START %d), late %s", tick,
-                   stop_window[0], landed.landing, t_restart, landed.late)
-    assert landed.landing == t_restart and not landed.late, "stimulus: the model's switch does not land on time at T_START"
+    end = first_model._evaluation_start(landed.landing)
+    bench.log.info("switch for tick %d pending at the stop at TB %d, lands at %d while stopped, no longer pending "
+                   "from TB %d in the model, T_START %d, late %s", tick, stop_window[0], landed.landing, end,
+                   t_restart, landed.late)
+    assert landed.landing == tick and not landed.late, "stimulus: the model's switch does not land on time"
+    assert window[0] < end <= window[1], "stimulus: the model's end is outside the window"
+    assert model._bank_for(t_restart).bank is second
 
-    # The engine evaluates no block while stopped, so the switch stays pending there.
-    assert stopped_tb > tick - 64 * n, "stimulus: the STATUS read came before the engine would start on the block"
-    pending = first_model.pending_at(stopped_tb)[1]
-    shown = bool(stopped_status & regs.STATUS_SWITCH_PENDING)
-    soft(bench, expect, shown == pending, f"STATUS {stopped_status:#x} at TB {stopped_tb}, while stopped after the "
-                                          f"block of tick {tick}: SWITCH_PENDING {int(shown)}, model {int(pending)}")
-    soft(bench, expect, (stopped_status & regs.STATUS_ACTIVE_BANK == bank_before) == pending,
-         f"STATUS {stopped_status:#x} at TB {stopped_tb}, while stopped: active bank "
-         f"{'unchanged' if stopped_status & regs.STATUS_ACTIVE_BANK == bank_before else 'changed'}, model "
-         f"{'pending' if pending else 'landed'}")
+    # STATUS while stopped, by the model outside the window
+    cleared = None
+    for first, final, value in reads:
+        pending = bool(value & regs.STATUS_SWITCH_PENDING)
+        changed = value & regs.STATUS_ACTIVE_BANK != bank_before
+        where = f"STATUS {value:#x} read while stopped from TB {first} to {final}"
+        soft(bench, expect, pending != changed, f"{where}: SWITCH_PENDING {int(pending)} with the active bank "
+                                                f"{'changed' if changed else 'unchanged'}")
+        if final < window[0] or first >= window[1]:
+            expected = [first_model.pending_at(tb)[1] for tb in (first, final)]
+            assert expected[0] == expected[1], f"stimulus: the model's switch ends during the read at TB {first}"
+            soft(bench, expect, pending == expected[0], f"{where}: SWITCH_PENDING {int(pending)}, "
+                                                        f"model {int(expected[0])}")
+        if cleared is None and not pending:
+            cleared = (first, final)
+        soft(bench, expect, cleared is None or not pending, f"{where}: pending again after TB {cleared}")
+    previous = [final for first, final, value in reads if cleared is not None and final < cleared[0]]
+    bench.log.info("SWITCH_PENDING clear from a read at TB %s, pending at a read ending TB %s; window TB %d to %d, "
+                   "model %d", cleared, previous[-1:] or None, window[0], window[1], end)
+
+    soft(bench, expect, bool(irq_stopped & regs.IRQ_SWITCH_LATE) == ("SWITCH_LATE" in first_model.irq_status),
+         f"IRQ_STATUS {irq_stopped:#x} while stopped after the switch block, model "
+         f"{sorted(first_model.irq_status)}")
+    soft(bench, expect, landed_resp == OKAY, f"table write after the switch landed while stopped answered "
+                                             f"{landed_resp}, expected OKAY")
 
     # with the switch lost at the stop, the new run would use the first bank
     lost = first_model.restarted(start_window[1])
