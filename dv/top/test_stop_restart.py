@@ -432,7 +432,7 @@ async def test_stop_with_switch_pending(bench):
                    t_restart, landed.late)
     assert landed.landing == tick and not landed.late, "stimulus: the model's switch does not land on time"
     assert window[0] < end <= window[1], "stimulus: the model's end is outside the window"
-    assert model._bank_for(t_restart).bank is second
+    assert model._bank_for(t_restart).bank is second, "stimulus: the model runs on without the new bank"
 
     # STATUS while stopped, by the model outside the window
     cleared = None
