@@ -164,8 +164,11 @@ QoS and region signals are not present. ``awprot`` and ``arprot`` are ignored.
 
 No port accepts a transfer while the logic behind it is in reset. While
 ``i_rst_n`` is low, ``o_in_tready``, every AXI ready, ``o_out_tvalid`` and
-every AXI response valid are low. While ``i_tx_rst_n`` is low,
-``o_tx_valid`` is low. While ``i_rx_rst_n`` is low the receive lanes are
+every AXI response valid are low. ``o_tx_valid`` is driven from a register
+and follows ``i_tx_rst_n`` one edge late: it is low after every rising edge of
+``i_tx_clk`` that samples the reset low and high after every edge that samples
+it high. At the first edge of a transmit reset the lanes still carry the last
+column formed before it. While ``i_rx_rst_n`` is low the receive lanes are
 ignored. In the first cycle after a reset ends, every port of that domain
 accepts transfers as in any other cycle.
 

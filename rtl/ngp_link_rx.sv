@@ -287,9 +287,9 @@ module ngp_link_rx
       .o_rd_flush(o_up_flush)
   );
 
-  // The read side's valid is a register that can still be high in the first
-  // cycle of a core reset
-  assign o_up_valid = rd_valid && i_rst_n;
+  // The read side's valid comes from registers that a core reset clears, so it
+  // is low from the first edge that samples the reset
+  assign o_up_valid = rd_valid;
 
   // Status and events
   ngp_sync #(
@@ -362,7 +362,7 @@ module ngp_link_rx
       keep && frame_word.kind != UP_HEADER |-> open_r);
 
   a_no_up_valid_in_reset :
-  assert property (@(posedge i_clk) !i_rst_n |-> !o_up_valid);
+  assert property (@(posedge i_clk) !i_rst_n |=> !o_up_valid);
 
   a_up_word_held :
   assert property (@(posedge i_clk) disable iff (core_checks_off)

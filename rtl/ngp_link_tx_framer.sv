@@ -112,6 +112,7 @@ module ngp_link_tx_framer
   logic         [      COLUMN_W-1:0]               lane_column;
   logic         [      COLUMN_W-1:0]               out_data_r;
   logic         [ NUM_LINK_LANE-1:0]               out_ctrl_r;
+  logic         [ NUM_LINK_LANE-1:0]               out_valid_r;
 
   // A flush of either crossing FIFO leaves the local FIFO with columns of
   // frames whose descriptors are gone. We stop copying and clear it once the
@@ -287,17 +288,19 @@ module ngp_link_tx_framer
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      out_data_r <= IDLE_COLUMN;
-      out_ctrl_r <= '1;
+      out_data_r  <= IDLE_COLUMN;
+      out_ctrl_r  <= '1;
+      out_valid_r <= '0;
     end else begin
-      out_data_r <= lane_column;
-      out_ctrl_r <= {NUM_LINK_LANE{delay_kind_r[1] == COLUMN_IDLE || delay_kind_r[1] == COLUMN_ALIGN}};
+      out_data_r  <= lane_column;
+      out_ctrl_r  <= {NUM_LINK_LANE{delay_kind_r[1] == COLUMN_IDLE || delay_kind_r[1] == COLUMN_ALIGN}};
+      out_valid_r <= '1;
     end
   end
 
   assign o_tx_data  = out_data_r;
   assign o_tx_ctrl  = out_ctrl_r;
-  assign o_tx_valid = {NUM_LINK_LANE{i_rst_n}};
+  assign o_tx_valid = out_valid_r;
 
   // Assertions
 `ifndef SYNTHESIS
@@ -331,6 +334,13 @@ module ngp_link_tx_framer
 
   a_desc_pop_valid :
   assert property (@(posedge i_clk) disable iff (checks_off) desc_pop |-> i_desc_valid);
+
+  // The lanes follow the reset one cycle late, as their valid is a register
+  a_no_valid_in_reset :
+  assert property (@(posedge i_clk) !i_rst_n |=> o_tx_valid == '0);
+
+  a_valid_after_reset :
+  assert property (@(posedge i_clk) disable iff (!checks_on_r) i_rst_n |=> o_tx_valid == '1);
 
   a_crc_with_trailer :
   assert property (@(posedge i_clk) disable iff (checks_off)

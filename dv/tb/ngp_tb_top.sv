@@ -189,6 +189,8 @@ module ngp_tb_top (
       1'b1 ##1 !rst_n |-> !(in_tready || out_tvalid || s_axil_awready || s_axil_wready
       || s_axil_arready || s_axil_bvalid || s_axil_rvalid || s_axi_awready || s_axi_wready || s_axi_arready
       || s_axi_bvalid || s_axi_rvalid));
-  a_tx_quiet: assert property (@(posedge tx_clk) 1'b1 ##1 !tx_rst_n |-> tx_valid == '0);
+  // The lane valid is a register, so it follows the transmit reset one edge late
+  a_tx_quiet: assert property (@(posedge tx_clk) !tx_rst_n |=> tx_valid == '0);
+  a_tx_live: assert property (@(posedge tx_clk) 1'b1 ##1 tx_rst_n |=> tx_valid == '1);
 
 endmodule

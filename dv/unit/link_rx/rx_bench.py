@@ -349,9 +349,13 @@ class RxBench:
     async def _core_side(self):
         dut = self.dut
         collector = self.collector
+        in_reset = True
         while True:
             await FallingEdge(dut.clk)
             self.core_cycle += 1
+            # The port is driven from registers, so it answers the reset that
+            # the last rising edge sampled
+            sampled_in_reset = in_reset
             if self.core_reset_cycles > 0:
                 dut.rst_n.value = 0
                 self.core_reset_cycles -= 1
@@ -367,9 +371,9 @@ class RxBench:
             dut.up_ready.value = ready
             await ReadOnly()
             valid = int(dut.up_valid.value)
+            if sampled_in_reset and valid:
+                collector.error("up_valid high after a rising edge in core reset")
             if in_reset:
-                if valid:
-                    collector.error("up_valid high during core reset")
                 collector.flush()
                 continue
             if int(dut.up_flush.value):

@@ -254,6 +254,7 @@ class LinkTxBench:
         self.core_cycle = 0
         self.rst_n = 0
         self.tx_rst_n = 0
+        self.driven_tx_rst_n = 0
         self.core_reset_cycles = []
         self.tx_reset_cycles = []
         self.drops = []
@@ -330,20 +331,24 @@ class LinkTxBench:
         dut = self.dut
         while True:
             await FallingEdge(dut.tx_clk)
+            # The lanes are registers, so they answer the reset that the last
+            # rising edge sampled, not the one driven now
+            sampled_rst_n = self.driven_tx_rst_n
             dut.tx_rst_n.value = self.tx_rst_n
+            self.driven_tx_rst_n = self.tx_rst_n
             await Timer(1, unit="ps")
             valid, ctrl, data = read(dut.tx_valid), read(dut.tx_ctrl), read(dut.tx_data)
             frames = len(self.monitor.frames)
-            self.monitor.feed(self.tx_rst_n, valid, ctrl, data)
+            self.monitor.feed(sampled_rst_n, valid, ctrl, data)
             if len(self.monitor.frames) > frames:
                 header = self.monitor.frames[-1][1][0]
                 span = (DATA_COLUMNS + 1) * self.link_period / 1000
                 self.align_ns[header & TICK_MASK] = get_sim_time("ns") - span
-            self.feed_checker(valid, ctrl, data)
+            self.feed_checker(sampled_rst_n, valid, ctrl, data)
 
-    def feed_checker(self, valid, ctrl, data):
+    def feed_checker(self, rst_n, valid, ctrl, data):
         """Feeds the shared column checker too, restarted after each transmit reset."""
-        if not self.tx_rst_n:
+        if not rst_n:
             self.checker_in_reset = True
             return
         if self.checker_in_reset:
