@@ -1,0 +1,140 @@
+// Concurrent twins of the receiver search proof, bound into every search
+
+module ngp_link_rx_sva
+  import ngp_pkg::*;
+(
+    input logic                           i_clk,
+    input logic                           i_rst_n,
+    input logic [NUM_LINK_LANE-1:0]       i_head_valid,
+    input logic [NUM_LINK_LANE-1:0]       i_head_align,
+    input logic [NUM_LINK_LANE-1:0][ 7:0] i_head_seq,
+    input logic [NUM_LINK_LANE-1:0]       o_pop,
+    input logic                           o_column_valid,
+    input logic                           o_column_align,
+    input logic                           o_column_header,
+    input logic                           o_column_trailer,
+    input logic [                   7:0]  o_column_seq,
+    input logic                           o_release,
+    input logic                           o_event_loss,
+    input logic                           o_aligned
+);
+
+  localparam int COUNT_W = $clog2(FRAME_DATA_COLUMNS + 1);
+
+  // Heads of the last cycle
+  logic       all_align;
+  logic       any_align;
+  logic       same_seq;
+  logic       all_valid_r;
+  logic       all_align_r;
+  logic       any_align_r;
+  logic       same_seq_r;
+  logic [7:0] seq_r;
+  logic       whole_pop_r;
+
+  assign all_align = &i_head_align;
+  assign any_align = |i_head_align;
+  assign same_seq = i_head_seq[1] == i_head_seq[0] && i_head_seq[2] == i_head_seq[0] &&
+      i_head_seq[3] == i_head_seq[0];
+
+  always_ff @(posedge i_clk) begin
+    all_valid_r <= &i_head_valid;
+    all_align_r <= all_align;
+    any_align_r <= any_align;
+    same_seq_r  <= same_seq;
+    seq_r       <= i_head_seq[0];
+    whole_pop_r <= o_pop == '1;
+  end
+
+  // Frame watch on the columns passed on
+  logic [COUNT_W-1:0] data_count_r;
+  logic               frame_open_r;
+  logic               data_column;
+
+  assign data_column = o_column_valid && !o_column_align;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      data_count_r <= '0;
+      frame_open_r <= 1'b0;
+    end else if (o_column_valid && o_column_align) begin
+      data_count_r <= '0;
+      frame_open_r <= 1'b1;
+    end else if (o_event_loss || o_release) begin
+      data_count_r <= '0;
+      frame_open_r <= 1'b0;
+    end else if (o_column_valid) begin
+      data_count_r <= data_count_r + 1'b1;
+      frame_open_r <= !o_column_trailer;
+    end
+  end
+
+  // The checks start at the first reset, and the column checks one cycle
+  // later, as the column register answers the reset of the edge before
+  bit checks_on_r;
+  bit past_rst_n_r;
+
+  initial checks_on_r = 1'b0;
+  initial past_rst_n_r = 1'b0;
+
+  always @(posedge i_clk) begin
+    past_rst_n_r <= i_rst_n;
+    if (!i_rst_n) begin
+      checks_on_r <= 1'b1;
+    end
+  end
+
+  // Assertions
+  a_pop_only_present :
+  assert property (@(posedge i_clk) disable iff (!checks_on_r)
+      past_rst_n_r |-> (o_pop & ~i_head_valid) == '0);
+
+  a_column_whole :
+  assert property (@(posedge i_clk) disable iff (!checks_on_r)
+      past_rst_n_r && o_column_valid |-> all_valid_r && whole_pop_r);
+
+  a_column_not_mixed :
+  assert property (@(posedge i_clk) disable iff (!checks_on_r)
+      past_rst_n_r && o_column_valid |-> all_align_r || !any_align_r);
+
+  a_align_column_one_number :
+  assert property (@(posedge i_clk) disable iff (!checks_on_r)
+      past_rst_n_r && o_column_valid && o_column_align |-> all_align_r && same_seq_r && o_column_seq == seq_r);
+
+  a_data_column_all_data :
+  assert property (@(posedge i_clk) disable iff (!checks_on_r)
+      past_rst_n_r && data_column |-> !any_align_r);
+
+  a_aligned_pops_whole :
+  assert property (@(posedge i_clk) disable iff (!checks_on_r)
+      past_rst_n_r && o_aligned |-> o_pop == '0 || o_pop == '1);
+
+  a_data_inside_frame :
+  assert property (@(posedge i_clk) disable iff (!checks_on_r) past_rst_n_r && data_column |-> frame_open_r);
+
+  a_header_first :
+  assert property (@(posedge i_clk) disable iff (!checks_on_r)
+      past_rst_n_r && data_column |-> o_column_header == (data_count_r == '0));
+
+  a_trailer_last :
+  assert property (@(posedge i_clk) disable iff (!checks_on_r)
+      past_rst_n_r && data_column |-> o_column_trailer == (data_count_r == COUNT_W'(FRAME_DATA_COLUMNS - 1)));
+
+endmodule
+
+bind ngp_link_rx_search ngp_link_rx_sva u_link_rx_sva (
+    .i_clk           (i_clk),
+    .i_rst_n         (i_rst_n),
+    .i_head_valid    (i_head_valid),
+    .i_head_align    (i_head_align),
+    .i_head_seq      (i_head_seq),
+    .o_pop           (o_pop),
+    .o_column_valid  (o_column_valid),
+    .o_column_align  (o_column_align),
+    .o_column_header (o_column_header),
+    .o_column_trailer(o_column_trailer),
+    .o_column_seq    (o_column_seq),
+    .o_release       (o_release),
+    .o_event_loss    (o_event_loss),
+    .o_aligned       (o_aligned)
+);
