@@ -9,8 +9,20 @@ without failing it.
 Features not built yet
 ======================
 
-* The coverage and formal targets are not built. Every unit now runs at the
-  top level, so they are the next step.
+* The coverage target is not built. Every unit now runs at the top level, so
+  it is the next step.
+* The aligner has no proofs yet. Its three properties (no two sums with
+  different timestamps added, every local frame out once and in order
+  whatever the upstream side does, an upstream slot owned by one frame at a
+  time) are not in ``make formal`` and have no twins in ``dv/sva``. The
+  aligner's own assertions and the Murphi models of its protocol still hold
+  for them.
+* The receiver's relock bound (aligned again within 400 link cycles of the
+  last fault on a clean link) and the rule that only a frame whose CRC and
+  header checks pass is committed are not proved. The first needs a model of
+  four skewed lanes in front of the search, and the second a stand-in for the
+  CRC that the harness can check independently. Both are checked in the
+  receiver's bench only.
 * The place-and-route target is not built, and no routed netlist has been
   checked for equivalence or simulated from an unknown start.
 

@@ -228,3 +228,81 @@ for every word.
      - 2 bits, 3 words, flops
      - unbounded (PDR)
      - ``a_idle_after_reset``
+   * - no lane valid after an edge in transmit reset, all four valid after
+       every other edge
+     - ``ngp_link_tx_framer``
+     - full size, free RAM and CRC
+     - unbounded (PDR)
+     - ``a_no_valid_in_reset``, ``a_valid_out_of_reset``
+   * - every column on the lanes is IDLE, ALIGN or data on all four lanes
+     - ``ngp_link_tx_framer``
+     - full size, free RAM and CRC
+     - unbounded (PDR)
+     - ``a_column_kind``
+   * - a frame starts right after an ALIGN column and its 50 data columns
+       leave back to back
+     - ``ngp_link_tx_framer``
+     - full size, free RAM and CRC
+     - unbounded (PDR)
+     - ``a_frame_starts_after_align``, ``a_frame_back_to_back``
+   * - every header on the lanes follows a descriptor taken without a cancel,
+       and each such descriptor gives one frame before the next is taken, so
+       a cancelled frame leaves nothing on the lanes
+     - ``ngp_link_tx_framer``
+     - full size, free RAM and CRC
+     - unbounded (PDR)
+     - ``a_no_frame_without_descriptor``, ``a_each_frame_sent_once``
+   * - ALIGN columns at most 64 columns apart, the first within five columns
+       of a reset with number 0, each next one numbered one more
+     - ``ngp_link_tx_framer``
+     - full size, free RAM and CRC
+     - unbounded (induction, depth 12)
+     - ``a_align_spacing``, ``a_align_numbers``
+   * - a column passed on was popped from all four lanes at once, and never
+       mixes ALIGN and data heads
+     - ``ngp_link_rx_search``
+     - full size, free heads
+     - unbounded (PDR)
+     - ``a_column_whole``, ``a_column_not_mixed``,
+       ``a_data_column_all_data``
+   * - an ALIGN column passed on had four ALIGN heads with one number, and
+       carries that number
+     - ``ngp_link_rx_search``
+     - full size, free heads
+     - unbounded (PDR)
+     - ``a_align_column_one_number``
+   * - only present heads are popped, and while aligned all four or none
+     - ``ngp_link_rx_search``
+     - full size, free heads
+     - unbounded (PDR)
+     - ``a_pop_only_present``, ``a_aligned_pops_whole``
+   * - data columns are passed on only inside a frame, the header first and
+       the trailer as the 50th
+     - ``ngp_link_rx_search``
+     - full size, free heads
+     - unbounded (PDR)
+     - ``a_data_inside_frame``, ``a_header_first``, ``a_trailer_last``
+
+The link units take their sizes from the package, so their proofs run at full
+size. The framer's local FIFO keeps its columns in a RAM, and the CRC unit
+sits beside the column path. The framer's harness replaces both with
+stand-ins whose outputs are free in every cycle, so a proof holds for any
+column data and any CRC. None of its properties reads the data of a data
+column, and the column classes are taken from the control bits and the low
+byte of lane 0 (the twin checks every lane word in full). The header fields of
+the descriptors are zero, as only the cancel flag and the word count steer
+the framer. The harness assumes two rules of the crossing FIFOs in front of
+the framer: the descriptor at the head stays unchanged until it is taken, and
+when a FIFO stops, its valid falls and stays low through the flush that
+follows a cycle later.
+
+The ALIGN proof is by induction. We add helper assertions that tie the lane
+watch to the framer's ALIGN counter and number four cycles back, and the
+counter to the column index during a frame. They are proved with the rest.
+
+The search harness gives the lane heads, the overflow, the hold and the
+enable free values in every cycle and makes no assumption, and the head data
+is zero, as it only passes through.
+
+The proofs of the aligner and the receiver's relock bound and frame verdict
+are not written yet (see the known issues).
