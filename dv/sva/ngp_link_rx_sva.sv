@@ -1,4 +1,5 @@
-// Concurrent twins of the receiver search proof, bound into every search
+// Concurrent twins of the receiver's search and deframer proofs, bound into
+// every search and deframer
 
 module ngp_link_rx_sva
   import ngp_pkg::*;
@@ -116,6 +117,14 @@ module ngp_link_rx_sva
   assert property (@(posedge i_clk) disable iff (!checks_on_r)
       past_rst_n_r && data_column |-> o_column_header == (data_count_r == '0));
 
+  a_release_inside_frame :
+  assert property (@(posedge i_clk) disable iff (!checks_on_r)
+      past_rst_n_r && o_release |-> frame_open_r && data_count_r != '0 && !data_column);
+
+  a_early_align_releases :
+  assert property (@(posedge i_clk) disable iff (!checks_on_r)
+      past_rst_n_r && o_column_valid && o_column_align && frame_open_r && data_count_r != '0 |-> o_release);
+
   a_trailer_last :
   assert property (@(posedge i_clk) disable iff (!checks_on_r)
       past_rst_n_r && data_column |-> o_column_trailer == (data_count_r == COUNT_W'(FRAME_DATA_COLUMNS - 1)));
@@ -137,4 +146,138 @@ bind ngp_link_rx_search ngp_link_rx_sva u_link_rx_sva (
     .o_release       (o_release),
     .o_event_loss    (o_event_loss),
     .o_aligned       (o_aligned)
+);
+
+module ngp_link_rx_frame_sva
+  import ngp_pkg::*;
+(
+    input logic                i_clk,
+    input logic                i_rst_n,
+    input logic [         3:0] i_position,
+    input logic                i_column_valid,
+    input logic                i_column_align,
+    input logic                i_column_header,
+    input logic                i_column_trailer,
+    input logic [         7:0] i_column_seq,
+    input logic [COLUMN_W-1:0] i_column_data,
+    input logic                o_valid,
+    input up_word_t            o_word
+);
+
+  localparam int OUT_COUNT_W = $clog2(FRAME_DATA_COLUMNS + 2);
+
+  // Own header check, from the field layout of the specification
+  logic       data_column;
+  logic       header_good;
+  logic [4:0] chips;
+  logic [3:0] sender;
+
+  assign data_column = i_column_valid && !i_column_align;
+  assign chips = i_column_data[70:66];
+  assign sender = i_column_data[76:73];
+  assign header_good = i_column_data[COLUMN_W-1:77] == '0 && chips >= 5'd1 && chips <= 5'd15 &&
+      5'(sender) + 5'd1 == 5'(i_position);
+
+  // Expected number and header verdict of each frame
+  logic [7:0] align_seq_r;
+  logic [7:0] frame_seq_r;
+  logic       frame_good_r;
+  logic [7:0] verdict_seq_r;
+  logic       verdict_good_r;
+
+  always_ff @(posedge i_clk) begin
+    if (i_column_valid && i_column_align) begin
+      align_seq_r <= i_column_seq;
+    end
+    if (data_column && i_column_header) begin
+      frame_seq_r  <= align_seq_r;
+      frame_good_r <= header_good;
+    end
+    if (data_column && i_column_trailer) begin
+      verdict_seq_r  <= frame_seq_r;
+      verdict_good_r <= frame_good_r;
+    end
+  end
+
+  // Order of the words that leave
+  logic [OUT_COUNT_W-1:0] out_count_r;
+  logic                   out_open_r;
+  logic                   verdict;
+
+  assign verdict = o_valid && o_word.kind == UP_VERDICT;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      out_count_r <= '0;
+      out_open_r  <= 1'b0;
+    end else if (o_valid) begin
+      if (o_word.kind == UP_HEADER) begin
+        out_open_r  <= 1'b1;
+        out_count_r <= OUT_COUNT_W'(1);
+      end else if (verdict) begin
+        out_open_r  <= 1'b0;
+        out_count_r <= '0;
+      end else begin
+        out_count_r <= out_count_r + 1'b1;
+      end
+    end
+  end
+
+  bit checks_on_r;
+  bit past_rst_n_r;
+
+  initial checks_on_r = 1'b0;
+  initial past_rst_n_r = 1'b0;
+
+  always @(posedge i_clk) begin
+    past_rst_n_r <= i_rst_n;
+    if (!i_rst_n) begin
+      checks_on_r <= 1'b1;
+    end
+  end
+
+  // Assertions
+  a_header_opens :
+  assert property (@(posedge i_clk) disable iff (!checks_on_r)
+      past_rst_n_r && o_valid && o_word.kind == UP_HEADER |-> !out_open_r);
+
+  a_words_inside_frame :
+  assert property (@(posedge i_clk) disable iff (!checks_on_r)
+      past_rst_n_r && o_valid && o_word.kind != UP_HEADER |-> out_open_r);
+
+  a_payload_count :
+  assert property (@(posedge i_clk) disable iff (!checks_on_r)
+      past_rst_n_r && o_valid && o_word.kind == UP_PAYLOAD |->
+      out_count_r >= OUT_COUNT_W'(1) && out_count_r <= OUT_COUNT_W'(PAYLOAD_COLUMNS));
+
+  a_trailer_count :
+  assert property (@(posedge i_clk) disable iff (!checks_on_r)
+      past_rst_n_r && o_valid && o_word.kind == UP_TRAILER |-> out_count_r == OUT_COUNT_W'(FRAME_DATA_COLUMNS - 1));
+
+  a_commit_whole :
+  assert property (@(posedge i_clk) disable iff (!checks_on_r)
+      past_rst_n_r && verdict && o_word.commit |-> out_count_r == OUT_COUNT_W'(FRAME_DATA_COLUMNS));
+
+  a_commit_good_header :
+  assert property (@(posedge i_clk) disable iff (!checks_on_r)
+      past_rst_n_r && verdict && o_word.commit |-> verdict_good_r);
+
+  a_commit_own_number :
+  assert property (@(posedge i_clk) disable iff (!checks_on_r)
+      past_rst_n_r && verdict && o_word.commit |-> o_word.seq == verdict_seq_r);
+
+endmodule
+
+bind ngp_link_rx_frame ngp_link_rx_frame_sva u_link_rx_frame_sva (
+    .i_clk           (i_clk),
+    .i_rst_n         (i_rst_n),
+    .i_position      (i_position),
+    .i_column_valid  (i_column_valid),
+    .i_column_align  (i_column_align),
+    .i_column_header (i_column_header),
+    .i_column_trailer(i_column_trailer),
+    .i_column_seq    (i_column_seq),
+    .i_column_data   (i_column_data),
+    .o_valid         (o_valid),
+    .o_word          (o_word)
 );

@@ -126,6 +126,10 @@ module ngp_link_rx_search_formal
       p_aligned_pops_whole : assert (!aligned || pop == '0 || pop == '1);
       p_data_inside_frame : assert (!(column_valid && !column_align) || frame_open_r);
       p_header_first : assert (!(column_valid && !column_align) || column_header == (data_count_r == '0));
+      p_release_inside_frame : assert (!release_frame || (frame_open_r && data_count_r != '0 &&
+          !(column_valid && !column_align)));
+      p_early_align_releases : assert (!(column_valid && column_align && frame_open_r &&
+          data_count_r != '0) || release_frame);
       p_trailer_last : assert (!(column_valid && !column_align) ||
           column_trailer == (data_count_r == COUNT_W'(FRAME_DATA_COLUMNS - 1)));
     end
