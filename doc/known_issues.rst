@@ -18,11 +18,11 @@ Features not built yet
   aligner's own assertions and the Murphi models of its protocol still hold
   for them.
 * The receiver's relock bound (aligned again within 400 link cycles of the
-  last fault on a clean link) and the rule that only a frame whose CRC and
-  header checks pass is committed are not proved. The first needs a model of
-  four skewed lanes in front of the search, and the second a stand-in for the
-  CRC that the harness can check independently. Both are checked in the
-  receiver's bench only.
+  last fault on a clean link) is not proved, as it needs a model of four
+  skewed lanes in front of the search. The CRC half of the rule that only a
+  frame whose CRC and header checks pass is committed is not proved either,
+  because the deframer's proof replaces the CRC unit with free outputs. Both
+  are checked in the receiver's bench only.
 * The place-and-route target is not built, and no routed netlist has been
   checked for equivalence or simulated from an unknown start.
 

@@ -282,6 +282,26 @@ for every word.
      - full size, free heads
      - unbounded (PDR)
      - ``a_data_inside_frame``, ``a_header_first``, ``a_trailer_last``
+   * - a release comes only after a header and before the trailer, and an
+       ALIGN column there always releases the frame
+     - ``ngp_link_rx_search``
+     - full size, free heads
+     - unbounded (PDR)
+     - ``a_release_inside_frame``, ``a_early_align_releases``
+   * - the deframer's words leave as header, 48 payload words, trailer and
+       verdict, and nothing outside a frame
+     - ``ngp_link_rx_frame``
+     - full size, free CRC
+     - unbounded (PDR)
+     - ``a_header_opens``, ``a_words_inside_frame``, ``a_payload_count``,
+       ``a_trailer_count``
+   * - a commit verdict follows all 50 data words of its frame, whose header
+       passed the header checks, and carries the number of the frame's ALIGN
+       column
+     - ``ngp_link_rx_frame``
+     - full size, free CRC
+     - unbounded (PDR)
+     - ``a_commit_whole``, ``a_commit_good_header``, ``a_commit_own_number``
 
 The link units take their sizes from the package, so their proofs run at full
 size. The framer's local FIFO keeps its columns in a RAM, and the CRC unit
@@ -304,5 +324,15 @@ The search harness gives the lane heads, the overflow, the hold and the
 enable free values in every cycle and makes no assumption, and the head data
 is zero, as it only passes through.
 
-The proofs of the aligner and the receiver's relock bound and frame verdict
-are not written yet (see the known issues).
+The deframer's harness takes its columns as the search passes them on, which
+the search proof shows: data columns only inside a frame opened by an ALIGN
+column, the header first and the trailer 50th, a release only between a
+header and the trailer and never with a data column, and an ALIGN column
+there only with a release. The position stays unchanged, as it only changes
+while the chip is stopped. The column data is free, and the harness checks
+each header against the field layout on its own. The CRC unit is a stand-in
+with free outputs, so the proof covers the header half of the verdict and
+the framing, and not the CRC half, which only the receiver's bench checks.
+
+The proofs of the aligner and of the receiver's relock bound are not written
+yet (see the known issues).
