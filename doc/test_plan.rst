@@ -263,3 +263,166 @@ Reachable logic gets a test instead. A miss that stays is written in the
 known issues and listed in ``dv/coverage/known_misses.txt`` as
 ``file lines|branches  # reason``, so that it is printed and does not fail the
 target, in the way ``dv/known_failures.txt`` works for tests.
+
+Formal proofs
+=============
+
+``make formal`` runs every proof ``dv/formal/NAME/NAME.sby`` with SymbiYosys
+in ``build/formal/NAME``, as many side by side as ``JOBS`` allows, and prints
+one line per proof with its result, its depth (a bounded proof) or its engine
+(an unbounded one), and its wall and CPU seconds. Yosys reads the RTL
+unchanged through ``read_slang`` with ``SYNTHESIS`` defined, so the RTL's own
+concurrent assertions are left out and the harness states every property as
+an immediate assertion. A failed or undecided proof, an error, a missing tool
+or a run past ``FORMAL_SECONDS`` (600 s by default) fails the target.
+
+Each harness drives the unit's inputs freely, starts it in reset and lets
+either reset rise again in any cycle. The assumptions it makes are listed
+with its rows below, and each is a rule of the unit's interface. Every
+property also has a concurrent twin in a checker of ``dv/sva/``, bound into
+every instance of the unit, so it runs under every bench that holds the unit,
+in both simulators.
+
+Where a harness says "a watched word", the proof picks any one write, keeps
+its data and counts the words ahead of it. Because the write and its data are
+free, the check that this word leaves at its place, and exactly once, holds
+for every word.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 14 18 14 24
+
+   * - Property
+     - Unit
+     - Parameters
+     - Depth
+     - SVA twin
+   * - ``o_count`` equals writes less reads since the last reset
+     - ``ngp_fifo``
+     - 2 bits, 3 words, flops
+     - unbounded (PDR)
+     - ``a_count_exact``
+   * - ready exactly while a slot is free, valid exactly while a word is held
+     - ``ngp_fifo``
+     - 2 bits, 3 words, flops
+     - unbounded (PDR)
+     - ``a_ready_iff_room``, ``a_valid_iff_words``
+   * - a watched word reaches the head after exactly the words written
+       before it, with its data
+     - ``ngp_fifo``
+     - 2 bits, 3 words, flops
+     - unbounded (PDR)
+     - ``a_head_in_order``
+   * - nothing ready or valid and a zero count in the cycle after a reset
+     - ``ngp_fifo``
+     - 2 bits, 3 words, flops
+     - unbounded (PDR)
+     - ``a_idle_after_reset``
+   * - no lane valid after an edge in transmit reset, all four valid after
+       every other edge
+     - ``ngp_link_tx_framer``
+     - full size, free RAM and CRC
+     - unbounded (PDR)
+     - ``a_no_valid_in_reset``, ``a_valid_out_of_reset``
+   * - every column on the lanes is IDLE, ALIGN or data on all four lanes
+     - ``ngp_link_tx_framer``
+     - full size, free RAM and CRC
+     - unbounded (PDR)
+     - ``a_column_kind``
+   * - a frame starts right after an ALIGN column and its 50 data columns
+       leave back to back
+     - ``ngp_link_tx_framer``
+     - full size, free RAM and CRC
+     - unbounded (PDR)
+     - ``a_frame_starts_after_align``, ``a_frame_back_to_back``
+   * - every header on the lanes follows a descriptor taken without a cancel,
+       and each such descriptor gives one frame before the next is taken, so
+       a cancelled frame leaves nothing on the lanes
+     - ``ngp_link_tx_framer``
+     - full size, free RAM and CRC
+     - unbounded (PDR)
+     - ``a_no_frame_without_descriptor``, ``a_each_frame_sent_once``
+   * - ALIGN columns at most 64 columns apart, the first within five columns
+       of a reset with number 0, each next one numbered one more
+     - ``ngp_link_tx_framer``
+     - full size, free RAM and CRC
+     - unbounded (induction, depth 12)
+     - ``a_align_spacing``, ``a_align_numbers``
+   * - a column passed on was popped from all four lanes at once, and never
+       mixes ALIGN and data heads
+     - ``ngp_link_rx_search``
+     - full size, free heads
+     - unbounded (PDR)
+     - ``a_column_whole``, ``a_column_not_mixed``,
+       ``a_data_column_all_data``
+   * - an ALIGN column passed on had four ALIGN heads with one number, and
+       carries that number
+     - ``ngp_link_rx_search``
+     - full size, free heads
+     - unbounded (PDR)
+     - ``a_align_column_one_number``
+   * - only present heads are popped, and while aligned all four or none
+     - ``ngp_link_rx_search``
+     - full size, free heads
+     - unbounded (PDR)
+     - ``a_pop_only_present``, ``a_aligned_pops_whole``
+   * - data columns are passed on only inside a frame, the header first and
+       the trailer as the 50th
+     - ``ngp_link_rx_search``
+     - full size, free heads
+     - unbounded (PDR)
+     - ``a_data_inside_frame``, ``a_header_first``, ``a_trailer_last``
+   * - a release comes only after a header and before the trailer, and an
+       ALIGN column there always releases the frame
+     - ``ngp_link_rx_search``
+     - full size, free heads
+     - unbounded (PDR)
+     - ``a_release_inside_frame``, ``a_early_align_releases``
+   * - the deframer's words leave as header, 48 payload words, trailer and
+       verdict, and nothing outside a frame
+     - ``ngp_link_rx_frame``
+     - full size, free CRC
+     - unbounded (PDR)
+     - ``a_header_opens``, ``a_words_inside_frame``, ``a_payload_count``,
+       ``a_trailer_count``
+   * - a commit verdict follows all 50 data words of its frame, whose header
+       passed the header checks, and carries the number of the frame's ALIGN
+       column
+     - ``ngp_link_rx_frame``
+     - full size, free CRC
+     - unbounded (PDR)
+     - ``a_commit_whole``, ``a_commit_good_header``, ``a_commit_own_number``
+
+The link units take their sizes from the package, so their proofs run at full
+size. The framer's local FIFO keeps its columns in a RAM, and the CRC unit
+sits beside the column path. The framer's harness replaces both with
+stand-ins whose outputs are free in every cycle, so a proof holds for any
+column data and any CRC. None of its properties reads the data of a data
+column, and the column classes are taken from the control bits and the low
+byte of lane 0 (the twin checks every lane word in full). The header fields of
+the descriptors are zero, as only the cancel flag and the word count steer
+the framer. The harness assumes two rules of the crossing FIFOs in front of
+the framer: the descriptor at the head stays unchanged until it is taken, and
+when a FIFO stops, its valid falls and stays low through the flush that
+follows a cycle later.
+
+The ALIGN proof is by induction. We add helper assertions that tie the lane
+watch to the framer's ALIGN counter and number four cycles back, and the
+counter to the column index during a frame. They are proved with the rest.
+
+The search harness gives the lane heads, the overflow, the hold and the
+enable free values in every cycle and makes no assumption, and the head data
+is zero, as it only passes through.
+
+The deframer's harness takes its columns as the search passes them on, which
+the search proof shows: data columns only inside a frame opened by an ALIGN
+column, the header first and the trailer 50th, a release only between a
+header and the trailer and never with a data column, and an ALIGN column
+there only with a release. The position stays unchanged, as it only changes
+while the chip is stopped. The column data is free, and the harness checks
+each header against the field layout on its own. The CRC unit is a stand-in
+with free outputs, so the proof covers the header half of the verdict and
+the framing, and not the CRC half, which only the receiver's bench checks.
+
+The proofs of the aligner and of the receiver's relock bound are not written
+yet (see the known issues).
