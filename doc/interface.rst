@@ -1508,6 +1508,6 @@ Constants
      - 384
      - ticks beyond which an upstream frame is discarded
    * - ``OUT_LATENCY``
-     - 110
+     - 111
      - cycles from ``TB = f`` to the first packet beat with the MAC ready, in
        the single role

@@ -3,7 +3,8 @@
 // its first sample of every block. The counter works one cycle ahead of the
 // window (on i_tag_next), so the offset is in a register when the window of
 // its tick arrives. We then gather entry 16 + k, evaluate Horner in mu and
-// apply the complex weight, each multiply in a stage of its own.
+// apply the complex weight. Each Horner multiply has a stage of its own, and
+// the weight multiply is split over two stages by the halves of the weight.
 module ngp_beam_lane
   import ngp_pkg::*;
 #(
@@ -44,6 +45,14 @@ module ngp_beam_lane
   localparam int WEIGHT_PRODUCT_W = BRANCH_W + WEIGHT_W;
   localparam int WEIGHT_SUM_W = WEIGHT_PRODUCT_W + 1;
   localparam int WEIGHT_ROUND_W = WEIGHT_SUM_W - WEIGHT_SHIFT;
+
+  // Weight halves: W = W_high * 2^9 + W_low, with W_low unsigned
+  localparam int WEIGHT_LOW_W = WEIGHT_W / 2;
+  localparam int WEIGHT_HIGH_W = WEIGHT_W - WEIGHT_LOW_W;
+  localparam int PARTIAL_HIGH_W = BRANCH_W + WEIGHT_HIGH_W;
+  localparam int PARTIAL_LOW_W = BRANCH_W + WEIGHT_LOW_W + 1;
+  localparam int PART_SUM_HIGH_W = PARTIAL_HIGH_W + 1;
+  localparam int PART_SUM_LOW_W = PARTIAL_LOW_W + 1;
 
   localparam logic [ANT_W-1:0] ANTENNA_ID = ANT_W'(ANTENNA);
   localparam logic [SLOT_W-1:0] SLOT_ID = SLOT_W'(SLOT);
@@ -292,8 +301,12 @@ module ngp_beam_lane
   // Side pipelines: contribution, mu and weights
   localparam int STAGE_GATHER = 0;
   localparam int STAGE_BEAM = 6;
-  localparam int STAGE_WEIGHTED = 7;
-  localparam int STAGE_OUT = 8;
+  localparam int STAGE_WEIGHTED = 8;
+  localparam int STAGE_OUT = 9;
+
+  if (LANE_LAT != STAGE_OUT + 1) begin : g_latency_check
+    $error("LANE_LAT must equal the lane pipeline depth from i_tag");
+  end
 
   logic contrib;
   logic [STAGE_OUT:STAGE_GATHER+1] contrib_r;
@@ -342,11 +355,23 @@ module ngp_beam_lane
     logic signed [HORNER_PRODUCT_W-1:0] product1_re_r;
     logic signed [HORNER_PRODUCT_W-1:0] product1_im_r;
     branch_t beam_r;
-    logic signed [WEIGHT_PRODUCT_W-1:0] re_re_r;
-    logic signed [WEIGHT_PRODUCT_W-1:0] im_im_r;
-    logic signed [WEIGHT_PRODUCT_W-1:0] re_im_r;
-    logic signed [WEIGHT_PRODUCT_W-1:0] im_re_r;
     weight_t weight;
+    logic signed [WEIGHT_HIGH_W-1:0] weight_re_high;
+    logic signed [WEIGHT_HIGH_W-1:0] weight_im_high;
+    logic signed [WEIGHT_LOW_W:0] weight_re_low;
+    logic signed [WEIGHT_LOW_W:0] weight_im_low;
+    logic signed [PARTIAL_HIGH_W-1:0] re_re_high_r;
+    logic signed [PARTIAL_HIGH_W-1:0] im_im_high_r;
+    logic signed [PARTIAL_HIGH_W-1:0] re_im_high_r;
+    logic signed [PARTIAL_HIGH_W-1:0] im_re_high_r;
+    logic signed [PARTIAL_LOW_W-1:0] re_re_low_r;
+    logic signed [PARTIAL_LOW_W-1:0] im_im_low_r;
+    logic signed [PARTIAL_LOW_W-1:0] re_im_low_r;
+    logic signed [PARTIAL_LOW_W-1:0] im_re_low_r;
+    logic signed [PART_SUM_HIGH_W-1:0] out_re_high_r;
+    logic signed [PART_SUM_HIGH_W-1:0] out_im_high_r;
+    logic signed [PART_SUM_LOW_W-1:0] out_re_low_r;
+    logic signed [PART_SUM_LOW_W-1:0] out_im_low_r;
     lane_out_t out_nxt;
 
     // Branches still to come, each held until its Horner step
@@ -364,10 +389,8 @@ module ngp_beam_lane
 
     // a3 * mu
     always_ff @(posedge i_clk) begin
-      product3_re_r <= HORNER_PRODUCT_W'(gather_entry_r[pol].branch[3].re) *
-          HORNER_PRODUCT_W'(mu_r[0]);
-      product3_im_r <= HORNER_PRODUCT_W'(gather_entry_r[pol].branch[3].im) *
-          HORNER_PRODUCT_W'(mu_r[0]);
+      product3_re_r <= gather_entry_r[pol].branch[3].re * mu_r[0];
+      product3_im_r <= gather_entry_r[pol].branch[3].im * mu_r[0];
     end
 
     // a2 = sat_20(v2 + rnd_16(a3 * mu))
@@ -378,8 +401,8 @@ module ngp_beam_lane
 
     // a2 * mu
     always_ff @(posedge i_clk) begin
-      product2_re_r <= HORNER_PRODUCT_W'(acc2_r.re) * HORNER_PRODUCT_W'(mu_r[2]);
-      product2_im_r <= HORNER_PRODUCT_W'(acc2_r.im) * HORNER_PRODUCT_W'(mu_r[2]);
+      product2_re_r <= acc2_r.re * mu_r[2];
+      product2_im_r <= acc2_r.im * mu_r[2];
     end
 
     // a1 = sat_20(v1 + rnd_16(a2 * mu))
@@ -390,8 +413,8 @@ module ngp_beam_lane
 
     // a1 * mu
     always_ff @(posedge i_clk) begin
-      product1_re_r <= HORNER_PRODUCT_W'(acc1_r.re) * HORNER_PRODUCT_W'(mu_r[4]);
-      product1_im_r <= HORNER_PRODUCT_W'(acc1_r.im) * HORNER_PRODUCT_W'(mu_r[4]);
+      product1_re_r <= acc1_r.re * mu_r[4];
+      product1_im_r <= acc1_r.im * mu_r[4];
     end
 
     // y = sat_20(v0 + rnd_16(a1 * mu))
@@ -400,22 +423,40 @@ module ngp_beam_lane
       beam_r.im <= horner_add(product1_im_r, v0_r[5].im);
     end
 
-    // Weight products
+    // Partial weight products, y * W_high and y * W_low
     assign weight = weight_r[STAGE_BEAM][pol];
+    assign weight_re_high = weight.re[WEIGHT_W-1:WEIGHT_LOW_W];
+    assign weight_im_high = weight.im[WEIGHT_W-1:WEIGHT_LOW_W];
+    assign weight_re_low = $signed({1'b0, weight.re[WEIGHT_LOW_W-1:0]});
+    assign weight_im_low = $signed({1'b0, weight.im[WEIGHT_LOW_W-1:0]});
 
     always_ff @(posedge i_clk) begin
-      re_re_r <= WEIGHT_PRODUCT_W'(beam_r.re) * WEIGHT_PRODUCT_W'(weight.re);
-      im_im_r <= WEIGHT_PRODUCT_W'(beam_r.im) * WEIGHT_PRODUCT_W'(weight.im);
-      re_im_r <= WEIGHT_PRODUCT_W'(beam_r.re) * WEIGHT_PRODUCT_W'(weight.im);
-      im_re_r <= WEIGHT_PRODUCT_W'(beam_r.im) * WEIGHT_PRODUCT_W'(weight.re);
+      re_re_high_r <= beam_r.re * weight_re_high;
+      im_im_high_r <= beam_r.im * weight_im_high;
+      re_im_high_r <= beam_r.re * weight_im_high;
+      im_re_high_r <= beam_r.im * weight_re_high;
+      re_re_low_r <= beam_r.re * weight_re_low;
+      im_im_low_r <= beam_r.im * weight_im_low;
+      re_im_low_r <= beam_r.re * weight_im_low;
+      im_re_low_r <= beam_r.im * weight_re_low;
+    end
+
+    // Complex sums of each half
+    always_ff @(posedge i_clk) begin
+      out_re_high_r <= PART_SUM_HIGH_W'(re_re_high_r) - PART_SUM_HIGH_W'(im_im_high_r);
+      out_im_high_r <= PART_SUM_HIGH_W'(re_im_high_r) + PART_SUM_HIGH_W'(im_re_high_r);
+      out_re_low_r <= PART_SUM_LOW_W'(re_re_low_r) - PART_SUM_LOW_W'(im_im_low_r);
+      out_im_low_r <= PART_SUM_LOW_W'(re_im_low_r) + PART_SUM_LOW_W'(im_re_low_r);
     end
 
     // z = sat_16(rnd_17(y * W)), zero when the pair does not contribute
     always_comb begin
       out_nxt = '0;
       if (contrib_r[STAGE_WEIGHTED]) begin
-        out_nxt.re = weight_round(WEIGHT_SUM_W'(re_re_r) - WEIGHT_SUM_W'(im_im_r) + WEIGHT_HALF);
-        out_nxt.im = weight_round(WEIGHT_SUM_W'(re_im_r) + WEIGHT_SUM_W'(im_re_r) + WEIGHT_HALF);
+        out_nxt.re = weight_round((WEIGHT_SUM_W'(out_re_high_r) <<< WEIGHT_LOW_W) +
+                                  WEIGHT_SUM_W'(out_re_low_r) + WEIGHT_HALF);
+        out_nxt.im = weight_round((WEIGHT_SUM_W'(out_im_high_r) <<< WEIGHT_LOW_W) +
+                                  WEIGHT_SUM_W'(out_im_low_r) + WEIGHT_HALF);
       end
     end
 

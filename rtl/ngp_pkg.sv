@@ -304,7 +304,7 @@ package ngp_pkg;
   localparam int INGEST_READ_LAG = 6;
   localparam int INGEST_LAT = 4;
   localparam int BF_LAT = 5;
-  localparam int LANE_LAT = 9;
+  localparam int LANE_LAT = 10;
   localparam int TREE_LAT = 2;
   localparam int LANE_LAG = INGEST_READ_LAG + INGEST_LAT + BF_LAT;
   localparam int ENGINE_LAT = 28;

@@ -10,7 +10,7 @@ from typing import Optional
 import numpy as np
 
 from ngp_model import farrow, reference
-from ngp_model.chip import ROLE_SINGLE, Beat, ChipModel, tdata_from_samples
+from ngp_model.chip import OUT_LATENCY, ROLE_SINGLE, Beat, ChipModel, tdata_from_samples
 from ngp_model.tables import Bank
 from ngp_model.tail import RESET_SCALE
 
@@ -176,12 +176,8 @@ def model_lags():
 
 
 def out_latency():
-    if "OUT_LATENCY" in UNRESOLVED:
-        raise AssertionError(f"OUT_LATENCY = {UNRESOLVED['OUT_LATENCY']} in {PACKAGE.name} refers to constants "
-                             f"other than {', '.join(LATENCY_NAMES[:-1])}")
-    if "OUT_LATENCY" not in LATENCIES:
-        raise AssertionError(f"OUT_LATENCY is not a localparam of {PACKAGE.name}")
-    return LATENCIES["OUT_LATENCY"]
+    """OUT_LATENCY of the specification, as the model holds it, never the design's own constant."""
+    return OUT_LATENCY
 
 
 def irq_bits(names):
