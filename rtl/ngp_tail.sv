@@ -2,7 +2,9 @@
 // packet on the output stream.
 //
 // Each sum is scaled, rounded and saturated to 8 bits in four stages, with
-// the scale of its beam and polarization picked by the tag. Rows are packed
+// the scale of its beam and polarization picked by the tag. The scale product
+// is taken by the two bytes of the multiplier, and the halves are added with
+// the rounding offset. Rows are packed
 // four to a beat into the packet's slot in the output FIFO. The slot is taken
 // when the first row arrives, or the packet is dropped whole, and the two
 // header beats are written last because they carry the frame's count sums.
@@ -37,6 +39,10 @@ module ngp_tail
   localparam int CONTEXT_W = $clog2(NUM_CTX);
   localparam int PRODUCT_W = SUM_W + SCALE_MULT_W;
   localparam int ROUNDED_W = PRODUCT_W + 1;
+  localparam int MULT_LOW_W = SCALE_MULT_W / 2;
+  localparam int MULT_HIGH_W = SCALE_MULT_W - MULT_LOW_W;
+  localparam int PARTIAL_HIGH_W = SUM_W + MULT_HIGH_W + 1;
+  localparam int PARTIAL_LOW_W = SUM_W + MULT_LOW_W + 1;
   localparam int SLOT_W = $clog2(OUT_FIFO_PACKETS);
   localparam int BEAT_W = $clog2(PKT_BEATS);
   localparam int HEADER_BEATS = 2;
@@ -54,16 +60,20 @@ module ngp_tail
     logic signed [OUT_SAMPLE_W-1:0] re;
   } sample_out_t;
 
-  typedef logic signed [PRODUCT_W-1:0] product_t;
   typedef logic signed [ROUNDED_W-1:0] rounded_t;
 
-  function automatic product_t scale_product(logic signed [SUM_W-1:0] value,
+  typedef struct packed {
+    logic signed [PARTIAL_HIGH_W-1:0] high;
+    logic signed [PARTIAL_LOW_W-1:0]  low;
+  } partial_t;
+
+  // value * mult as value * mult_high * 2^8 + value * mult_low
+  function automatic partial_t scale_partial(logic signed [SUM_W-1:0] value,
                                              logic [SCALE_MULT_W-1:0] mult);
-    product_t wide_value;
-    product_t wide_mult;
-    wide_value = product_t'(value);
-    wide_mult  = product_t'({1'b0, mult});
-    return wide_value * wide_mult;
+    partial_t partial;
+    partial.high = value * $signed({1'b0, mult[SCALE_MULT_W-1:MULT_LOW_W]});
+    partial.low  = value * $signed({1'b0, mult[MULT_LOW_W-1:0]});
+    return partial;
   endfunction
 
   function automatic rounded_t round_offset(logic [SCALE_SHIFT_W-1:0] shift);
@@ -84,8 +94,9 @@ module ngp_tail
   tag_t                                               tag2_r;
   logic                                               live2_r;
   logic        [    CONTEXT_W-1:0]                    context2_r;
-  product_t    [     NUM_ELEM-1:0][              1:0] product2_r;
+  partial_t    [     NUM_ELEM-1:0][              1:0] partial2_r;
   logic        [     NUM_ELEM-1:0][SCALE_SHIFT_W-1:0] shift2_r;
+  rounded_t    [     NUM_ELEM-1:0]                    offset2_r;
 
   // Stage 3: rounding offset
   tag_t                                               tag3_r;
@@ -185,13 +196,14 @@ module ngp_tail
   always_ff @(posedge i_clk) begin
     context2_r <= context1_r;
     for (int element = 0; element < NUM_ELEM; element++) begin
-      product2_r[element][0] <= scale_product(row1_r[element].re, scale1_r[element].mult);
-      product2_r[element][1] <= scale_product(row1_r[element].im, scale1_r[element].mult);
+      partial2_r[element][0] <= scale_partial(row1_r[element].re, scale1_r[element].mult);
+      partial2_r[element][1] <= scale_partial(row1_r[element].im, scale1_r[element].mult);
       shift2_r[element] <= scale1_r[element].shift;
+      offset2_r[element] <= round_offset(scale1_r[element].shift);
     end
   end
 
-  // Stage 3: add half an output unit, none for a shift of zero
+  // Stage 3: add the halves and half an output unit, none for a shift of zero
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       tag3_r  <= '0;
@@ -206,8 +218,8 @@ module ngp_tail
     context3_r <= context2_r;
     for (int element = 0; element < NUM_ELEM; element++) begin
       for (int part = 0; part < 2; part++) begin
-        rounded3_r[element][part] <= rounded_t'(product2_r[element][part]) +
-            round_offset(shift2_r[element]);
+        rounded3_r[element][part] <= (rounded_t'(partial2_r[element][part].high) <<< MULT_LOW_W) +
+            rounded_t'(partial2_r[element][part].low) + offset2_r[element];
       end
       shift3_r[element] <= shift2_r[element];
     end
