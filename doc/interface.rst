@@ -163,11 +163,14 @@ The AXI4-Lite slave has the channels ``aw`` (``awaddr``, ``awprot``),
 QoS and region signals are not present. ``awprot`` and ``arprot`` are ignored.
 
 No port accepts a transfer while the logic behind it is in reset. While
-``i_rst_n`` is low, ``o_in_tready``, every AXI ready, ``o_out_tvalid`` and
-every AXI response valid are low. While ``i_tx_rst_n`` is low,
-``o_tx_valid`` is low. While ``i_rx_rst_n`` is low the receive lanes are
-ignored. In the first cycle after a reset ends, every port of that domain
-accepts transfers as in any other cycle.
+``i_rst_n`` is low, ``o_in_tready``, every AXI ready and every AXI response
+valid are low. ``o_out_tvalid`` comes straight from a register that the core
+reset clears, so it is low from the first rising edge of ``i_clk`` that samples
+``i_rst_n`` low until the reset has ended. A beat presented at that edge was
+presented before the reset and belongs to the packet that the reset cuts.
+While ``i_tx_rst_n`` is low, ``o_tx_valid`` is low. While ``i_rx_rst_n`` is
+low the receive lanes are ignored. In the first cycle after a reset ends,
+every port of that domain accepts transfers as in any other cycle.
 
 Time, modes and the schedule
 ============================

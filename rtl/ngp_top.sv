@@ -157,7 +157,6 @@ module ngp_top
   logic pkt_sent;
   logic tx_drop;
   logic tail_enable;
-  logic tail_tvalid;
 
   // Link domains
   logic up_valid;
@@ -402,7 +401,7 @@ module ngp_top
       .i_epoch_pending(epoch_pending),
       .i_epoch_tick   (epoch_tick),
       .o_epoch_passed (epoch_passed),
-      .o_out_tvalid   (tail_tvalid),
+      .o_out_tvalid   (o_out_tvalid),
       .i_out_tready   (i_out_tready),
       .o_out_tdata    (o_out_tdata),
       .o_out_tlast    (o_out_tlast),
@@ -410,9 +409,6 @@ module ngp_top
       .o_pkt_drop     (pkt_drop),
       .o_pkt_sent     (pkt_sent)
   );
-
-  // A registered valid can still be high in the first cycle of a reset
-  assign o_out_tvalid = tail_tvalid && i_rst_n;
 
   // Events into the counters
   always_comb begin
@@ -473,8 +469,10 @@ module ngp_top
   assert property (@(posedge i_clk) !i_rst_n |-> !o_in_tready);
   a_tready_high :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_in_tready);
+  // The output valid is a register, so it is low from the edge after the one
+  // that first samples the reset
   a_no_out_valid_in_reset :
-  assert property (@(posedge i_clk) !i_rst_n |-> !o_out_tvalid);
+  assert property (@(posedge i_clk) !i_rst_n |=> !o_out_tvalid);
   a_out_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_out_tvalid && !i_out_tready |=> o_out_tvalid && $stable(

@@ -186,9 +186,11 @@ module ngp_tb_top (
 
   // Quiet in reset from the first edge that samples it, except the first edge of all
   a_reset_quiet: assert property (@(posedge clk)
-      1'b1 ##1 !rst_n |-> !(in_tready || out_tvalid || s_axil_awready || s_axil_wready
+      1'b1 ##1 !rst_n |-> !(in_tready || s_axil_awready || s_axil_wready
       || s_axil_arready || s_axil_bvalid || s_axil_rvalid || s_axi_awready || s_axi_wready || s_axi_arready
       || s_axi_bvalid || s_axi_rvalid));
+  // The output valid is registered, so it is quiet from the edge after the first one in reset
+  a_reset_quiet_out: assert property (@(posedge clk) !rst_n |=> !out_tvalid);
   a_tx_quiet: assert property (@(posedge tx_clk) 1'b1 ##1 !tx_rst_n |-> tx_valid == '0);
 
 endmodule

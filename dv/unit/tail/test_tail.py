@@ -108,13 +108,21 @@ class TailBench:
         await self.reset(4)
 
     async def reset(self, cycles):
+        """Core reset driven at a falling edge, with the MAC ready throughout. The valid is
+        a register, so from the edge that first samples the reset on, through the first
+        cycle after it, no beat may be presented."""
         self.dut.i_rst_n.value = 0
+        self.dut.i_out_tready.value = 1
+        self.dut.i_row_tag.value = 0
         self.beats = []
         for _ in range(cycles):
             await FallingEdge(self.dut.i_clk)
             self.cycle += 1
-            assert read(self.dut.o_out_tvalid) == 0, "o_out_tvalid high in reset"
+            assert read(self.dut.o_out_tvalid) == 0, f"o_out_tvalid high in reset, cycle {self.cycle}"
         self.dut.i_rst_n.value = 1
+        await FallingEdge(self.dut.i_clk)
+        self.cycle += 1
+        assert read(self.dut.o_out_tvalid) == 0, "o_out_tvalid high in the first cycle after reset"
 
     def make_frame(self, tick, extremes=False):
         if extremes:
