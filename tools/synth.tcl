@@ -42,6 +42,11 @@ set_thread_count [dict get $settings threads]
 set resets_untimed 1
 read_sdc [dict get $settings sdc]
 
+# Size the logic for nine tenths of each period and report slack against the
+# whole, so the last tenth stays free for layout. At the default aim the cells
+# are slowed until each path just meets its clock, and no margin would show.
+set_layout_estimate -figures {aim 0.9}
+
 synthesize -profile
 
 # Reports
