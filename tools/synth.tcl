@@ -42,10 +42,12 @@ set_thread_count [dict get $settings threads]
 set resets_untimed 1
 read_sdc [dict get $settings sdc]
 
-# Size the logic for nine tenths of each period and report slack against the
-# whole, so the last tenth stays free for layout. At the default aim the cells
-# are slowed until each path just meets its clock, and no margin would show.
-set_layout_estimate -figures {aim 0.9}
+# Size the logic for 89% of the period and report slack against the whole, so
+# the rest stays free for layout. At the default aim the cells are slowed until
+# each path just meets its clock, and no margin would show. The units kept
+# apart in a full run are all given the shortest period (the link's 2,560 ps),
+# and 11% of that is the 278 ps that the core clock needs.
+set_layout_estimate -figures {aim 0.89}
 
 synthesize -profile
 
