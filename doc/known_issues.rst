@@ -17,20 +17,28 @@ Features not built yet
 Targets
 =======
 
-* The core clock of 360 MHz is met at the slow corner by the synthesis
-  estimate of the layout with only 2 ps to spare, on the tail's scaling
-  product. Two earlier runs missed it by 68 ps (the schedule tick increment,
-  since split into halves) and by 13 ps (the input lead of the ingest checks,
-  since moved to the last check stage). Before buffering, the worst path is a
-  beam lane's weight product (-417 ps), which the estimate expects layout to
-  repair. Each multiply already has its own stage, so shortening it would
-  change the lane latency. That run was made before the last fix to the tail's
-  output FIFO (a slot counter), and no full run was made after it.
+* The core clock of 360 MHz must keep a tenth of its period (278 ps) to spare
+  at the slow corner by the synthesis estimate of the layout, and it keeps
+  147 ps (``make synth``). The latest path runs in the ingest write stage, from
+  the stamp register to the high part of the input lead
+  (``s1_stamp_r`` to ``s2_lead_high_r``). A run of the same RTL that left
+  synthesis a tenth of the link period instead of 11% kept 53 ps, on the
+  aligner's upstream gearbox into the add. In the estimate of each unit of
+  the full run the aligner, the model engine, the branch filter, the beam
+  lanes, the ingest write stage, the control unit and the tail all have paths
+  within 278 ps. Before buffering, the worst core path is the control unit's
+  epoch compare (-179 ps), then the beam lanes' Horner products.
+* The lane's complex weight multiply and the tail's scale multiply are each
+  split over two stages, which put one more cycle into the lane. Built alone
+  with synthesis left the same share of the period, the lane gained 21 ps by
+  the estimate from the split (313 ps against 292 ps) and the tail lost 5 ps
+  (283 ps against 288 ps). The split costs about 900 cells in each lane and
+  1,800 in the tail.
 * ``make ci`` took 1,795 s on 8 cores, at its aim of half an hour, mostly for
   the chain bench in the simulator and the mutants. It has not been run on a
   2-core machine. From the work it does it would take well over an hour there,
   which is not far inside the CI limit.
-* The flop count is 637,905, about twice the plan's figure for the whole
+* The flop count is 661,968, about twice the plan's figure for the whole
   design, because of pipeline registers in the filters and lanes.
 
 Tests and checks

@@ -92,11 +92,11 @@ Each figure names the make target that measured it.
 | Beam SNR through the chain of three | chips 17.445 dB, float64 17.477 dB | within 0.1 dB | `make test`, chain `test_chain_beam_snr` |
 | Deliberate test bugs (mutants) killed | 38 of 38, none waived | every mutant killed or waived | `make mutants` |
 | Murphi states: aligner messages, aligner readout, receiver search | 1,877, 698,121 and 942,274, each under 130 s | under five minutes | `make model` |
-| Core clock at the slow corner, layout estimate | meets 2,778 ps with 2 ps to spare | met | `make synth` |
-| Link clocks at the slow corner, netlist before buffering | receive +656 ps, transmit +708 ps against 2,560 ps | met | `make synth` |
-| Cells, flops, area | 3,270,226 cells, 637,905 flops, 609,723 um2 with 208 macros | | `make synth` |
+| Core clock at the slow corner, layout estimate | meets 2,778 ps with 147 ps to spare | 278 ps to spare | `make synth` |
+| Link clocks at the slow corner, netlist before buffering | receive +756 ps, transmit +838 ps against 2,560 ps | met | `make synth` |
+| Cells, flops, area | 3,342,601 cells, 661,968 flops, 624,052 um2 with 208 macros | | `make synth` |
 
 `make ci` took 1,795 s on 8 cores, at its aim of half an hour, mostly for the
 chain bench in the simulator and the mutants. The synthesis figures are by
-unit in the output of `make synth`, from a run made before the last fix to the
-tail's output FIFO, which changed a slot counter and no datapath.
+unit in the output of `make synth`, and the excerpts of the last full run are
+kept with the tools.
