@@ -435,18 +435,18 @@ module ngp_beam_lane
       im_im_high_r <= beam_r.im * weight_im_high;
       re_im_high_r <= beam_r.re * weight_im_high;
       im_re_high_r <= beam_r.im * weight_re_high;
-      re_re_low_r <= beam_r.re * weight_re_low;
-      im_im_low_r <= beam_r.im * weight_im_low;
-      re_im_low_r <= beam_r.re * weight_im_low;
-      im_re_low_r <= beam_r.im * weight_re_low;
+      re_re_low_r  <= beam_r.re * weight_re_low;
+      im_im_low_r  <= beam_r.im * weight_im_low;
+      re_im_low_r  <= beam_r.re * weight_im_low;
+      im_re_low_r  <= beam_r.im * weight_re_low;
     end
 
     // Complex sums of each half
     always_ff @(posedge i_clk) begin
       out_re_high_r <= PART_SUM_HIGH_W'(re_re_high_r) - PART_SUM_HIGH_W'(im_im_high_r);
       out_im_high_r <= PART_SUM_HIGH_W'(re_im_high_r) + PART_SUM_HIGH_W'(im_re_high_r);
-      out_re_low_r <= PART_SUM_LOW_W'(re_re_low_r) - PART_SUM_LOW_W'(im_im_low_r);
-      out_im_low_r <= PART_SUM_LOW_W'(re_im_low_r) + PART_SUM_LOW_W'(im_re_low_r);
+      out_re_low_r  <= PART_SUM_LOW_W'(re_re_low_r) - PART_SUM_LOW_W'(im_im_low_r);
+      out_im_low_r  <= PART_SUM_LOW_W'(re_im_low_r) + PART_SUM_LOW_W'(im_re_low_r);
     end
 
     // z = sat_16(rnd_17(y * W)), zero when the pair does not contribute
