@@ -4,10 +4,10 @@
 // Each sum is scaled, rounded and saturated to 8 bits in four stages, with
 // the scale of its beam and polarization picked by the tag. The scale product
 // is taken by the two bytes of the multiplier, and the halves are added with
-// the rounding offset. Rows are packed
-// four to a beat into the packet's slot in the output FIFO. The slot is taken
-// when the first row arrives, or the packet is dropped whole, and the two
-// header beats are written last because they carry the frame's count sums.
+// the rounding offset. Rows are packed four to a beat into the packet's slot
+// in the output FIFO. The slot is taken when the first row arrives, or the
+// packet is dropped whole, and the two header beats are written last because
+// they carry the frame's count sums.
 module ngp_tail
   import ngp_pkg::*;
 (
