@@ -1,7 +1,7 @@
 // Output FIFO of whole beam packets. Each packet has a fixed slot of 18
 // beats in the RAM, so a packet is given room when it opens and written in
 // any beat order. Packets become readable in order when they close, and a
-// slot is free again once its last beat has been read into the skid buffer.
+// slot is free again once its last beat has been accepted on the stream.
 module ngp_packet_fifo
   import ngp_pkg::*;
 (
@@ -49,6 +49,7 @@ module ngp_packet_fifo
   logic  [      BEAT_W-1:0] read_beat_r;
   logic                     read;
   logic                     read_last;
+  logic                     accept_last;
   logic                     allocate;
   logic                     in_flight_r;
   logic                     in_flight_last_r;
@@ -64,6 +65,10 @@ module ngp_packet_fifo
   // We read ahead only as far as the skid buffer can take what is in flight
   assign read = closed_r != '0 && 32'(skid_count) + 32'(in_flight_r) < SKID_DEPTH;
   assign read_last = read && read_beat_r == BEAT_W'(PKT_BEATS - 1);
+
+  // A slot stays taken while its last beat waits in the skid buffer, so a
+  // stalled MAC leaves room for exactly four packets
+  assign accept_last = o_out_tvalid && i_out_tready && o_out_tlast;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -81,9 +86,9 @@ module ngp_packet_fifo
         tail_r <= tail_r - 1'b1;
       end
 
-      // An abandon and the last read of an older packet can fall in one cycle
+      // An abandon and the last beat of an older packet can fall in one cycle
       used_r <= used_r + SLOT_COUNT_W'(allocate) - SLOT_COUNT_W'(i_abandon) -
-          SLOT_COUNT_W'(read_last);
+          SLOT_COUNT_W'(accept_last);
 
       case ({
         i_close, read_last
@@ -135,11 +140,23 @@ module ngp_packet_fifo
 
   // Assertions
 `ifndef SYNTHESIS
+  // Packets whose last beat has been read but not yet accepted
+  logic [SLOT_COUNT_W-1:0] draining_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      draining_r <= '0;
+    end else begin
+      draining_r <= draining_r + SLOT_COUNT_W'(read_last) - SLOT_COUNT_W'(accept_last);
+    end
+  end
+
   a_used_bounded :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) used_r <= SLOT_COUNT_W'(SLOTS));
 
   a_used_matches_slots :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) used_r[SLOT_W-1:0] == tail_r - head_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      used_r[SLOT_W-1:0] == tail_r - head_r + SLOT_W'(draining_r));
 
   a_closed_within_used :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) closed_r <= used_r);
