@@ -27,7 +27,9 @@ Targets
   the full run the aligner, the model engine, the branch filter, the beam
   lanes, the ingest write stage, the control unit and the tail all have paths
   within 278 ps. Before buffering, the worst core path is the control unit's
-  epoch compare (-179 ps), then the beam lanes' Horner products.
+  epoch compare (-179 ps), then the beam lanes' Horner products. Both runs were
+  made before the output FIFO was changed to hold a slot until its last beat
+  is accepted, and no run was made after it.
 * The lane's complex weight multiply and the tail's scale multiply are each
   split over two stages, which put one more cycle into the lane. Built alone
   with synthesis left the same share of the period, the lane gained 21 ps by
