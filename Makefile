@@ -80,9 +80,9 @@ shard_names = $(if $(and $(SHARDING),$($1.shards)),$(foreach i,$(shell seq $($1.
 bench_sims = $(if $(and $($1.sims),$(if $(ALL_SIMS),,yes)),$(filter $($1.sims),$(SIM)),$(SIM))
 RUNS := $(foreach b,$(BENCH),$(foreach s,$(call bench_sims,$b),$(foreach n,$(call shard_names,$b),$(BUILD)/$s/$n/exit)))
 
-.PHONY: ci lint elab test model mutants mutants-ci synth clean FORCE
+.PHONY: ci lint elab test model mutants mutants-ci formal synth clean FORCE
 
-ci: lint elab test mutants-ci
+ci: lint elab test mutants-ci formal
 
 # Lint
 lint:
@@ -165,7 +165,17 @@ mutants-ci:
 synth: $(BUILD)/synth/$(SYNTH_TOP)/summary.txt
 	@cat $<
 
-# Later: coverage, formal and pnr
+# Proofs
+#
+# Each proof NAME is dv/formal/NAME/NAME.sby with its harness, and runs in
+# $(BUILD)/formal/NAME. Anything but a pass fails, a time-out included.
+FORMAL_PROOFS := $(sort $(wildcard dv/formal/*/*.sby))
+FORMAL_SECONDS ?= 600
+
+formal:
+	$(PYTHON) dv/formal/run.py --jobs $(JOBS) --seconds $(FORMAL_SECONDS) --build $(BUILD)/formal $(FORMAL_PROOFS)
+
+# Later: coverage and pnr
 
 clean:
 	rm -rf $(BUILD)

@@ -173,3 +173,58 @@ upstream part. ``test_link_lane_dark``, ``test_link_rx_reset`` and
 ``test_link_tx_reset`` cover a dark lane and a reset of each link domain alone
 under traffic. ``dv/top/test_start_stop.py`` compares a stop and restart, a
 timebase load while running and random MAC stalls with the model.
+
+Formal proofs
+=============
+
+``make formal`` runs every proof ``dv/formal/NAME/NAME.sby`` with SymbiYosys
+in ``build/formal/NAME``, as many side by side as ``JOBS`` allows, and prints
+one line per proof with its result, its depth (a bounded proof) or its engine
+(an unbounded one), and its wall and CPU seconds. Yosys reads the RTL
+unchanged through ``read_slang`` with ``SYNTHESIS`` defined, so the RTL's own
+concurrent assertions are left out and the harness states every property as
+an immediate assertion. A failed or undecided proof, an error, a missing tool
+or a run past ``FORMAL_SECONDS`` (600 s by default) fails the target.
+
+Each harness drives the unit's inputs freely, starts it in reset and lets
+either reset rise again in any cycle. The assumptions it makes are listed
+with its rows below, and each is a rule of the unit's interface. Every
+property also has a concurrent twin in a checker of ``dv/sva/``, bound into
+every instance of the unit, so it runs under every bench that holds the unit,
+in both simulators.
+
+Where a harness says "a watched word", the proof picks any one write, keeps
+its data and counts the words ahead of it. Because the write and its data are
+free, the check that this word leaves at its place, and exactly once, holds
+for every word.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 14 18 14 24
+
+   * - Property
+     - Unit
+     - Parameters
+     - Depth
+     - SVA twin
+   * - ``o_count`` equals writes less reads since the last reset
+     - ``ngp_fifo``
+     - 2 bits, 3 words, flops
+     - unbounded (PDR)
+     - ``a_count_exact``
+   * - ready exactly while a slot is free, valid exactly while a word is held
+     - ``ngp_fifo``
+     - 2 bits, 3 words, flops
+     - unbounded (PDR)
+     - ``a_ready_iff_room``, ``a_valid_iff_words``
+   * - a watched word reaches the head after exactly the words written
+       before it, with its data
+     - ``ngp_fifo``
+     - 2 bits, 3 words, flops
+     - unbounded (PDR)
+     - ``a_head_in_order``
+   * - nothing ready or valid and a zero count in the cycle after a reset
+     - ``ngp_fifo``
+     - 2 bits, 3 words, flops
+     - unbounded (PDR)
+     - ``a_idle_after_reset``
