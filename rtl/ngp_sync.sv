@@ -57,7 +57,9 @@ module ngp_sync #(
     $error("ngp_sync needs at least two stages");
   end
 
+`ifndef SYNTHESIS
   a_reset_value :
   assert property (@(posedge i_clk) !i_rst_n |=> o_sync == RESET_VALUE);
+`endif
 
 endmodule
