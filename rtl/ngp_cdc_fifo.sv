@@ -3,12 +3,10 @@
 // raises its stop flag in the same cycle, and the other side stops and zeroes
 // its own pointer when it sees the flag. The reset side drops the flag only
 // after a four-phase request and acknowledge with the other side. Storage is
-// flops up to 4,096 bits and ASAP7 fakeregfile tiles clocked by both sides
-// above that, with the head word in the read register as in ngp_fifo.
+// flops up to 4,096 bits and the two-clock RAM wrapper above that, with the
+// head word in the RAM's read register as in ngp_fifo.
 
-module ngp_cdc_fifo
-  import ngp_regfile_pkg::*;
-#(
+module ngp_cdc_fifo #(
     parameter int WIDTH = 64,
     parameter int DEPTH_LOG2 = 4
 ) (
@@ -51,8 +49,6 @@ module ngp_cdc_fifo
   } link_e;
 
   localparam ptr_t GRAY_FULL = ptr_t'(3) << (PTR_WIDTH - 2);
-
-  localparam regfile_e MACRO = regfile_tiling(DEPTH, WIDTH);
 
   function automatic ptr_t bin_to_gray(ptr_t bin);
     return bin ^ (bin >> 1);
@@ -332,132 +328,35 @@ module ngp_cdc_fifo
 
   end else begin : g_ram
 
-    localparam int TILE_DEPTH = REGFILE_DEPTH[MACRO];
-    localparam int TILE_WIDTH = REGFILE_WIDTH[MACRO];
-    localparam int TILE_ADDR_WIDTH = $clog2(TILE_DEPTH);
-    localparam int ROWS = (DEPTH + TILE_DEPTH - 1) / TILE_DEPTH;
-    localparam int COLS = (WIDTH + TILE_WIDTH - 1) / TILE_WIDTH;
-    localparam int ROW_WIDTH = COLS * TILE_WIDTH;
-    localparam int ROW_SELECT_WIDTH = ROWS > 1 ? DEPTH_LOG2 - TILE_ADDR_WIDTH : 1;
-    localparam int ROW_SLOTS = 2 ** ROW_SELECT_WIDTH;
-
-    addr_t                        wr_addr;
-    addr_t                        rd_addr;
-    logic  [ TILE_ADDR_WIDTH-1:0] tile_waddr;
-    logic  [ TILE_ADDR_WIDTH-1:0] tile_raddr;
-    logic  [ROW_SELECT_WIDTH-1:0] write_row;
-    logic  [ROW_SELECT_WIDTH-1:0] read_row;
-    logic  [       ROW_WIDTH-1:0] row_wdata;
-    logic  [       ROW_WIDTH-1:0] row_rdata    [ROW_SLOTS];
-    logic                         head_valid_r;
-    logic                         read_r;
-    logic  [ROW_SELECT_WIDTH-1:0] read_row_r;
-    logic  [           WIDTH-1:0] macro_rdata;
-    logic  [           WIDTH-1:0] hold_r;
-
-    // Address split
-    assign wr_addr    = addr_t'(wr_bin_r);
-    assign rd_addr    = addr_t'(rd_bin_r);
-    assign tile_waddr = TILE_ADDR_WIDTH'(wr_addr);
-    assign tile_raddr = TILE_ADDR_WIDTH'(rd_addr);
-    assign row_wdata  = ROW_WIDTH'(i_wr_data);
-
-    if (ROWS > 1) begin : g_row_select
-      assign write_row = wr_addr[DEPTH_LOG2-1:TILE_ADDR_WIDTH];
-      assign read_row  = rd_addr[DEPTH_LOG2-1:TILE_ADDR_WIDTH];
-    end else begin : g_single_row
-      assign write_row = '0;
-      assign read_row  = '0;
-    end
+    logic head_valid_r;
 
     // Head refill
     // The next word is read when the head is empty or being taken. A flush
-    // drops the head and any word still coming out of the macros.
+    // drops the head and any word still coming out of the RAM.
     assign rd_advance = rd_run && !rd_empty && (!head_valid_r || i_rd_ready);
     assign o_rd_valid = rd_run && head_valid_r;
 
     always_ff @(posedge i_rd_clk) begin
       if (!i_rd_rst_n) begin
         head_valid_r <= 1'b0;
-        read_r       <= 1'b0;
       end else begin
         head_valid_r <= rd_advance || (o_rd_valid && !i_rd_ready);
-        read_r       <= rd_advance;
       end
     end
 
-    // Tiles
-    for (genvar row = 0; row < ROWS; row++) begin : g_row
-      logic tile_write;
-      logic tile_read;
-
-      assign tile_write = wr_push && write_row == ROW_SELECT_WIDTH'(row);
-      assign tile_read  = rd_advance && read_row == ROW_SELECT_WIDTH'(row);
-
-      for (genvar col = 0; col < COLS; col++) begin : g_col
-        case (MACRO)
-          FAKEREGFILE_128X64: begin : g_tile
-            fakeregfile_128x64 u_macro (
-                .rdata_out(row_rdata[row][col*TILE_WIDTH+:TILE_WIDTH]),
-                .raddr_in (tile_raddr),
-                .ren_in   (tile_read),
-                .wdata_in (row_wdata[col*TILE_WIDTH+:TILE_WIDTH]),
-                .waddr_in (tile_waddr),
-                .wen_in   (tile_write),
-                .wmask_in ({TILE_WIDTH{1'b1}}),
-                .rclk     (i_rd_clk),
-                .wclk     (i_wr_clk)
-            );
-          end
-          FAKEREGFILE_64X64: begin : g_tile
-            fakeregfile_64x64 u_macro (
-                .rdata_out(row_rdata[row][col*TILE_WIDTH+:TILE_WIDTH]),
-                .raddr_in (tile_raddr),
-                .ren_in   (tile_read),
-                .wdata_in (row_wdata[col*TILE_WIDTH+:TILE_WIDTH]),
-                .waddr_in (tile_waddr),
-                .wen_in   (tile_write),
-                .wmask_in ({TILE_WIDTH{1'b1}}),
-                .rclk     (i_rd_clk),
-                .wclk     (i_wr_clk)
-            );
-          end
-          default:
-          begin : g_tile
-            fakeregfile_32x46 u_macro (
-                .rdata_out(row_rdata[row][col*TILE_WIDTH+:TILE_WIDTH]),
-                .raddr_in (tile_raddr),
-                .ren_in   (tile_read),
-                .wdata_in (row_wdata[col*TILE_WIDTH+:TILE_WIDTH]),
-                .waddr_in (tile_waddr),
-                .wen_in   (tile_write),
-                .wmask_in ({TILE_WIDTH{1'b1}}),
-                .rclk     (i_rd_clk),
-                .wclk     (i_wr_clk)
-            );
-          end
-        endcase
-      end
-    end
-
-    // Rows past the last tile read as zero
-    for (genvar row = ROWS; row < ROW_SLOTS; row++) begin : g_empty_row
-      assign row_rdata[row] = '0;
-    end
-
-    // Read select and hold
-    always_ff @(posedge i_rd_clk) begin
-      if (rd_advance) begin
-        read_row_r <= read_row;
-      end
-      if (read_r) begin
-        hold_r <= macro_rdata;
-      end
-    end
-
-    assign macro_rdata = WIDTH'(row_rdata[read_row_r]);
-    assign o_rd_data   = read_r ? macro_rdata : hold_r;
-
+    ngp_ram_1r1w_dual_clock #(
+        .DEPTH(DEPTH),
+        .WIDTH(WIDTH)
+    ) u_ram (
+        .i_wr_clk(i_wr_clk),
+        .i_we    (wr_push),
+        .i_waddr (addr_t'(wr_bin_r)),
+        .i_wdata (i_wr_data),
+        .i_rd_clk(i_rd_clk),
+        .i_re    (rd_advance),
+        .i_raddr (addr_t'(rd_bin_r)),
+        .o_rdata (o_rd_data)
+    );
 
   end
 

@@ -2,6 +2,7 @@ rtl/ngp_pkg.sv
 rtl/ngp_regfile_pkg.sv
 rtl/ngp_sync.sv
 rtl/ngp_ram_1rw.sv
+rtl/ngp_ram_1r1w_dual_clock.sv
 rtl/ngp_ram_1r1w.sv
 rtl/ngp_fifo.sv
 rtl/ngp_cdc_fifo.sv
