@@ -1,10 +1,14 @@
-// Output FIFO of whole beam packets. Each packet has a fixed slot of 18
-// beats in the RAM, so a packet is given room when it opens and written in
+// Output FIFO of whole beam packets. Each packet has a fixed slot of BEATS
+// beats (18) in the RAM, so a packet is given room when it opens and written in
 // any beat order. Packets become readable in order when they close, and a
 // slot is free again once its last beat has been read into the skid buffer.
 module ngp_packet_fifo
   import ngp_pkg::*;
-(
+#(
+    parameter int SLOTS = OUT_FIFO_PACKETS,
+    parameter int BEATS = PKT_BEATS,
+    parameter int WIDTH = AXIS_W
+) (
     input logic i_clk,
     input logic i_rst_n,
 
@@ -12,25 +16,24 @@ module ngp_packet_fifo
     input  logic                                i_open,
     input  logic                                i_abandon,
     input  logic                                i_close,
-    output logic                                o_room,
-    output logic [$clog2(OUT_FIFO_PACKETS)-1:0] o_free_slot,
-    input  logic                                i_write,
-    input  logic [$clog2(OUT_FIFO_PACKETS)-1:0] i_write_slot,
-    input  logic [       $clog2(PKT_BEATS)-1:0] i_write_beat,
-    input  logic [                  AXIS_W-1:0] i_write_data,
+    output logic                     o_room,
+    output logic [$clog2(SLOTS)-1:0] o_free_slot,
+    input  logic                     i_write,
+    input  logic [$clog2(SLOTS)-1:0] i_write_slot,
+    input  logic [$clog2(BEATS)-1:0] i_write_beat,
+    input  logic [        WIDTH-1:0] i_write_data,
 
     // Beam packet stream
-    output logic              o_out_tvalid,
-    input  logic              i_out_tready,
-    output logic [AXIS_W-1:0] o_out_tdata,
-    output logic              o_out_tlast
+    output logic             o_out_tvalid,
+    input  logic             i_out_tready,
+    output logic [WIDTH-1:0] o_out_tdata,
+    output logic             o_out_tlast
 );
 
-  localparam int SLOTS = OUT_FIFO_PACKETS;
   localparam int SLOT_W = $clog2(SLOTS);
   localparam int SLOT_COUNT_W = $clog2(SLOTS + 1);
-  localparam int BEAT_W = $clog2(PKT_BEATS);
-  localparam int DEPTH = SLOTS * PKT_BEATS;
+  localparam int BEAT_W = $clog2(BEATS);
+  localparam int DEPTH = SLOTS * BEATS;
   localparam int ADDR_W = $clog2(DEPTH);
   localparam int SKID_DEPTH = 4;
   localparam int SKID_COUNT_W = $clog2(SKID_DEPTH + 1);
@@ -39,7 +42,7 @@ module ngp_packet_fifo
   typedef logic [ADDR_W-1:0] addr_t;
 
   function automatic addr_t beat_addr(slot_t slot, logic [BEAT_W-1:0] beat);
-    return addr_t'(slot) * addr_t'(PKT_BEATS) + addr_t'(beat);
+    return addr_t'(slot) * addr_t'(BEATS) + addr_t'(beat);
   endfunction
 
   slot_t                    head_r;
@@ -52,7 +55,7 @@ module ngp_packet_fifo
   logic                     allocate;
   logic                     in_flight_r;
   logic                     in_flight_last_r;
-  logic  [      AXIS_W-1:0] ram_rdata;
+  logic  [       WIDTH-1:0] ram_rdata;
   logic                     skid_ready;
   logic  [SKID_COUNT_W-1:0] skid_count;
 
@@ -63,7 +66,7 @@ module ngp_packet_fifo
 
   // We read ahead only as far as the skid buffer can take what is in flight
   assign read = closed_r != '0 && 32'(skid_count) + 32'(in_flight_r) < SKID_DEPTH;
-  assign read_last = read && read_beat_r == BEAT_W'(PKT_BEATS - 1);
+  assign read_last = read && read_beat_r == BEAT_W'(BEATS - 1);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -106,7 +109,7 @@ module ngp_packet_fifo
 
   ngp_ram_1r1w #(
       .DEPTH(DEPTH),
-      .WIDTH(AXIS_W)
+      .WIDTH(WIDTH)
   ) u_beats (
       .i_clk  (i_clk),
       .i_we   (i_write && i_rst_n),
@@ -119,7 +122,7 @@ module ngp_packet_fifo
 
   // Skid buffer in front of the MAC
   ngp_fifo #(
-      .WIDTH(AXIS_W + 1),
+      .WIDTH(WIDTH + 1),
       .DEPTH(SKID_DEPTH)
   ) u_skid (
       .i_clk     (i_clk),
