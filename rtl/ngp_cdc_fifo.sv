@@ -120,7 +120,7 @@ module ngp_cdc_fifo #(
   ngp_sync #(
       .WIDTH(1),
       .STAGES(FLAG_STAGES),
-      .RESET_VALUE(1'b0)
+      .RESET_VALUE(1'b1)
   ) u_wr_rd_ack_sync (
       .i_clk  (i_wr_clk),
       .i_rst_n(i_wr_rst_n),
@@ -139,9 +139,9 @@ module ngp_cdc_fifo #(
   );
 
   // Write side handshake
-  // We request only after the read side has dropped its acknowledge, so an
-  // acknowledge left over from an earlier request is never taken as the
-  // answer to this one.
+  // We request only after the read side's acknowledge is seen low, and its
+  // synchronizer resets high, so a left-over acknowledge is never taken as
+  // the answer to this request, even just after our own reset.
   always_comb begin
     wr_link_nxt = wr_link_r;
     case (wr_link_r)
@@ -231,7 +231,7 @@ module ngp_cdc_fifo #(
   ngp_sync #(
       .WIDTH(1),
       .STAGES(FLAG_STAGES),
-      .RESET_VALUE(1'b0)
+      .RESET_VALUE(1'b1)
   ) u_rd_wr_ack_sync (
       .i_clk  (i_rd_clk),
       .i_rst_n(i_rd_rst_n),

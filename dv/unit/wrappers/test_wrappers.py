@@ -1001,3 +1001,75 @@ async def test_cdc_ram_resets(dut):
     clocks = tuple(CDC_CLOCKS[index] for index in (0, 1, 7, 8))
     await run_cdc_resets(dut, "cdc_ram", width=40, capacity=257, seed=62,
                          clocks=clocks, episodes=short_episodes)
+
+
+# Counterexample of the crossing FIFO proof
+#
+# Each group is one proof step: write clock, read clock, write reset, read
+# reset, write valid and read ready. A clock edge takes the inputs of the step
+# before. Both sides are reset, the write side again, and the read side is
+# reset while the write side still holds the acknowledge of the read side's
+# first request. The read side must not take that acknowledge as the answer to
+# its new request.
+CDC_STALE_ACK_STEPS = (
+    "000000 110000 001101 011101 100101 011101 101101 011101 100101 010001 "
+    "100101 011101 001101 111101 101101 011001 110101 001001 111001 001111 "
+    "111101 011111 100111 011101 101111 111111 001111 110110 000111 110100 "
+    "110100 000100 110100 000100 110100"
+)
+
+CDC_SYNCHRONIZERS = (
+    "u_wr_rd_stop_sync", "u_wr_rd_req_sync", "u_wr_rd_ack_sync", "u_wr_rd_gray_sync",
+    "u_rd_wr_stop_sync", "u_rd_wr_req_sync", "u_rd_wr_ack_sync", "u_rd_wr_gray_sync",
+)
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_cdc_stale_acknowledge(dut):
+    """The proof's counterexample step by step: nothing is offered that was not written."""
+    idle_inputs(dut)
+    port = Ports(dut, "cdc_small")
+    dut.i_wr_clk.value = 0
+    dut.i_rd_clk.value = 0
+    port.i_wr_rst_n.value = 0
+    port.i_rd_rst_n.value = 0
+
+    # The replay must be cycle-exact, so this FIFO's synchronizers take no jitter
+    for name in CDC_SYNCHRONIZERS:
+        getattr(dut.u_cdc_small, name).jitter_enable.value = 0
+
+    # Three cycles of both clocks in reset, then the proof's steps, then
+    # traffic with the read clock at half the write clock, and a drain
+    steps = ["000000", "110000"] * 3 + CDC_STALE_ACK_STEPS.split()
+    steps += [f"{index % 2}{index // 2 % 2}1111" for index in range(160)]
+    steps += [f"{index % 2}{index // 2 % 2}1101" for index in range(160)]
+    written = taken = 0
+    before = None
+    for step in steps:
+        wr_clk, rd_clk, wr_rst_n, rd_rst_n, wr_valid, rd_ready = (int(bit) for bit in step)
+
+        # Edges of this step take what the ports showed in the step before
+        if before is not None:
+            if wr_clk and not before["wr_clk"] and before["push"]:
+                written += 1
+            if rd_clk and not before["rd_clk"] and before["pop"]:
+                taken += 1
+        dut.i_wr_clk.value = wr_clk
+        dut.i_rd_clk.value = rd_clk
+        await Timer(10, unit="ps")
+
+        port.i_wr_rst_n.value = wr_rst_n
+        port.i_rd_rst_n.value = rd_rst_n
+        port.i_wr_valid.value = wr_valid
+        port.i_wr_data.value = written
+        port.i_rd_ready.value = rd_ready
+        await Timer(990, unit="ps")
+
+        wr_ready = read(port.o_wr_ready)
+        rd_valid = read(port.o_rd_valid)
+        if rd_rst_n and rd_valid:
+            assert taken < written, f"read side offers a word with {written} written and {taken} taken"
+        before = dict(wr_clk=wr_clk, rd_clk=rd_clk, push=wr_rst_n and wr_valid and wr_ready,
+                      pop=rd_rst_n and rd_valid and rd_ready)
+    dut._log.info(f"{written} written, {taken} taken")
+    assert written > 16 and taken == written, f"{written} written and {taken} taken after the drain"
