@@ -14,6 +14,8 @@ from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
+KNOWN_FAILURES = ROOT / "dv" / "known_failures.txt"
+RUNNING = set()
 SOLVERS = {"yices": "yices-smt2", "boolector": "boolector", "bitwuzla": "bitwuzla", "z3": "z3"}
 
 
@@ -76,9 +78,11 @@ def run_one(path, build, seconds):
     process = subprocess.Popen(["sby", "-f", "-d", str(work.resolve()), path.name],
                                cwd=path.parent, stdout=log, stderr=subprocess.STDOUT,
                                start_new_session=True, env=dict(os.environ, TMPDIR="/tmp"))
+    RUNNING.add(process.pid)
     timer = threading.Timer(seconds, lambda: os.killpg(process.pid, signal.SIGKILL))
     timer.start()
     _, status, usage = os.wait4(process.pid, 0)
+    RUNNING.discard(process.pid)
     timed_out = not timer.is_alive()
     timer.cancel()
     process.returncode = os.waitstatus_to_exitcode(status)
@@ -95,7 +99,31 @@ def run_one(path, build, seconds):
     return name, result, kind, wall, cpu
 
 
+def known_failures():
+    """Proofs listed as 'formal sby NAME  # reason' in the known failures."""
+    known = {}
+    if KNOWN_FAILURES.exists():
+        for line in KNOWN_FAILURES.read_text().splitlines():
+            entry, _, reason = line.partition("#")
+            fields = entry.split()
+            if len(fields) == 3 and fields[:2] == ["formal", "sby"] and reason.strip():
+                known[fields[2]] = reason.strip()
+    return known
+
+
+def stop(number, frame):
+    """Take every running proof down with us."""
+    for pid in list(RUNNING):
+        try:
+            os.killpg(pid, signal.SIGKILL)
+        except ProcessLookupError:
+            pass
+    sys.exit(128 + number)
+
+
 def main():
+    signal.signal(signal.SIGTERM, stop)
+    signal.signal(signal.SIGINT, stop)
     parser = argparse.ArgumentParser()
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--build", type=Path, default=ROOT / "build" / "formal")
@@ -113,15 +141,22 @@ def main():
     with ThreadPoolExecutor(max_workers=arguments.jobs) as pool:
         results = list(pool.map(lambda path: run_one(path, arguments.build.resolve(), arguments.seconds), proofs))
 
+    # A known failure is listed and not counted, and a pass of it is printed
+    known = known_failures()
     width = max(len(name) for name, *_ in results)
     total = 0.0
     for name, result, kind, wall, cpu in results:
         total += cpu
-        print(f"{name:<{width}}  {result:<7}  {kind}, {wall:.1f} s wall, {cpu:.1f} s CPU")
-    failed = [name for name, result, *_ in results if result != "PASS"]
-    print(f"{len(results) - len(failed)} passed, {len(failed)} failed, {total:.1f} s CPU in all")
-    if failed:
-        print("logs: " + " ".join(str(arguments.build / f"{name}.log") for name in failed))
+        note = ""
+        if name in known:
+            note = f"  (known failure: {known[name]})" if result != "PASS" else "  (listed as a known failure, passes now)"
+        print(f"{name:<{width}}  {result:<7}  {kind}, {wall:.1f} s wall, {cpu:.1f} s CPU{note}")
+    failed = [name for name, result, *_ in results if result != "PASS" and name not in known]
+    listed = [name for name, result, *_ in results if result != "PASS" and name in known]
+    passed = len(results) - len(failed) - len(listed)
+    print(f"{passed} passed, {len(failed)} failed, {len(listed)} known failures, {total:.1f} s CPU in all")
+    if failed or listed:
+        print("logs: " + " ".join(str(arguments.build / f"{name}.log") for name in failed + listed))
     return 1 if failed else 0
 
 
