@@ -205,3 +205,15 @@ Found in verification
        ties it to the slot pointers.
      - Unit ``tail`` ``test_cut_at_every_row``. Top-level
        ``test_stop_and_restart``.
+   * - V5
+     - A reset of one side of a crossing FIFO while the other side still held
+       the acknowledge of an earlier handshake. The fresh synchronizer showed
+       that acknowledge low, so the reset side requested at once, took the old
+       acknowledge as its answer and ran before the other side had stopped.
+       The read side then offered a word past the last one written. The
+       crossing FIFO proof found it in a trace of 30 steps.
+     - high
+     - The acknowledge synchronizers reset high, so a side just reset waits
+       until it has seen the other side's real acknowledge low.
+     - ``make formal`` (``cdc_fifo``). Unit ``wrappers``
+       ``test_cdc_stale_acknowledge`` replays the trace step by step.

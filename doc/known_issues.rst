@@ -9,8 +9,18 @@ without failing it.
 Features not built yet
 ======================
 
-* The coverage and formal targets are not built. Every unit now runs at the
-  top level, so they are the next step.
+* The coverage target is not built.
+* ``make formal`` proves the synchronous FIFO (flops only) and the packet
+  FIFO. The RAM form of ``ngp_fifo`` is not proved, because its threshold of
+  4,096 bits is fixed in the module. The AXI4-Lite register slave of
+  ``ngp_ctrl`` and the AXI4 table slave ``ngp_table_axi`` have no proof yet.
+* The crossing FIFO's proof is bounded at 40 steps and checks order, loss,
+  duplicates and flushes only. Its restart bound (both sides running within
+  32 cycles of each clock after the last reset) is written in the harness but
+  not run, because a bounded run cannot reach 64 steps in the time of CI and
+  PDR had not finished on it after five minutes. The restart is checked by the
+  wrappers bench alone. The crossing FIFO's properties have no concurrent twin
+  yet.
 * The place-and-route target is not built, and no routed netlist has been
   checked for equivalence or simulated from an unknown start.
 
@@ -64,6 +74,12 @@ Tests and checks
   equivalence checker gave no answer with two clocks, so this is argued and
   not proved. Five more faults of the same kind, tried on one seed and not in
   the table, also survived. That table is run by hand and not in CI.
+* All seven faults of that table were run, each on a copy, against the
+  crossing FIFO's proof at depth 40. Six pass it and one (the read side's
+  view of the write pointer given two stages) ran past 240 s, so the
+  bounded proof neither catches any of them nor shows any of them harmless,
+  and the waivers stay argued. A proof of the restart bound, or a miter of
+  each faulty copy against the original, is still needed for that.
 * A forged ALIGN word, in which both the sequence number and its inverted copy
   are wrong in a consistent way, costs the receiver two or three frames. The
   search model does not cover it.

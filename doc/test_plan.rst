@@ -184,47 +184,127 @@ one line per proof with its result, its depth (a bounded proof) or its engine
 unchanged through ``read_slang`` with ``SYNTHESIS`` defined, so the RTL's own
 concurrent assertions are left out and the harness states every property as
 an immediate assertion. A failed or undecided proof, an error, a missing tool
-or a run past ``FORMAL_SECONDS`` (600 s by default) fails the target.
+or a run past ``FORMAL_SECONDS`` (600 s by default) fails the target. A proof
+listed in ``dv/known_failures.txt`` as ``formal sby NAME`` is reported and not
+counted.
 
-Each harness drives the unit's inputs freely, starts it in reset and lets
-either reset rise again in any cycle. The assumptions it makes are listed
-with its rows below, and each is a rule of the unit's interface. Every
-property also has a concurrent twin in a checker of ``dv/sva/``, bound into
-every instance of the unit, so it runs under every bench that holds the unit,
-in both simulators.
+Each harness starts the unit in reset, drives its inputs freely and lets a
+reset come again in any cycle. The assumptions each one makes are listed
+below, and each is a rule of the unit's interface. Every property also has a
+concurrent twin in a checker of ``dv/sva/``, bound into every instance of the
+unit, so it runs under every bench that holds the unit, in both simulators.
+The twins compare against a full reference queue where the proofs use a
+watched word.
 
-Where a harness says "a watched word", the proof picks any one write, keeps
-its data and counts the words ahead of it. Because the write and its data are
-free, the check that this word leaves at its place, and exactly once, holds
-for every word.
+A watched word (or beat) is any one write that the proof picks. The harness
+keeps its data and counts the words ahead of it, and checks that it leaves at
+exactly its place with that data. Because the write and its data are free,
+this holds for every word, so nothing is lost, duplicated or reordered.
+
+Proofs
+------
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 14 18 14 24
+   :widths: 14 26 16 44
+
+   * - Proof
+     - Unit and parameters
+     - Depth
+     - Assumptions
+   * - ``fifo``
+     - ``ngp_fifo``, 3 words of 2 bits in flops
+     - unbounded (PDR)
+     - none besides the reset at the start
+   * - ``packet_fifo``
+     - ``ngp_packet_fifo``, 2 slots of 2 beats of 1 bit
+     - unbounded (PDR)
+     - a close ends the oldest open packet and an abandon the newest, never
+       with an open in the same cycle; writes go to open packets and beats
+       below the packet length
+   * - ``cdc_fifo``
+     - ``ngp_cdc_fifo``, 4 words of 5 bits in flops, two clocks
+     - bounded, 40 steps
+     - each clock level lasts one or two steps, so the clocks run at any
+       ratio from 1:2 to 2:1 and any phase; both resets are held at power-up
+       until each side has taken a reset edge; the writer writes its count of
+       accepted words
+
+In ``packet_fifo``, two slots are the fewest in which an abandon meets a close
+or the last read of an older packet in the same cycle (the case of design
+review V4). The slot count must be a power of two, as in the product. In
+``cdc_fifo``, 40 steps hold 10 to 20 cycles of each clock, enough for a reset
+of one side while the other is still in its own handshake. The writer's data
+is its count of accepted words, so each word shown carries its place in the
+write order, and the FIFO never looks at its data. A word counts as written
+before a flush if it was accepted before a reset of the read side, or before
+the last write reset that the read side's flush answers.
+
+Properties
+----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 14 10 40
 
    * - Property
      - Unit
-     - Parameters
-     - Depth
+     - Proof
      - SVA twin
    * - ``o_count`` equals writes less reads since the last reset
      - ``ngp_fifo``
-     - 2 bits, 3 words, flops
-     - unbounded (PDR)
+     - ``fifo``
      - ``a_count_exact``
    * - ready exactly while a slot is free, valid exactly while a word is held
      - ``ngp_fifo``
-     - 2 bits, 3 words, flops
-     - unbounded (PDR)
-     - ``a_ready_iff_room``, ``a_valid_iff_words``
+     - ``fifo``
+     - ``a_ready_iff_room``, ``a_valid_iff_words`` (flops), and
+       ``a_valid_only_with_words``, since a RAM FIFO shows a word two cycles
+       after its write
    * - a watched word reaches the head after exactly the words written
        before it, with its data
      - ``ngp_fifo``
-     - 2 bits, 3 words, flops
-     - unbounded (PDR)
+     - ``fifo``
      - ``a_head_in_order``
    * - nothing ready or valid and a zero count in the cycle after a reset
      - ``ngp_fifo``
-     - 2 bits, 3 words, flops
-     - unbounded (PDR)
+     - ``fifo``
      - ``a_idle_after_reset``
+   * - the free slot is the next after the open packets, and room is shown
+       exactly while a slot is free
+     - ``ngp_packet_fifo``
+     - ``packet_fifo``
+     - ``a_free_slot``, ``a_room_exact``
+   * - the used count equals the open packets plus the closed packets whose
+       last beat has not been read from the RAM, through any mix of open,
+       close, abandon and read in one cycle
+     - ``ngp_packet_fifo``
+     - ``packet_fifo``
+     - ``a_slots_exact``
+   * - a beat is offered only while a closed packet is still to be sent, and
+       the last beat of each packet, and only it, carries ``tlast``
+     - ``ngp_packet_fifo``
+     - ``packet_fifo``
+     - ``a_only_closed_sent``, ``a_last_beat_marked``
+   * - a watched beat of a watched closed packet leaves after every packet
+       closed before it, with the data last written to it
+     - ``ngp_packet_fifo``
+     - ``packet_fifo``
+     - ``a_beats_in_order``
+   * - nothing offered, room shown and slot 0 free in the cycle after a reset
+     - ``ngp_packet_fifo``
+     - ``packet_fifo``
+     - ``a_idle_after_reset``
+   * - the read side offers only words that were written
+     - ``ngp_cdc_fifo``
+     - ``cdc_fifo``
+     - none yet
+   * - no word written before a flush is offered after it
+     - ``ngp_cdc_fifo``
+     - ``cdc_fifo``
+     - none yet
+   * - words leave in write order and none twice, and with no flush or read
+       reset between two reads, none is skipped
+     - ``ngp_cdc_fifo``
+     - ``cdc_fifo``
+     - none yet
