@@ -19,8 +19,7 @@ Features not built yet
   32 cycles of each clock after the last reset) is written in the harness but
   not run, because a bounded run cannot reach 64 steps in the time of CI and
   PDR had not finished on it after five minutes. The restart is checked by the
-  wrappers bench alone. The crossing FIFO's properties have no concurrent twin
-  yet.
+  wrappers bench alone.
 * The place-and-route target is not built, and no routed netlist has been
   checked for equivalence or simulated from an unknown start.
 

@@ -194,7 +194,9 @@ below, and each is a rule of the unit's interface. Every property also has a
 concurrent twin in a checker of ``dv/sva/``, bound into every instance of the
 unit, so it runs under every bench that holds the unit, in both simulators.
 The twins compare against a full reference queue where the proofs use a
-watched word.
+watched word. The crossing FIFO's twin has no tags to go by, so it matches
+the word shown against the record of words written, from the first one still
+allowed, and its first assertion covers three properties of the proof.
 
 A watched word (or beat) is any one write that the proof picks. The harness
 keeps its data and counts the words ahead of it, and checks that it leaves at
@@ -298,13 +300,16 @@ Properties
    * - the read side offers only words that were written
      - ``ngp_cdc_fifo``
      - ``cdc_fifo``
-     - none yet
+     - ``a_shown_written_in_order``
    * - no word written before a flush is offered after it
      - ``ngp_cdc_fifo``
      - ``cdc_fifo``
-     - none yet
-   * - words leave in write order and none twice, and with no flush or read
-       reset between two reads, none is skipped
+     - ``a_shown_written_in_order``
+   * - words leave in write order and none twice
      - ``ngp_cdc_fifo``
      - ``cdc_fifo``
-     - none yet
+     - ``a_shown_written_in_order``
+   * - with no flush or read reset between two reads, none is skipped
+     - ``ngp_cdc_fifo``
+     - ``cdc_fifo``
+     - ``a_shown_none_lost``
