@@ -60,6 +60,13 @@ def needed_tools(path):
     return tools
 
 
+def kill_group(pid):
+    try:
+        os.killpg(pid, signal.SIGKILL)
+    except ProcessLookupError:
+        pass
+
+
 def run_one(path, build, seconds):
     name = path.parent.name
     work = build / name
@@ -79,7 +86,7 @@ def run_one(path, build, seconds):
                                cwd=path.parent, stdout=log, stderr=subprocess.STDOUT,
                                start_new_session=True, env=dict(os.environ, TMPDIR="/tmp"))
     RUNNING.add(process.pid)
-    timer = threading.Timer(seconds, lambda: os.killpg(process.pid, signal.SIGKILL))
+    timer = threading.Timer(seconds, kill_group, (process.pid,))
     timer.start()
     _, status, usage = os.wait4(process.pid, 0)
     RUNNING.discard(process.pid)
@@ -114,10 +121,7 @@ def known_failures():
 def stop(number, frame):
     """Take every running proof down with us."""
     for pid in list(RUNNING):
-        try:
-            os.killpg(pid, signal.SIGKILL)
-        except ProcessLookupError:
-            pass
+        kill_group(pid)
     sys.exit(128 + number)
 
 
