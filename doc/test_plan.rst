@@ -224,6 +224,10 @@ Proofs
      - a close ends the oldest open packet and an abandon the newest, never
        with an open in the same cycle; writes go to open packets and beats
        below the packet length
+   * - ``packet_fifo_four_slots``
+     - the same harness with 4 slots
+     - unbounded (PDR)
+     - as ``packet_fifo``
    * - ``cdc_fifo``
      - ``ngp_cdc_fifo``, 4 words of 5 bits in flops, two clocks
      - bounded, 40 steps
@@ -234,7 +238,7 @@ Proofs
 
 In ``packet_fifo``, two slots are the fewest in which an abandon meets a close
 or the last read of an older packet in the same cycle (the case of design
-review V4). The slot count must be a power of two, as in the product. In
+review V4), and with four slots all three fall in one cycle. The slot count must be a power of two, as in the product. In
 ``cdc_fifo``, 40 steps hold 10 to 20 cycles of each clock, enough for a reset
 of one side while the other is still in its own handshake. The writer's data
 is its count of accepted words, so each word shown carries its place in the
@@ -275,27 +279,27 @@ Properties
    * - the free slot is the next after the open packets, and room is shown
        exactly while a slot is free
      - ``ngp_packet_fifo``
-     - ``packet_fifo``
+     - ``packet_fifo``, ``packet_fifo_four_slots``
      - ``a_free_slot``, ``a_room_exact``
    * - the used count equals the open packets plus the closed packets whose
        last beat has not been read from the RAM, through any mix of open,
        close, abandon and read in one cycle
      - ``ngp_packet_fifo``
-     - ``packet_fifo``
+     - ``packet_fifo``, ``packet_fifo_four_slots``
      - ``a_slots_exact``
    * - a beat is offered only while a closed packet is still to be sent, and
        the last beat of each packet, and only it, carries ``tlast``
      - ``ngp_packet_fifo``
-     - ``packet_fifo``
+     - ``packet_fifo``, ``packet_fifo_four_slots``
      - ``a_only_closed_sent``, ``a_last_beat_marked``
    * - a watched beat of a watched closed packet leaves after every packet
        closed before it, with the data last written to it
      - ``ngp_packet_fifo``
-     - ``packet_fifo``
+     - ``packet_fifo``, ``packet_fifo_four_slots``
      - ``a_beats_in_order``
    * - nothing offered, room shown and slot 0 free in the cycle after a reset
      - ``ngp_packet_fifo``
-     - ``packet_fifo``
+     - ``packet_fifo``, ``packet_fifo_four_slots``
      - ``a_idle_after_reset``
    * - the read side offers only words that were written
      - ``ngp_cdc_fifo``
