@@ -366,6 +366,7 @@ module ngp_table_axi
   assign o_tbl_rlast = r_head[0];
 
   // Assertions
+`ifndef SYNTHESIS
   a_b_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    o_tbl_bvalid && !i_tbl_bready |=> o_tbl_bvalid && $stable(
@@ -425,5 +426,6 @@ module ngp_table_axi
 
   a_wlast_matches_len :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) wr_beat |-> i_tbl_wlast == wr_last);
+`endif
 
 endmodule
