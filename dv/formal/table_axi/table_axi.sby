@@ -1,0 +1,19 @@
+[options]
+mode bmc
+depth 14
+
+[engines]
+abc bmc3
+
+[script]
+read_slang -D SYNTHESIS --top ngp_table_axi_formal ngp_pkg.sv ngp_regfile_pkg.sv ngp_ram_1r1w_dual_clock.sv ngp_ram_1r1w.sv ngp_fifo.sv ngp_table_axi.sv ngp_table_axi_formal.sv
+prep -top ngp_table_axi_formal
+
+[files]
+../../../rtl/ngp_pkg.sv
+../../../rtl/ngp_regfile_pkg.sv
+../../../rtl/ngp_ram_1r1w_dual_clock.sv
+../../../rtl/ngp_ram_1r1w.sv
+../../../rtl/ngp_fifo.sv
+../../../rtl/ngp_table_axi.sv
+ngp_table_axi_formal.sv
