@@ -13,7 +13,10 @@ Features not built yet
 * ``make formal`` proves the synchronous FIFO (flops only) and the packet
   FIFO. The RAM form of ``ngp_fifo`` is not proved, because its threshold of
   4,096 bits is fixed in the module. The AXI4-Lite register slave of
-  ``ngp_ctrl`` and the AXI4 table slave ``ngp_table_axi`` have no proof yet.
+  ``ngp_ctrl`` has no proof yet. The AXI4 table slave is checked to a depth
+  of 14 cycles only, because PDR did not finish on it in five minutes and a
+  deeper bounded run does not fit the time of CI. Neither proof of the slaves
+  shows that every request is answered in the end.
 * The crossing FIFO's proof is bounded at 40 steps and checks order, loss,
   duplicates and flushes only. Its restart bound (both sides running within
   32 cycles of each clock after the last reset) is written in the harness but

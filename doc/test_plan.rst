@@ -228,6 +228,10 @@ Proofs
      - the same harness with 4 slots
      - unbounded (PDR)
      - as ``packet_fifo``
+   * - ``table_axi``
+     - ``ngp_table_axi``, as in the product
+     - bounded, 14 cycles
+     - none besides the reset at the start
    * - ``cdc_fifo``
      - ``ngp_cdc_fifo``, 4 words of 5 bits in flops, two clocks
      - bounded, 40 steps
@@ -245,6 +249,12 @@ is its count of accepted words, so each word shown carries its place in the
 write order, and the FIFO never looks at its data. A word counts as written
 before a flush if it was accepted before a reset of the read side, or before
 the last write reset that the read side's flush answers.
+
+The table slave's master is free, so bursts of any length, size and type
+come at any time with any write strobes, and the slave counts the beats of a
+write burst by its length. 14 cycles hold a write and a read burst of a few
+beats each with back-pressure on both response channels, but not a burst of
+the full 256 beats. The AXI4-Lite slave of ``ngp_ctrl`` has no proof.
 
 Properties
 ----------
@@ -317,3 +327,18 @@ Properties
      - ``ngp_cdc_fifo``
      - ``cdc_fifo``
      - ``a_shown_none_lost``
+   * - each write burst gets one response, only after all its beats, with its
+       own id, in order of the address handshake
+     - ``ngp_table_axi``
+     - ``table_axi``
+     - ``a_b_only_after_all_beats``, ``a_b_id_in_order``
+   * - each read burst gets exactly its beats, with its id and the last one
+       marked, and no read data comes without a request
+     - ``ngp_table_axi``
+     - ``table_axi``
+     - ``a_r_only_for_request``, ``a_r_id_in_order``,
+       ``a_r_last_on_last_beat``
+   * - BVALID and RVALID are held with a stable payload until ready
+     - ``ngp_table_axi``
+     - ``table_axi``
+     - ``a_b_held``, ``a_r_held``
