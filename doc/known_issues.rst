@@ -15,8 +15,9 @@ Features not built yet
   4,096 bits is fixed in the module. The AXI4-Lite register slave of
   ``ngp_ctrl`` has no proof yet. The AXI4 table slave is checked to a depth
   of 14 cycles only, because PDR did not finish on it in five minutes and a
-  deeper bounded run does not fit the time of CI. Neither proof of the slaves
-  shows that every request is answered in the end.
+  deeper bounded run does not fit the time of CI. That proof does not show
+  that every request is answered in the end, only that none is answered
+  twice or out of turn.
 * The crossing FIFO's proof is bounded at 40 steps and checks order, loss,
   duplicates and flushes only. Its restart bound (both sides running within
   32 cycles of each clock after the last reset) is written in the harness but
