@@ -20,7 +20,6 @@ module ngp_packet_fifo_sva #(
     input logic                     i_out_tready,
     input logic [        WIDTH-1:0] o_out_tdata,
     input logic                     o_out_tlast,
-    input logic                     read_last,
     input logic [$clog2(SLOTS+1)-1:0] used_r
 );
 
@@ -93,7 +92,7 @@ module ngp_packet_fifo_sva #(
         model_tail--;
       end
       model_open   = model_open + int'(allocate) - int'(i_abandon) - int'(i_close);
-      model_closed = model_closed + int'(i_close) - int'(read_last);
+      model_closed = model_closed + int'(i_close) - int'(packet_out);
       model_unsent = model_unsent + int'(i_close) - int'(packet_out);
     end
     model_tail_r   <= model_tail;
@@ -171,6 +170,5 @@ bind ngp_packet_fifo ngp_packet_fifo_sva #(
     .i_out_tready(i_out_tready),
     .o_out_tdata (o_out_tdata),
     .o_out_tlast (o_out_tlast),
-    .read_last   (read_last),
     .used_r      (used_r)
 );

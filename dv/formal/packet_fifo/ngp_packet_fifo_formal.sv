@@ -71,9 +71,8 @@ module ngp_packet_fifo_formal #(
 
   // Reference slots
   // Open packets are the newest model_open allocations before model_tail.
-  // Closed packets hold their slot until the RAM read of their last beat
-  // (read_last), and then until their last beat leaves the stream they are
-  // counted in model_unsent.
+  // Closed packets hold their slot until their last beat is accepted on the
+  // stream, and until then they are counted in model_unsent too.
   logic   allocate;
   logic   beat_out;
   logic   packet_out;
@@ -88,7 +87,7 @@ module ngp_packet_fifo_formal #(
   assign allocate   = i_open && room;
   assign beat_out   = out_tvalid && i_out_tready;
   assign packet_out = beat_out && out_tlast;
-  assign slot_freed = u_dut.read_last;
+  assign slot_freed = packet_out;
   assign write_age  = model_tail_r - 1'b1 - i_write_slot;
 
   always_ff @(posedge i_clk) begin
