@@ -8,6 +8,7 @@ from types import SimpleNamespace
 
 import numpy as np
 
+from ngp_cover import ResetEdge
 from ngp_env import (ANTENNAS, CORE_PERIOD_PS, LINK_PERIOD_PS, MASK32, OKAY, REGS, Bench, Config, model_lags,
                      read_probe, release_reset, run_model)
 from ngp_model.arith import wrap
@@ -195,10 +196,14 @@ class ChainBench:
             chip.attach()
         for chip in self.chips:
             checker = ColumnChecker()
+            checker.cover = chip.cover.link_frame
             self.checkers.append(checker)
+            reset = functools.partial(in_reset, chip.dut.tx_rst_n)
+            cover = functools.partial(chip.cover.lanes, "tx", ResetEdge(window=2))
             self.monitors.append(LaneMonitor(chip.dut.tx_clk, chip.dut.tx_data, chip.dut.tx_ctrl, chip.dut.tx_valid,
-                                             reset=functools.partial(in_reset, chip.dut.tx_rst_n),
-                                             sinks=[lambda cycle, entries, c=checker: c.feed(entries)]).start())
+                                             reset=reset,
+                                             sinks=[lambda cycle, entries, c=checker: c.feed(entries),
+                                                    lambda cycle, entries, r=reset, f=cover: f(r(), entries)]).start())
         for index in range(CHIPS - 1):
             self.links.append(Link(self, index, self.seed * 11 + index, **(channel_options or {})))
 
@@ -352,11 +357,13 @@ class Link:
         self.driver = LaneDriver(receiver.dut.rx_clk, receiver.dut.rx_data, receiver.dut.rx_ctrl,
                                  receiver.dut.rx_valid, source=self.channel)
         self.receiver_reset = receiver.dut.rx_rst_n
+        self.receiver_cover = functools.partial(receiver.cover.lanes, "rx", ResetEdge())
         self.driver.tap = self._tap
         self.driver.start()
 
     def _tap(self, cycle, entries):
         # the receiver ignores its lanes in reset, and searches again afterwards
+        self.receiver_cover(in_reset(self.receiver_reset), entries)
         if in_reset(self.receiver_reset):
             self.expected.reset()
             return

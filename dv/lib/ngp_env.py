@@ -9,6 +9,7 @@ from typing import Optional
 
 import numpy as np
 
+import ngp_cover
 from ngp_model import farrow, reference
 from ngp_model.chip import ROLE_SINGLE, Beat, ChipModel, tdata_from_samples
 from ngp_model.tables import Bank
@@ -581,6 +582,7 @@ class Bench:
         self.reset_plan = None
         self.release_cycle = None
         self.watch = []
+        self.cover = ngp_cover.ChipCover(self, REGS)
 
     # time
 
@@ -638,6 +640,7 @@ class Bench:
         self.axi = AxiMaster(AxiBus.from_prefix(self.top, self.prefix + "s_axi"), self.dut.clk)
         for interface in (self.axil.write_if, self.axil.read_if, self.axi.write_if, self.axi.read_if):
             interface.log.setLevel(logging.WARNING)
+        ngp_cover.activate()
         self.core_task = cocotb.start_soon(self._core_loop())
 
     async def start(self):
@@ -697,6 +700,7 @@ class Bench:
         if plan["at"] is None:
             plan["at"] = cycle + plan["count"]
             if plan["start"]:
+                self.cover.core_reset()
                 dut.rst_n.value = 0
                 self.core_reset = True
                 self.pending = []
@@ -720,6 +724,7 @@ class Bench:
         await ReadOnly()
         if _bit(self.dut.in_tready) != 1:
             self.error(f"cycle {cycle}: o_in_tready is {self.dut.in_tready.value} in the first cycle after reset")
+        self.cover.first_core_cycle()
 
     # per-cycle work, at the falling edge of the core clock
 
@@ -751,6 +756,7 @@ class Bench:
 
             for hook in self.watch:
                 hook(cycle)
+            self.cover.cycle()
 
             if self.core_reset:
                 if self.partial:
@@ -825,6 +831,7 @@ class Bench:
                 self.error(f"cycle {cycle}: packet of {len(self.partial)} beats, expected {PACKET_BEATS}")
             else:
                 self.packets.append(Packet(self.partial, self.partial_first, self.tb_of(self.partial_first)))
+                self.cover.packet(self.partial)
             self.partial = []
             self.partial_first = None
         elif len(self.partial) >= PACKET_BEATS:
@@ -873,11 +880,14 @@ class Bench:
 
     async def write_resp(self, address, value):
         result = await self.axil.write(address, int(value & MASK32).to_bytes(4, "little"))
+        self.cover.register_write(address, value & MASK32, int(result.resp))
         return int(result.resp)
 
     async def read_resp(self, address):
         result = await self.axil.read(address, 4)
-        return int.from_bytes(result.data, "little"), int(result.resp)
+        value = int.from_bytes(result.data, "little")
+        self.cover.register_read(address, value, int(result.resp))
+        return value, int(result.resp)
 
     async def write(self, address, value, resp=OKAY):
         start = self.tb
@@ -993,6 +1003,7 @@ class Bench:
             data = b"".join(int(image[a]).to_bytes(8, "little") for a in addresses[start:end])
             result = await self.axi.write(addresses[start], data)
             got = int(result.resp)
+            self.cover.table_write(got)
             assert got == resp, f"table write at {addresses[start]:#06x} ({end - start} words) answered " \
                                 f"{RESP_NAMES[got]}, expected {RESP_NAMES[resp]}"
             start = end
@@ -1005,10 +1016,12 @@ class Bench:
 
     async def write_table_raw(self, address, data, size=3):
         result = await self.axi.write(address, data, size=size)
+        self.cover.table_write(int(result.resp))
         return int(result.resp)
 
     async def read_table(self, address, words):
         result = await self.axi.read(address, 8 * words)
+        self.cover.table_read(int(result.resp))
         data = bytes(result.data)
         return [int.from_bytes(data[8 * i:8 * i + 8], "little") for i in range(words)], int(result.resp)
 

@@ -5,6 +5,8 @@ import zlib
 from collections import deque
 from dataclasses import dataclass, field
 
+import ngp_cover
+
 LANES = 4
 LANE_BITS = 128
 LANE_MASK = (1 << LANE_BITS) - 1
@@ -186,6 +188,9 @@ class LaneReceiver:
 
     def _lose(self, what):
         self.align_losses.append((self.cycle, what))
+        ngp_cover.receiver_event("alignment loss")
+        if self.frame:
+            ngp_cover.alignment_loss_mid_frame(True)
         self.frame = None
         self.aligned = False
 
@@ -207,6 +212,7 @@ class LaneReceiver:
             for fifo in self.fifos:
                 fifo.clear()
             self.overflows.append(self.cycle)
+            ngp_cover.receiver_event("lane overflow")
             if self.aligned:
                 self._lose("overflow")
 
@@ -259,6 +265,7 @@ class LaneReceiver:
                 self.committed.append(frame)
             else:
                 self.rejected.append(frame)
+                ngp_cover.receiver_event("CRC" if not frame.crc_ok else "header")
 
 
 # transmit stream check
@@ -288,6 +295,7 @@ class ColumnChecker:
         self.frame = None
         self.frame_start = None
         self.origin = 0
+        self.cover = None
 
     def error(self, message):
         self.errors.append(f"link cycle {self.cycle}: {message}")
@@ -337,6 +345,8 @@ class ColumnChecker:
                 if len(self.frame) == DATA_COLUMNS:
                     self.frames.append(LinkFrame(self.sequence, self.frame, start=self.frame_start))
                     self.frame = None
+                    if self.cover is not None:
+                        self.cover(self.frames[-1])
         else:
             self.error(f"mixed column {[kind[0] for kind in kinds]}, ctrl {[entry[1] for entry in entries]}")
             self.frame = None
@@ -469,6 +479,7 @@ class LaneChannel:
         self.bubbles = [0] * LANES
         self.applied = []
         self.ber = 0.0
+        self.skew_sampled = False
 
     # faults
     #
@@ -508,6 +519,7 @@ class LaneChannel:
 
     def set_skew(self, lane, skew):
         self.skew[lane] = skew
+        self.skew_sampled = False
 
     # transmitter side
 
@@ -552,6 +564,10 @@ class LaneChannel:
     # receiver side
 
     def next_column(self):
+        if not self.skew_sampled:
+            for lane, skew in enumerate(self.skew):
+                ngp_cover.lane_skew(lane, skew - min(self.skew))
+            self.skew_sampled = True
         if self.source is not None:
             self.phase += self.ratio
             while self.phase >= 1.0:

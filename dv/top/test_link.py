@@ -3,6 +3,7 @@
 import cocotb
 import numpy as np
 
+from ngp_cover import ResetEdge
 from ngp_env import (ANTENNAS, REGS, Config, check_stream, model_lags, random_bank, random_coefs,
                      random_samples, random_scales, run_model, sparse_flags, stream)
 from ngp_lanes import (LANES, ColumnChecker, FrameSource, LaneChannel, LaneDriver, LaneMonitor, LaneReceiver,
@@ -87,8 +88,11 @@ class Link:
                                  source=self.channel or self.source)
         self.driver.tap = self._rx_tap
         self.driver.hook = self._rx_hook
+        self.rx_edge = ResetEdge()
 
         self.checker = ColumnChecker()
+        self.checker.cover = bench.cover.link_frame
+        self.tx_edge = ResetEdge(window=2)
         self.tx_reset = False
         self.tx_action = None
         self.monitor = LaneMonitor(dut.tx_clk, dut.tx_data, dut.tx_ctrl, dut.tx_valid,
@@ -114,6 +118,7 @@ class Link:
             self.rx_action(cycle)
 
     def _rx_tap(self, cycle, entries):
+        self.bench.cover.lanes("rx", self.rx_edge, self.rx_reset, entries)
         self.expected.feed([None] * LANES if self.rx_reset else entries)
 
     def set_rx_reset(self, low):
@@ -156,6 +161,7 @@ class Link:
     # transmit side
 
     def _tx_sink(self, cycle, entries):
+        self.bench.cover.lanes("tx", self.tx_edge, self.tx_reset, entries)
         if self.tx_reset:
             self.checker.restart()
         else:
