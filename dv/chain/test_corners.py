@@ -2,6 +2,7 @@
 
 import numpy as np
 
+import ngp_cover
 from chain_env import CHIPS, ROLE_NAMES, SLACK, chain_test, check_sent_frames, chip_settings, send_traffic
 from ngp_env import (APS, ANTENNAS, BEAMS, REGS, check_stream, random_bank, random_samples, read_counters, read_probe,
                      stream)
@@ -26,6 +27,16 @@ def drifting_banks(rng, blocks):
                     gains=rng.integers(-24000, 24000, (APS, 2)))
 
     return bank(c0_a, rate), bank(tau_b, -rate, rng.integers(-(1 << 24), 1 << 24, shape)), bank(tau_c, rate)
+
+
+def wraps_before_edge(bank, antenna, beam, samples, window=8):
+    """True when the whole part of the bank's delay changes in the last window samples before sample samples."""
+    c0, c1, c2 = (int(getattr(bank, name)[antenna, beam]) for name in ("c0", "c1", "c2"))
+
+    def whole(u):
+        return ((c0 << 44) + u * (c1 << 20) + u * u * c2) >> 60
+
+    return whole(samples - window) != whole(samples)
 
 
 async def probe_once(chip, antenna, slot, tick):
@@ -82,13 +93,18 @@ async def mu_wrap_switch(bench, mode, blocks):
     check_sent_frames(bench, sent, t_start, last)
 
     for index, model in enumerate(models):
-        for antenna, slot, tick, got in captures[index]:
+        for turn, (antenna, slot, tick, got) in enumerate(captures[index]):
             want = model.probe(antenna, slot, tick)
             assert want["valid"], f"stimulus: no valid table at tick {tick}"
-            for name in ("context", "offset", "mu", "wx", "wy"):
-                if got[name] != want[name]:
-                    bench.finding(f"{ROLE_NAMES[index]} probe (antenna {antenna}, slot {slot}, tick {tick}): "
-                                  f"{name} read {got[name]}, model {want[name]}")
+            wrong = [name for name in ("context", "offset", "mu", "wx", "wy") if got[name] != want[name]]
+            for name in wrong[:1]:
+                bench.finding(f"{ROLE_NAMES[index]} probe (antenna {antenna}, slot {slot}, tick {tick}): "
+                              f"{name} read {got[name]}, model {want[name]}")
+            old, new = banks[index][turn], banks[index][turn + 1]
+            beam = 4 * got["context"] + slot
+            if not wrong and np.sign(old.c1[antenna, beam]) != np.sign(new.c1[antenna, beam]) \
+                    and wraps_before_edge(old, antenna, beam, 64 * blocks):
+                ngp_cover.mu_wrap_switch(mode)
 
 
 @chain_test(cycles=14000)

@@ -1,5 +1,6 @@
 """Upstream frames at the edge of the skew window: the last arrival that still matches, and one a cycle later."""
 
+import ngp_cover
 from chain_env import CHIPS, SLACK, chain_test, chip_settings, match_options, send_traffic
 from ngp_env import CORE_PERIOD_PS, REGS, random_bank, read_counters
 
@@ -111,6 +112,9 @@ async def test_skew_window_edge(bench):
     if earliest_refused - latest_added > 2.5:
         bench.finding(f"the closest arrivals on either side of the edge are {earliest_refused - latest_added:.2f} "
                       f"ticks apart, the ramp did not resolve the edge to about a cycle")
+    elif latest_added <= earliest_refused + 1.0:
+        ngp_cover.skew_window("just inside")
+        ngp_cover.skew_window("just outside")
     recovered = [t for t in chosen if t > fine_to + 64 * 4 and chosen[t] != "matched"]
     if recovered:
         bench.finding(f"frames {recovered[:4]} still late once the delay was removed")
