@@ -182,6 +182,7 @@ class ChipCover:
         self.runs = 0
         self.link_reset = {"rx": False, "tx": False}
         self.alone = {"rx": False, "tx": False}
+        self.core_alone = False
         self.clear()
 
     def clear(self):
@@ -270,12 +271,15 @@ class ChipCover:
         bench = self.bench
         dut = bench.dut
         queued = bench.pending_index < len(bench.pending) or bench.presented is not None
-        if self.running and queued and not _low(dut.rx_rst_n) and not _low(dut.tx_rst_n):
+        self.core_alone = not _low(dut.rx_rst_n) and not _low(dut.tx_rst_n)
+        if self.running and queued and self.core_alone:
             reset("core", "alone under traffic")
         self.clear()
 
     def first_core_cycle(self):
         """In the read-only phase of the first cycle after a core reset."""
+        if not self.core_alone:
+            return
         top, prefix = self.bench.top, self.bench.prefix
         for bus in ("s_axil", "s_axi"):
             for channel in ("aw", "w", "ar"):
