@@ -9,8 +9,10 @@ without failing it.
 Features not built yet
 ======================
 
-* The coverage and formal targets are not built. Every unit now runs at the
-  top level, so they are the next step.
+* The line and branch coverage and formal targets are not built. The
+  functional cover points of the test plan are collected by the top-level and
+  chain benches and checked by ``python3 dv/lib/check_cover.py build``, which
+  no make target calls yet.
 * The place-and-route target is not built, and no routed netlist has been
   checked for equivalence or simulated from an unknown start.
 
@@ -48,9 +50,10 @@ Tests and checks
 * ``CNT_TX_DROP`` around a transmit reset depends on the length of the
   crossing FIFO's restart handshake, which the specification does not give as
   a number. ``test_link_tx_reset`` checks it between bounds.
-* There is no top-level test of ``CNT_UP_FULL`` through the link. The upstream
-  buffer's purge and slot timing are checked at the aligner's unit interface
-  and in the model's own tests.
+* ``test_link_upstream_full`` fills the upstream buffer through the link once,
+  with a margin of more than 100 cycles on the slot timing. The purge and slot
+  timing at the cycle are checked at the aligner's unit interface and in the
+  model's own tests.
 * No test reads the power integration across a stop, stops the chip while an
   epoch or table switch is pending, or stops a head or middle chip. Nor does
   the specification say whether a start empties the coarse delay buffers of
@@ -69,6 +72,19 @@ Tests and checks
   search model does not cover it.
 * The relock bound of 400 link cycles is checked in the receiver's bench. The
   RTL assertion bounds only a run of search cycles on ALIGN heads.
+
+* ``test_link_upstream_burst_before_readout`` fails in the simulator. It sends
+  a tail at position 4 ten upstream frames stamped ``T_START`` to
+  ``T_START + 576`` in one burst, about 1,000 cycles before the first readout
+  of the run. The model takes ``T_START`` as the next readout's frame, keeps
+  six frames and counts four in ``CNT_UP_FULL``. The design discards all ten
+  (``CNT_UP_STALE`` 10, ``CNT_UP_FULL`` 0), as a far-future discard against a
+  readout frame that runs on before ``T_START`` would. The specification does
+  not say which frame the purge compares with before the first readout of a
+  run. From an upstream chip of the same chain the first frame arrives within
+  a hop of its readout, where both readings keep it, so this shows only with a
+  source that runs ahead. The Verilator run of this test was not made, and it
+  is listed as a known failure there too because it runs the same RTL.
 
 Design limits
 =============
