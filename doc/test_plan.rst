@@ -173,3 +173,106 @@ upstream part. ``test_link_lane_dark``, ``test_link_rx_reset`` and
 ``test_link_tx_reset`` cover a dark lane and a reset of each link domain alone
 under traffic. ``dv/top/test_start_stop.py`` compares a stop and restart, a
 timebase load while running and random MAC stalls with the model.
+
+``dv/top/test_limits.py`` holds four short tests. ``test_link_lane_skew_steps``
+steps the skew of each lane through seven settings between frames, so that
+every lane sits in every skew bin of the cover points below while frames are
+summed bit-exact. ``test_link_upstream_full`` sends seven upstream frames in one
+burst while the upstream buffer is empty, the first stamped 384 ticks after
+the frame being read out, so it stays at the head of the queue and holds the
+six behind it. The seventh finds the buffer full, and ``CNT_UP_FULL`` and the
+packets equal the model's. ``test_link_upstream_burst_before_readout`` sends
+ten frames stamped from ``T_START`` on before the first readout of the run.
+``test_table_end_decerr`` reads and writes at and above the end of the table
+space.
+
+Functional cover points
+=======================
+
+The top-level and chain benches sample the cover points below with
+cocotb-coverage, from what the testbench drives and sees at the ports: the
+packet monitor, the frames decoded from the transmit lanes, the register and
+table accesses with their responses, the lane channel settings, the
+word-level receiver model fed the very words each receiver gets, and the
+reset inputs. Nothing is read from inside the design. The role, position and
+enable of a chip are those of its last accepted ``CTRL`` write, and a counter
+has stepped when a read returns a value other than the last one read since
+the core reset (zero after it).
+
+Each run of either bench writes its database to ``cover_points.yml`` in its
+own run folder when the simulation ends. The checker merges the files of every
+run under a build folder and prints the hits of every bin::
+
+   python3 dv/lib/check_cover.py build
+
+It exits 1 when a bin has no hit, when a run of the top-level or chain bench
+has no file or one older than the run, or when a file cannot be read or does
+not hold exactly the bins of ``dv/lib/ngp_cover.py``.
+
+.. list-table:: Cover points
+   :header-rows: 1
+
+   * - Point
+     - Bins
+     - Sampled when
+   * - ``ngp.mode_role``
+     - the 16 pairs of mode 0 to 3 and role single, head, middle, tail
+     - a whole packet is taken (single, tail) or a frame is decoded from the
+       transmit lanes (head, middle), with the mode of its header
+   * - ``ngp.mode_change``
+     - the 12 ordered pairs of different modes
+     - two packets or link frames of one chip, 64 ticks apart in one run,
+       differ in mode, which only an epoch under traffic can do
+   * - ``ngp.position``
+     - positions 0, 1, 2, 13, 14 and 15
+     - a packet or link frame carries that position in the head, middle or
+       tail role
+   * - ``ngp.mu_wrap_switch``
+     - modes 0 and 3
+     - a probe capture equal to the model, at a block edge where a switch
+       landed, for a pair whose delay rate changes sign at the switch and whose
+       whole delay changes in the last eight samples before the edge, both
+       from the banks written
+   * - ``ngp.skew_window``
+     - just inside, just outside
+     - the latest upstream frame added and the earliest refused arrived within
+       2.5 ticks of each other, in ``test_skew_window_edge``
+   * - ``ngp.alignment_loss_mid_frame``
+     - one bin
+     - the receiver model loses alignment after the header of a frame
+   * - ``ngp.lane_skew``
+     - lanes 0 to 3 crossed with a skew behind the earliest lane of 0, 1-8,
+       9-16, 17-24, 25-31 and 32 link cycles
+     - a lane channel first carries words after its skews were set
+   * - ``ngp.receiver_event``
+     - CRC, header, alignment loss, lane overflow
+     - the receiver model rejects a frame by its CRC or its header, loses
+       alignment or overflows a lane FIFO
+   * - ``ngp.counter_step``
+     - the 17 counters of the counter table, any ``SAT_CNT`` and any
+       ``FLAGCNT``
+     - a read of the counter has stepped
+   * - ``ngp.reset``
+     - core, link receive and link transmit, each crossed with alone under
+       traffic and an access in the first cycle
+     - the reset starts while the other two domains are out of reset and
+       traffic runs (queued input for the core, lane words in the middle or
+       tail role for the receiver, the head or middle role for the
+       transmitter); and, after such a reset of one domain alone, an AXI
+       handshake on either slave in the first core cycle, a non-IDLE lane word
+       driven in the first receive cycle, or a whole column on the transmit
+       lanes in the first transmit cycle (seen one register later)
+   * - ``ngp.packet_drop``
+     - one bin
+     - a whole packet is missing between two packets of one run
+   * - ``ngp.tail_saturation``
+     - tail
+     - a ``SAT_CNT`` read has stepped in the tail role
+   * - ``ngp.table_write_other_bank_active``
+     - one bin
+     - a table write is answered OKAY 512 ticks or more after the tick of an
+       accepted switch arm, so the bank written is the inactive one
+   * - ``ngp.axi_response``
+     - register write and read OKAY and SLVERR, table write OKAY, SLVERR and
+       DECERR, table read OKAY and DECERR
+     - the register or table slave answers an access of the testbench

@@ -40,6 +40,9 @@ make ci
 ```
 
 runs `make lint`, `make elab`, `make test` and the mutants of `make mutants`.
+After `make test`, `python3 dv/lib/check_cover.py build` merges the functional
+cover points of every top-level and chain run and lists any bin that no run
+hit (see the test plan).
 `.ci/run` installs what these need and calls it. The tools behind each step
 and their versions are listed in [tools/README.rst](tools/README.rst).
 
