@@ -78,7 +78,7 @@ def main():
                 total[name][key] += value
 
     missed = []
-    print(f"{len(runs)} runs merged from {build}")
+    print(f"{len(runs)} runs of {', '.join(ngp_cover.BENCHES)} under {build}")
     for name in sorted(total):
         bins = total[name]
         print(f"{name}: {sum(1 for v in bins.values() if v)} of {len(bins)} bins hit")
