@@ -73,6 +73,12 @@ Tests and checks
 * The relock bound of 400 link cycles is checked in the receiver's bench. The
   RTL assertion bounds only a run of search cycles on ALIGN heads.
 
+* The cover point ``ngp.counter_step`` misses ``CNT_CLAMP``. No test reads the
+  counter while offsets are clamped. ``test_delay_probe`` clamps the offsets
+  of beams 12 to 15 and checks the probe's clamped bit against the model, but
+  the counter counts every lane pair and cycle, so an exact check needs the
+  model run to the cycle of the read, or a stop before it as
+  ``test_stop_and_restart`` makes. That extension has not been written.
 * ``test_link_upstream_burst_before_readout`` fails in the simulator. It sends
   a tail at position 4 ten upstream frames stamped ``T_START`` to
   ``T_START + 576`` in one burst, about 1,000 cycles before the first readout
