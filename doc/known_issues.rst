@@ -119,6 +119,14 @@ Tests and checks
   as it does across a start in the same timebase. The specification gives
   the index rule for epochs only. No test reads a beat written before a
   timebase load.
+* ``test_link_upstream_full`` fills the upstream buffer through the link once,
+  with a margin of more than 100 cycles on the slot timing. The purge and slot
+  timing at the cycle are checked at the aligner's unit interface and in the
+  model's own tests.
+* No test reads the power integration across a stop, stops the chip while an
+  epoch or table switch is pending, or stops a head or middle chip. Nor does
+  the specification say whether a start empties the coarse delay buffers of
+  samples stamped after the next start tick.
 * Two deliberate faults in the reset handshake of the clock-crossing FIFO
   survive every test and carry waivers in ``dv/mutants/cdc_reset.csv``. One
   zeroes the write pointer a cycle after the stop flag rises, the other gives
@@ -139,6 +147,25 @@ Tests and checks
   search model does not cover it.
 * The relock bound of 400 link cycles is checked in the receiver's bench. The
   RTL assertion bounds only a run of search cycles on ALIGN heads.
+
+* The cover point ``ngp.counter_step`` misses ``CNT_CLAMP``. No test reads the
+  counter while offsets are clamped. ``test_delay_probe`` clamps the offsets
+  of beams 12 to 15 and checks the probe's clamped bit against the model, but
+  the counter counts every lane pair and cycle, so an exact check needs the
+  model run to the cycle of the read, or a stop before it as
+  ``test_stop_and_restart`` makes. That extension has not been written.
+* ``test_link_upstream_burst_before_readout`` fails in the simulator. It sends
+  a tail at position 4 ten upstream frames stamped ``T_START`` to
+  ``T_START + 576`` in one burst, about 1,000 cycles before the first readout
+  of the run. The model takes ``T_START`` as the next readout's frame, keeps
+  six frames and counts four in ``CNT_UP_FULL``. The design discards all ten
+  (``CNT_UP_STALE`` 10, ``CNT_UP_FULL`` 0), as a far-future discard against a
+  readout frame that runs on before ``T_START`` would. The specification does
+  not say which frame the purge compares with before the first readout of a
+  run. From an upstream chip of the same chain the first frame arrives within
+  a hop of its readout, where both readings keep it, so this shows only with a
+  source that runs ahead. The Verilator run of this test was not made, and it
+  is listed as a known failure there too because it runs the same RTL.
 
 Design limits
 =============
