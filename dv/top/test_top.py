@@ -584,6 +584,10 @@ async def test_delay_probe(bench):
         if index % 3 == 0:
             tick += 3 - tick % config.n
 
+    # clamped offsets counted so far, checked once the model reaches this tick
+    clamp_tb = bench.tb
+    clamp_count = await bench.read(regs.CNT_CLAMP)
+
     # a tick already passed keeps the probe armed and the last capture
     await bench.write64(regs.PROBE_TICK_LO, regs.PROBE_TICK_HI, bench.tb - 50)
     await bench.write(regs.PROBE_ARM, regs.ARM)
@@ -593,7 +597,18 @@ async def test_delay_probe(bench):
         f"PROBE_STATE {state:#x} for a tick already passed, expected armed"
     assert fields == probes[-1][4], f"probe registers changed without a capture: {fields} after {probes[-1][4]}"
 
+    await bench.cycles(300)
     model = run.model(bench, bench.tb - 256)
+
+    # The rows of the last ticks before the read may not have reached the lanes
+    # yet, so CNT_CLAMP lies between the model's counts of two spans of ticks.
+    # 128 ticks is more than any pipeline depth of the core.
+    reached = int(model.tick_clamps[:max(0, clamp_tb - 128 - model.t_start)].sum())
+    issued = int(model.tick_clamps[:clamp_tb - model.t_start].sum())
+    assert issued > 0, "stimulus: no clamped offset before the counter read"
+    assert reached <= clamp_count <= issued, \
+        f"CNT_CLAMP {clamp_count} at TB {clamp_tb}, model {reached} to {issued} for the ticks the rows can have reached"
+
     offsets = set()
     for index, antenna, slot, tick, got in probes:
         want = model.probe(antenna, slot, tick)
