@@ -21,6 +21,10 @@ TEST_START = re.compile(r"\brunning \S+\.(\w+) \(\d+/\d+\)")
 TEST_END = re.compile(r"\b\S+\.\w+ (passed|failed|skipped)\b")
 TIMEOUT_CODES = (124, 137)
 
+# Bench options that only Verilator's build takes. With --hierarchical, the
+# modules named by hier_block in a .vlt file of the bench are built once each.
+VERILATOR_ONLY = ("--hierarchical",)
+
 
 def expand_file_list(path, out):
     """Flatten a file list into tokens with absolute paths."""
@@ -43,6 +47,8 @@ def write_sources(args, build):
     for name in args.files:
         if name.endswith(".f"):
             expand_file_list(ROOT / name, tokens)
+        elif name.endswith(".vlt") and args.sim != "verilator":
+            continue
         else:
             tokens.append(str(ROOT / name))
     sources = build / "sources.f"
@@ -60,23 +66,32 @@ def test_modules(args):
 TEST_DEF = re.compile(r"^async def (test_\w+)", re.M)
 
 
-def shard_filter(args):
-    """Filter for shard I of K: tests are dealt out in file order, and the last
-    shard takes every test that no other shard names, so none can be missed."""
-    index, count = (int(x) for x in args.shard.split("/"))
+def any_of(names):
+    return "(" + "|".join(re.escape(n) for n in names) + r")\b"
+
+
+def test_filter(args):
+    """Filter for the tests of this run, or None for every test.
+
+    The tests left after --skip are dealt out to the K parts in file order, and
+    the last part takes every test that no other part names or skips, so none
+    can be missed."""
     names = []
     for path in sorted((ROOT / args.tests).glob("test_*.py")):
         names += [f"{path.stem}.{name}" for name in TEST_DEF.findall(path.read_text())]
-    dealt = [names[i::count] for i in range(count)]
+    unknown = set(args.skip) - {name.split(".")[1] for name in names}
+    if unknown:
+        sys.exit(f"no such test to skip in {args.tests}: {' '.join(sorted(unknown))}")
+    kept = [name for name in names if name.split(".")[1] not in args.skip]
+    skipped = [name for name in names if name not in kept]
+    index, count = (int(x) for x in args.shard.split("/")) if args.shard else (1, 1)
+    dealt = [kept[i::count] for i in range(count)]
     if index < count:
-        mine = dealt[index - 1]
-        if not mine:
+        if not dealt[index - 1]:
             sys.exit(f"shard {args.shard} of {args.tests} has no test")
-        return "^(" + "|".join(re.escape(n) for n in mine) + r")\b"
-    others = [n for i in range(count - 1) for n in dealt[i]]
-    if not others:
-        return ""
-    return "^(?!(" + "|".join(re.escape(n) for n in others) + r")\b)"
+        return "^" + any_of(dealt[index - 1])
+    others = skipped + [name for i in range(count - 1) for name in dealt[i]]
+    return "^(?!" + any_of(others) + ")" if others else None
 
 
 def python_path(args):
@@ -125,7 +140,8 @@ def build_verilator(args, build, sources):
         build_args=[
             "--assert", "--timing", "-Wno-fatal",
             "--x-assign", "unique", "--x-initial", "unique",
-            "-f", str(sources), *args.compile_options,
+            *([] if args.no_coverage else ["--coverage-line"]),
+            "-f", str(sources), *args.compile_options, *args.verilator_options,
             *(["--no-public-flat-rw", "--public-depth", "1"] if args.ports_only else []),
         ],
         timescale=("1ns", "1ps"),
@@ -136,6 +152,7 @@ def build_verilator(args, build, sources):
 
 def run_verilator(args, build, sources, modules):
     sys.path[:0] = python_path(args)
+    (build / "coverage.dat").unlink(missing_ok=True)
     if args.build:
         # A shard runs the model that one shared build made
         from cocotb_tools.runner import get_runner
@@ -157,6 +174,7 @@ def run_verilator(args, build, sources, modules):
                 "+verilator+rand+reset+2",
                 f"+verilator+seed+{args.seed}",
                 "+verilator+error+limit+100",
+                f"+verilator+coverage+file+{build / 'coverage.dat'}",
                 *args.plusargs,
             ],
             results_xml=str(build / "results.xml"),
@@ -178,15 +196,18 @@ def run(args):
     args.ports_only = "--ports-only" in args.options
     args.options = [o for o in args.options if o != "--ports-only"]
     args.compile_options = [o for o in args.options if o.startswith(("-G", "-D"))]
+    args.verilator_options = [o for o in args.options if o in VERILATOR_ONLY]
     args.plusargs = [o for o in args.options if o.startswith("+")]
-    if len(args.compile_options) + len(args.plusargs) != len(args.options):
-        sys.exit(f"bench options must be -G, -D, --ports-only or plusargs: {args.options}")
+    if len(args.compile_options) + len(args.verilator_options) + len(args.plusargs) != len(args.options):
+        sys.exit(f"bench options must be -G, -D, --ports-only, {', '.join(VERILATOR_ONLY)} or plusargs: {args.options}")
     if args.command == "build":
         build_verilator(args, build, sources)
         return 0
     modules = test_modules(args)
-    if args.shard:
-        os.environ["COCOTB_TEST_FILTER"] = shard_filter(args)
+    if args.shard or args.skip:
+        selected = test_filter(args)
+        if selected:
+            os.environ["COCOTB_TEST_FILTER"] = selected
     if args.sim == "verilator":
         return run_verilator(args, build, sources, modules)
     return run_poppy(args, build, sources, modules)
@@ -253,6 +274,7 @@ def judge(run_dir, known):
     bench = shard.split(".")[0]
     status = (run_dir / "exit").read_text().split()
     code, seconds = int(status[0]), int(status[1])
+    cpu = sum(float(x) for x in status[2:4])
     log = run_dir / ("sim.log" if sim == "verilator" else "run.log")
     results = run_dir / "results.xml"
     problems = []
@@ -294,9 +316,19 @@ def judge(run_dir, known):
             lines.append(f"FAILED: {bench} {sim} {name}: {outcome} {message}")
     for problem in problems:
         failed += 1
-        lines.append(f"FAILED: {bench} {sim}: {problem} (see {run_dir.relative_to(ROOT)})")
-    row = f"{shard:<16}{sim:<12}{passed:>6}{failed:>8}{seconds:>8} s"
+        lines.append(f"FAILED: {bench} {sim}: {problem} (see {os.path.relpath(run_dir, ROOT)})")
+    row = f"{shard:<16}{sim:<12}{passed:>6}{failed:>8}{seconds:>8} s{cpu:>8.0f} s"
     return passed, failed, row, lines
+
+
+def build_row(run_dir):
+    """The shared Verilator build of a sharded bench, once per bench."""
+    times = run_dir.parent / run_dir.name.split(".")[0] / "model" / "time"
+    if "." not in run_dir.name or not times.exists():
+        return None
+    fields = times.read_text().split()
+    return f"{run_dir.name.split('.')[0] + ' build':<16}{run_dir.parent.name:<12}{'':>14}{fields[1]:>8} s" \
+        f"{sum(float(x) for x in fields[2:4]):>8.0f} s"
 
 
 def report(args):
@@ -307,17 +339,20 @@ def report(args):
         run_dir = (ROOT / exit_file).parent
         if not (run_dir / "exit").exists():
             total_failed += 1
-            details.append(f"FAILED: {run_dir.relative_to(ROOT)} did not run")
+            details.append(f"FAILED: {os.path.relpath(run_dir, ROOT)} did not run")
             continue
         passed, failed, row, lines = judge(run_dir, known)
         total_passed += passed
         total_failed += failed
+        build = build_row(run_dir)
+        if build and build not in rows:
+            rows.append(build)
         rows.append(row)
         details += lines
     for problem in problems:
         total_failed += 1
         details.append(f"FAILED: {problem}")
-    print(f"{'bench':<16}{'sim':<12}{'passed':>6}{'failed':>8}{'time':>10}")
+    print(f"{'bench':<16}{'sim':<12}{'passed':>6}{'failed':>8}{'time':>10}{'cpu':>10}")
     print("\n".join(rows))
     if details:
         print("\n".join(details))
@@ -340,6 +375,8 @@ def main():
         bench.add_argument("--options", type=str.split, default=[])
         bench.add_argument("--shard", help="I/K: run the I-th of K parts of the tests")
         bench.add_argument("--build", help="Verilator: run the model built in this folder")
+        bench.add_argument("--no-coverage", action="store_true", help="Verilator: build without coverage")
+        bench.add_argument("--skip", type=str.split, default=[], help="tests this run leaves out")
     summary = commands.add_parser("report")
     summary.add_argument("runs", nargs="*")
     args = parser.parse_args()
