@@ -49,7 +49,7 @@ ingest.dut := ngp_ingest
 $(call bench, beam_lane, ngp_tb_beam_lane, dv/tb/ngp_tb_beam_lane.sv, dv/unit/beam_lane, 600)
 $(call bench, aligner, ngp_aligner, , dv/unit/aligner, 600)
 $(call bench, tail, ngp_tail, , dv/unit/tail, 600)
-$(call bench, top, ngp_tb_top, dv/tb/ngp_tb_top.sv, dv/top, 3600, --ports-only)
+$(call bench, top, ngp_tb_top, dv/tb/ngp_tb_top.sv dv/tb/ngp_top_hier.vlt, dv/top, 3600, --ports-only --hierarchical)
 top.dut := ngp_top
 $(call bench, link_tx, ngp_tb_link_tx, dv/tb/ngp_tb_link_tx.sv, dv/unit/link_tx, 600)
 link_tx.dut := ngp_link_tx
@@ -57,28 +57,42 @@ $(call bench, link_rx, ngp_tb_link_rx, dv/tb/ngp_tb_link_rx.sv, dv/unit/link_rx,
 link_rx.dut := ngp_link_rx
 $(call bench, ctrl, ngp_tb_ctrl, dv/tb/ngp_tb_ctrl.sv, dv/unit/ctrl, 600)
 ctrl.dut := ngp_ctrl
-$(call bench, chain, ngp_tb_chain, dv/tb/ngp_tb_top.sv dv/tb/ngp_tb_chain.sv, dv/chain, 3600, --ports-only)
+$(call bench, chain, ngp_tb_chain, dv/tb/ngp_tb_top.sv dv/tb/ngp_tb_chain.sv dv/tb/ngp_top_hier.vlt, dv/chain, 3600, \
+  --ports-only --hierarchical)
 chain.dut := ngp_top
 
+# The long runs of the top and chain benches go on Verilator alone, where they
+# take about a tenth of the time. The simulator still builds these benches and
+# runs their other tests. ALL_SIMS=1 or a test filter of your own runs them on both.
+top.long := test_full_rate_bitexact test_full_rate_mode1 test_full_rate_mode2 test_full_rate_mode3 \
+  test_mode_change_epoch test_stop_and_restart test_timebase_load_while_running
+chain.long := test_full_rate_mode0 test_full_rate_mode1 test_full_rate_mode2 test_full_rate_mode3 \
+  test_full_rate_far_mode0 test_full_rate_far_mode3 test_chain_beam_snr test_chain_fractional_delay_accuracy \
+  test_mu_wrap_switch_mode0 test_mu_wrap_switch_mode3 test_mode_changes_from_0 test_mode_changes_from_3 \
+  test_mode_changes_from_1 test_mode_changes_back_to_0 test_middle_rx_reset test_middle_tx_reset \
+  test_middle_core_reset test_skew_window_edge
+LONG_SIM := verilator
+
 # A bench with NAME.shards := K runs its tests in K parts side by side, named
-# NAME.1 to NAME.K. On Verilator the parts share one build.
+# NAME.1 to NAME.K, and NAME.SIM.shards sets K for one simulator. On Verilator
+# the parts share one build.
 top.shards := 4
-chain.shards := 8
+chain.shards := 4
+chain.$(SIMULATOR).shards := 2
 
-# The chain is run in the simulator only. Its Verilator build takes about 5,500
-# CPU seconds, so ALL_SIMS=1 adds it outside CI.
-chain.sims := $(SIMULATOR)
-
-SIMS := $(SIMULATOR) verilator
+SIMS := verilator $(SIMULATOR)
 SIM ?= $(SIMS)
 # The longest benches start first
-BENCH ?= $(filter chain top,$(BENCHES)) $(filter-out chain top,$(BENCHES))
+BENCH ?= $(filter chain,$(BENCHES)) $(filter top,$(BENCHES)) $(filter-out chain top,$(BENCHES))
 # A test filter of your own runs each bench whole
 SHARDING := $(if $(COCOTB_TEST_FILTER),,yes)
-shard_names = $(if $(and $(SHARDING),$($1.shards)),$(foreach i,$(shell seq $($1.shards)),$1.$i),$1)
+shards = $(if $(SHARDING),$(or $($1.$2.shards),$($1.shards)))
+shard_names = $(if $(call shards,$1,$2),$(foreach i,$(shell seq $(call shards,$1,$2)),$1.$i),$1)
 # A bench with NAME.sims runs only on those simulators unless ALL_SIMS=1
 bench_sims = $(if $(and $($1.sims),$(if $(ALL_SIMS),,yes)),$(filter $($1.sims),$(SIM)),$(SIM))
-RUNS := $(foreach b,$(BENCH),$(foreach s,$(call bench_sims,$b),$(foreach n,$(call shard_names,$b),$(BUILD)/$s/$n/exit)))
+skipped = $(if $(and $(SHARDING),$(if $(ALL_SIMS),,yes),$(filter-out $(LONG_SIM),$2)),$($1.long))
+RUNS := $(foreach b,$(BENCH),$(foreach s,$(call bench_sims,$b),\
+  $(foreach n,$(call shard_names,$b,$s),$(BUILD)/$s/$n/exit)))
 
 .PHONY: ci lint elab test model mutants mutants-ci synth clean FORCE
 
@@ -97,12 +111,23 @@ test:
 	@$(MAKE) -f $(firstword $(MAKEFILE_LIST)) --no-print-directory -k $(PARALLEL) $(RUNS)
 	@$(PYTHON) tools/cocotb_bench.py report $(RUNS)
 
+# The top and chain benches build the chip on Verilator as a library of its own
+# (ngp_top_hier.vlt). The chain's build waits for the top's, so that the compiler
+# cache serves it the same library, and the mutant copies share the cache too.
+$(BUILD)/verilator/chain/model/done: $(BUILD)/verilator/top/model/done
+export OBJCACHE := $(if $(shell command -v ccache),ccache)
+export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+export CCACHE_SLOPPINESS := pch_defines,time_macros
+
 # Bound checkers of dv/sva/ join every bench, so the concurrent twins of the
 # formal properties run under every test
 SVA_FILES := $(sort $(wildcard dv/sva/*.sv))
 
+# LINE_COVERAGE=0 builds Verilator models without line and branch counts
+LINE_COVERAGE ?= 1
 bench_args = --toplevel $($1.top) --dut "$($1.dut)" --tests $($1.tests) --seed $(SEED) \
-  --files $(TOP_FILES) $(MACRO_FILES) $(SVA_FILES) $($1.files) --options="$($1.options)"
+  --files $(TOP_FILES) $(MACRO_FILES) $(SVA_FILES) $($1.files) --options="$($1.options)" \
+  $(if $(filter 0,$(LINE_COVERAGE)),--no-coverage)
 
 $(BUILD)/%/exit: row = $(basename $(notdir $*))
 $(BUILD)/%/exit: sim = $(firstword $(subst /, ,$*))
@@ -113,24 +138,30 @@ $(BUILD)/%/exit: FORCE
 	@rm -f $@ $(@D)/results.xml $(@D)/sim.log
 	@echo "running $*"
 	@start=$$(date +%s); \
-	timeout -k 30 $($(row).seconds) \
+	$(TIME_CPU) -o $(@D)/cpu timeout -k 30 $($(row).seconds) \
 	  $(PYTHON) tools/cocotb_bench.py run --sim $(sim) --dir $(@D) $(call bench_args,$(row)) \
-	  $(if $(shard),--shard $(shard)/$($(row).shards)) $(shared_build) \
+	  $(if $(shard),--shard $(shard)/$(call shards,$(row),$(sim))) $(shared_build) \
+	  $(if $(call skipped,$(row),$(sim)),--skip "$(call skipped,$(row),$(sim))") \
 	  > $(@D)/run.log 2>&1 && code=0 || code=$$?; \
-	echo "$$code $$(( $$(date +%s) - start ))" > $@
+	echo "$$code $$(( $$(date +%s) - start )) $$(tail -n 1 $(@D)/cpu)" > $@
+
+# CPU seconds of a run and its children, for the report
+TIME_CPU := /usr/bin/time -f "%U %S"
 
 # Shared Verilator build of a sharded bench. A failed build leaves no model,
 # so every part fails and the report shows it.
 define shared_build_rule
-$(foreach i,$(shell seq $($1.shards)),$(BUILD)/verilator/$1.$i/exit): $(BUILD)/verilator/$1/model/done
+$(foreach i,$(shell seq $(call shards,$1,verilator)),$(BUILD)/verilator/$1.$i/exit): $(BUILD)/verilator/$1/model/done
 $(BUILD)/verilator/$1/model/done: FORCE
 	@mkdir -p $$(@D)
 	@rm -f $$@
 	@echo "building $1 for verilator"
-	@timeout -k 30 $($1.seconds) $(PYTHON) tools/cocotb_bench.py build --sim verilator \
-	  --dir $$(@D) $$(call bench_args,$1) > $$(@D)/run.log 2>&1 && touch $$@ || true
+	@start=$$$$(date +%s); \
+	$(TIME_CPU) -o $$(@D)/cpu timeout -k 30 $($1.seconds) $(PYTHON) tools/cocotb_bench.py build --sim verilator \
+	  --dir $$(@D) $$(call bench_args,$1) > $$(@D)/run.log 2>&1 && touch $$@ || true; \
+	echo "build $$$$(( $$$$(date +%s) - start )) $$$$(tail -n 1 $$(@D)/cpu)" > $$(@D)/time
 endef
-$(foreach b,$(BENCHES),$(if $(and $(SHARDING),$($b.shards)),$(eval $(call shared_build_rule,$b))))
+$(foreach b,$(BENCHES),$(if $(call shards,$b,verilator),$(eval $(call shared_build_rule,$b))))
 
 # Murphi models, outside CI
 MODEL_DIR := dv/murphi
