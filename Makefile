@@ -189,8 +189,9 @@ UNITS ?=
 mutants:
 	$(PYTHON) dv/mutants/run.py --jobs $(JOBS) $(UNITS)
 
+# In CI a bench's pass on the product is taken from make test, which has just run it
 mutants-ci:
-	$(if $(strip $(MUTANT_UNITS)),$(PYTHON) dv/mutants/run.py --jobs $(JOBS) $(MUTANT_UNITS),@echo "no mutant units yet")
+	$(if $(strip $(MUTANT_UNITS)),$(PYTHON) dv/mutants/run.py --jobs $(JOBS) --passed-in $(BUILD) $(MUTANT_UNITS),@echo "no mutant units yet")
 
 # Synthesis of the full design, outside CI
 synth: $(BUILD)/synth/$(SYNTH_TOP)/summary.txt

@@ -19,11 +19,20 @@ COPIED = ("Makefile", "rtl", "dv", "sw", "tools")
 TIMEOUT_CODES = (124, 137)
 MAX_WAIVERS = 2
 
-# A make above us must not lend its job server to the copies
+# A make above us must not lend its job server to the copies. The simulation
+# log is written unbuffered, so that a mutant can stop at its first failure.
 ENVIRONMENT = {key: value for key, value in os.environ.items() if key not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL")}
+ENVIRONMENT["PYTHONUNBUFFERED"] = "1"
+
+# The copies share the compiler cache of the product's build folder
+ENVIRONMENT.setdefault("CCACHE_DIR", str(ROOT / "build" / "ccache"))
 
 # A failing test, or an assertion that fired between tests
 KILL = re.compile(r"^FAILED: \S+ verilator(?: \w+: |: simulator error outside a test)")
+
+# The same in a simulation log while it runs
+FIRST_KILL = re.compile(r"\b\S+\.\w+ failed\b|^(\[\d+\] )?%(Error|Fatal)", re.M)
+POLL_SECONDS = 5
 
 
 def read_table(path):
@@ -99,27 +108,64 @@ def descendants(pid):
     return found
 
 
+def stop(process):
+    # The bench time limit sits in a process group of its own, so we stop each descendant by id
+    for pid in [process.pid] + descendants(process.pid):
+        try:
+            os.kill(pid, signal.SIGKILL)
+        except ProcessLookupError:
+            pass
+    process.communicate()
+
+
+def first_failure(log):
+    try:
+        return FIRST_KILL.search(log.read_text(errors="replace"))
+    except OSError:
+        return None
+
+
 def run_bench(row, bench, work, timeout):
+    """Run a bench on a copy. A mutant stops at the first test that fails."""
     start = time.monotonic()
     if not prepare(row, work):
         return "line gone", 0
 
-    command = ["make", "-C", str(work), "--no-print-directory", "test", f"BENCH={bench}", "SIM=verilator"]
+    command = ["make", "-C", str(work), "--no-print-directory", "test", f"BENCH={bench}", "SIM=verilator",
+               "LINE_COVERAGE=0"]
     process = subprocess.Popen(command, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
                                env=ENVIRONMENT)
-    try:
-        output = process.communicate(timeout=timeout)[0]
-    except subprocess.TimeoutExpired:
-        # The bench time limit sits in a process group of its own, so we stop each descendant by id
-        for pid in [process.pid] + descendants(process.pid):
-            try:
-                os.kill(pid, signal.SIGKILL)
-            except ProcessLookupError:
-                pass
-        process.communicate()
-        return "time-out", round(time.monotonic() - start)
+    log = work / "build" / "verilator" / bench / "sim.log"
+    while True:
+        try:
+            output = process.communicate(timeout=POLL_SECONDS)[0]
+            break
+        except subprocess.TimeoutExpired:
+            seconds = round(time.monotonic() - start)
+            if seconds > timeout:
+                stop(process)
+                return "time-out", seconds
+            if row is not None and first_failure(log):
+                stop(process)
+                (work / "make.log").write_text(f"stopped at the first failure in {log}\n")
+                return "killed", seconds
     (work / "make.log").write_text(output)
     return classify(work, bench, output), round(time.monotonic() - start)
+
+
+def product_passed(bench, runs):
+    """Whether the product passed this bench on Verilator in the runs of make test,
+    made after the last change to the sources."""
+    exit_file = runs / "verilator" / bench / "exit"
+    if not exit_file.exists():
+        return False
+    newest = max(path.stat().st_mtime for name in COPIED for path in [ROOT / name, *(ROOT / name).rglob("*")]
+                 if path.is_file() and "__pycache__" not in path.parts)
+    if exit_file.stat().st_mtime < newest:
+        return False
+    report = subprocess.run([sys.executable, str(ROOT / "tools" / "cocotb_bench.py"), "report", str(exit_file)],
+                            capture_output=True, text=True, env=ENVIRONMENT)
+    return report.returncode == 0 and re.search(r"^\d+ passed, 0 failed$", report.stdout, re.M) is not None
 
 
 def main():
@@ -129,6 +175,8 @@ def main():
     parser.add_argument("--ids", nargs="*", default=[], help="run only these row ids")
     parser.add_argument("--jobs", "-j", type=int, default=os.cpu_count())
     parser.add_argument("--timeout", type=int, default=3600, help="seconds per mutant, build included")
+    parser.add_argument("--passed-in", type=Path, help="take a bench's pass on the product from the runs "
+                        "of make test in this folder, if they are newer than the sources")
     args = parser.parse_args()
 
     table = read_table(args.table)
@@ -146,11 +194,14 @@ def main():
     BUILD.mkdir(parents=True, exist_ok=True)
     known = known_benches()
     needed = sorted({row["bench"] for row in rows} & known)
+    reused = {bench for bench in needed if args.passed_in and product_passed(bench, args.passed_in)}
+    good = set(reused)
+    for bench in sorted(reused):
+        print(f"bench {bench} on the product: passed in {args.passed_in / 'verilator' / bench}")
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
         jobs = {bench: pool.submit(run_bench, None, bench, BUILD / f"product-{bench}", args.timeout)
-                for bench in needed}
-        good = set()
-        for bench in needed:
+                for bench in needed if bench not in reused}
+        for bench in jobs:
             result, seconds = jobs[bench].result()
             print(f"bench {bench} on the product: {'passed' if result == 'survived' else result}, {seconds} s")
             if result == "survived":
@@ -158,9 +209,14 @@ def main():
 
     results = {row["id"]: ("no bench", 0) for row in rows if row["bench"] not in known}
     results.update({row["id"]: ("bench fails", 0) for row in rows if row["bench"] in set(needed) - good})
+    # The mutants of the slowest benches start first
+    def seconds(row):
+        exit_file = args.passed_in / "verilator" / row["bench"] / "exit" if args.passed_in else None
+        return int(exit_file.read_text().split()[1]) if exit_file and exit_file.exists() else 0
+
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
         jobs = {row["id"]: pool.submit(run_bench, row, row["bench"], BUILD / row["id"], args.timeout)
-                for row in rows if row["bench"] in good}
+                for row in sorted(rows, key=seconds, reverse=True) if row["bench"] in good}
         for row in rows:
             if row["id"] in jobs:
                 results[row["id"]] = jobs[row["id"]].result()
