@@ -79,13 +79,19 @@ module ngp_tb_top (
     input  logic        s_axi_rready
 );
 
+  // The chip can be built as a hierarchical block of its own, whose copies of the ports
+  // start from random values, so its first evaluation at time 0 can see a clock edge out
+  // of reset. We hold the resets low until then.
+  logic started = 1'b0;
+  initial #1 started = 1'b1;
+
   ngp_top dut (
       .i_clk         (clk),
-      .i_rst_n       (rst_n),
+      .i_rst_n       (rst_n && started),
       .i_rx_clk      (rx_clk),
-      .i_rx_rst_n    (rx_rst_n),
+      .i_rx_rst_n    (rx_rst_n && started),
       .i_tx_clk      (tx_clk),
-      .i_tx_rst_n    (tx_rst_n),
+      .i_tx_rst_n    (tx_rst_n && started),
       .i_sync        (sync),
       .o_irq         (irq),
       .i_in_tvalid   (in_tvalid),
