@@ -49,7 +49,7 @@ ingest.dut := ngp_ingest
 $(call bench, beam_lane, ngp_tb_beam_lane, dv/tb/ngp_tb_beam_lane.sv, dv/unit/beam_lane, 600)
 $(call bench, aligner, ngp_aligner, , dv/unit/aligner, 600)
 $(call bench, tail, ngp_tail, , dv/unit/tail, 600)
-$(call bench, top, ngp_tb_top, dv/tb/ngp_tb_top.sv dv/tb/ngp_top_hier.vlt, dv/top, 3600, --ports-only --hierarchical)
+$(call bench, top, ngp_tb_top, dv/tb/ngp_tb_top.sv, dv/top, 3600, --ports-only)
 top.dut := ngp_top
 $(call bench, link_tx, ngp_tb_link_tx, dv/tb/ngp_tb_link_tx.sv, dv/unit/link_tx, 600)
 link_tx.dut := ngp_link_tx
@@ -60,6 +60,10 @@ ctrl.dut := ngp_ctrl
 $(call bench, chain, ngp_tb_chain, dv/tb/ngp_tb_top.sv dv/tb/ngp_tb_chain.sv dv/tb/ngp_top_hier.vlt, dv/chain, 3600, \
   --ports-only --hierarchical)
 chain.dut := ngp_top
+# The chain builds its three chips on Verilator as one hierarchical block
+# (ngp_top_hier.vlt). Such a model crashes when it writes its coverage data at
+# the end of a run, so this build counts none. The top bench covers the chip.
+chain.no_coverage := yes
 
 # The long runs of the top and chain benches go on Verilator alone, where they
 # take about a tenth of the time. The simulator still builds these benches and
@@ -111,10 +115,8 @@ test:
 	@$(MAKE) -f $(firstword $(MAKEFILE_LIST)) --no-print-directory -k $(PARALLEL) $(RUNS)
 	@$(PYTHON) tools/cocotb_bench.py report $(RUNS)
 
-# The top and chain benches build the chip on Verilator as a library of its own
-# (ngp_top_hier.vlt). The chain's build waits for the top's, so that the compiler
-# cache serves it the same library, and the mutant copies share the cache too.
-$(BUILD)/verilator/chain/model/done: $(BUILD)/verilator/top/model/done
+# A compiler cache serves Verilator's run library, the same in every build, and
+# whatever else a mutant copy leaves unchanged
 export OBJCACHE := $(if $(shell command -v ccache),ccache)
 export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
 export CCACHE_SLOPPINESS := pch_defines,time_macros
@@ -127,7 +129,7 @@ SVA_FILES := $(sort $(wildcard dv/sva/*.sv))
 LINE_COVERAGE ?= 1
 bench_args = --toplevel $($1.top) --dut "$($1.dut)" --tests $($1.tests) --seed $(SEED) \
   --files $(TOP_FILES) $(MACRO_FILES) $(SVA_FILES) $($1.files) --options="$($1.options)" \
-  $(if $(filter 0,$(LINE_COVERAGE)),--no-coverage)
+  $(if $(or $(filter 0,$(LINE_COVERAGE)),$($1.no_coverage)),--no-coverage)
 
 $(BUILD)/%/exit: row = $(basename $(notdir $*))
 $(BUILD)/%/exit: sim = $(firstword $(subst /, ,$*))
