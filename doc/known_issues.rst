@@ -36,10 +36,16 @@ Targets
 Tests and checks
 ================
 
-* The chain bench runs in the simulator only. Its Verilator build takes about
-  5,500 CPU seconds, which does not fit in CI next to everything else.
-  ``make test BENCH=chain ALL_SIMS=1`` adds it, and it has not been run with
-  the link units in Verilator.
+* The chain's Verilator model is built without line and branch coverage. It is
+  built as one hierarchical block for its three chips, and such a model
+  crashed (signal 11) while writing its coverage data at the end of a run in
+  which all 24 tests had passed. The top-level bench, built flat, gives the
+  chip's coverage, so the chain adds none of its own.
+* The long runs of the top-level and chain benches (seven top-level tests and
+  eighteen of the chain's 24) run in CI on Verilator only, because the
+  simulator takes about ten times as long over them. The test plan lists them.
+  ``make test ALL_SIMS=1`` runs them in the simulator too, and that has not
+  been done since the split.
 * The specification gives no cycle for the start of a readout in the aligner
   or for the commit deadline of an upstream frame relative to ``f + H``. The
   chain's ``test_skew_window_edge`` therefore finds the edge of the skew

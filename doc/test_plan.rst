@@ -173,3 +173,85 @@ upstream part. ``test_link_lane_dark``, ``test_link_rx_reset`` and
 ``test_link_tx_reset`` cover a dark lane and a reset of each link domain alone
 under traffic. ``dv/top/test_start_stop.py`` compares a stop and restart, a
 timebase load while running and random MAC stalls with the model.
+
+Simulators and CI
+=================
+
+Every bench is built and run in both simulators. The long runs of the
+top-level and chain benches are the exception, because the simulator takes
+five to ten times as long as Verilator over them, and in the simulator they
+were most of the CPU time of ``make ci``. They run on Verilator only, and the
+simulator still builds both benches and runs their other tests. ``make test
+ALL_SIMS=1`` runs them in both simulators.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bench
+     - Tests run on Verilator only
+   * - top level
+     - ``test_full_rate_bitexact``, ``test_full_rate_mode1`` to
+       ``test_full_rate_mode3`` (20,000 cycles each), ``test_mode_change_epoch``,
+       ``test_stop_and_restart``, ``test_timebase_load_while_running``
+   * - chain
+     - every test but ``test_tail_saturation``, ``test_wrong_position``,
+       ``test_stale_status``, ``test_crc_error``, ``test_slipped_word`` and
+       ``test_lane_alignment_loss``, which run in both
+
+The chain bench holds three chips. Built flat, Verilator verilated and
+compiled the chip three times, which took about 5,500 CPU seconds. We now
+build ``ngp_top`` as a hierarchical block (``dv/tb/ngp_top_hier.vlt``), which
+is compiled once into a library and instantiated three times.
+
+Such a block keeps its own copies of its ports, and they start from random
+values like every other register. Its first evaluation at time 0 can therefore
+see a clock edge while its reset copy is high, and the chip's assertions fired
+on the random state. The bench wrapper holds the chip's three resets low for
+the first nanosecond to avoid this. Every test resets the chip for many cycles
+after that anyway.
+
+Every Verilator build of ``make test`` also counts lines and branches, so the
+models that pass or fail the tests are the ones that give the coverage
+figures. There are two exceptions. The mutants are built without it, and so is
+the chain, because the hierarchical model crashed while writing its coverage
+data at the end of a run in which all 24 tests had passed. The top-level bench
+is still built flat, with coverage, and it covers the chip. Building it as the
+same hierarchical block would let the compiler cache serve the chain's build,
+but we expect it to meet the same crash, and that was not tried to the end.
+
+The figures below were measured on a shared 8-core machine with a load
+average of 20 to 30 from other work, so the wall times are long and noisy. The
+CPU times are user plus system time. Each build and run is the command that
+``make test`` gives ``tools/cocotb_bench.py`` for it, run alone, except where
+the table says ``make test``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - CPU time
+     - Wall time
+   * - Chain, Verilator build, flat, before
+     - about 5,500 s
+     -
+   * - Chain, Verilator build, hierarchical, with coverage, empty cache
+     - 1,648 s
+     - 1,740 s on 2 cores
+   * - Chain, Verilator build, hierarchical, chip from the cache
+     - 85 s
+     - 82 s on 2 cores
+   * - Chain, all 24 tests on Verilator, in two parts
+     - 1,110 s and 1,198 s
+     - 1,253 s and 1,353 s, one core each
+   * - Chain, ``test_wrong_position`` alone, Verilator and simulator
+     - 
+     - 38 s and 234 s
+   * - Top level, Verilator build, flat, without coverage
+     - 1,180 s
+     - 1,273 s on 2 to 3 cores
+   * - Verilator run library and cocotb's main file, in every build before the cache
+     - 27.5 s
+     - 
+   * - Control bench, Verilator build and run, without and with coverage (``make test``)
+     - 49 s and 56 s
+     - 54 s and 64 s on one core

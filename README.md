@@ -45,7 +45,7 @@ and their versions are listed in [tools/README.rst](tools/README.rst).
 
 ## Features
 
-These work and are tested in both simulators, the chain in the simulator:
+These work and are tested in both simulators:
 
 - The 512-bit input stream with its timestamp, antenna flags and framing, the
   input checks (late, early, bad timestamp, epoch straddle) and their counters,
@@ -71,7 +71,8 @@ These work and are tested in both simulators, the chain in the simulator:
   four-packet output FIFO that drops whole packets when the MAC is too slow.
 - The register map of the specification, interrupts and the delay probe.
 
-The chain bench runs in the simulator only (see the known issues). See
+The long runs of the top-level and chain benches run on Verilator only, as the
+test plan lists. See
 [doc/known_issues.rst](doc/known_issues.rst) for every failing test, missed
 target and feature not built yet. The design review and its covering tests are
 in [doc/design_review.rst](doc/design_review.rst).
