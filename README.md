@@ -97,7 +97,7 @@ Each figure names the make target that measured it.
 | Link clocks at the slow corner, netlist before buffering | receive +656 ps, transmit +708 ps against 2,560 ps | met | `make synth` |
 | Cells, flops, area | 3,270,226 cells, 637,905 flops, 609,723 um2 with 208 macros | | `make synth` |
 
-`make ci` took 1,795 s on 8 cores, at its aim of half an hour, mostly for the
-chain bench in the simulator and the mutants. The synthesis figures are by
+`make ci` took 1,795 s on 8 cores before the chain bench joined Verilator. It
+has not been run to the end since (see the known issues). The synthesis figures are by
 unit in the output of `make synth`, from a run made before the last fix to the
 tail's output FIFO, which changed a slot counter and no datapath.
