@@ -83,7 +83,7 @@ Each figure names the make target that measured it.
 
 | Result | Figure | Target | Measured by |
 |---|---|---|---|
-| Tests, every bench (the chain in the simulator only) | 366 passed, 0 failed | all pass | `make test` |
+| Tests, every bench, in the last whole run, made while the chain ran in the simulator only | 366 passed, 0 failed | all pass | `make test` |
 | Throughput and exactness, chain of three in modes 0 to 3, positions 0 to 2, 20,000 cycles | every frame summed and bit-exact, input ready never low on any chip | bit-exact, nothing lost | `make test`, chain `test_full_rate_mode0` to `test_full_rate_mode3` |
 | The same at positions 13 to 15 | modes 0 and 3, every frame bit-exact | bit-exact, nothing lost | `make test`, chain `test_full_rate_far_mode0`, `test_full_rate_far_mode3` |
 | Throughput and exactness, single role, modes 0 to 3 | every frame bit-exact, input ready never low | bit-exact, nothing lost | `make test`, top-level `test_full_rate_bitexact` and `test_full_rate_mode1` to `test_full_rate_mode3` |
