@@ -27,18 +27,17 @@ Targets
   change the lane latency. That run was made before the last fix to the tail's
   output FIFO (a slot counter), and no full run was made after it.
 * ``make ci`` has not been run to the end since the chain joined Verilator,
-  so it has no measured time on two cores or on eight. The target is 75
-  minutes on two cores, with room for the coverage and formal targets. We
-  estimate the CPU time of ``make ci`` at about 8,800 s, which is 73 minutes on
-  two fully used cores before the coverage and formal targets, so the target
-  is not met with any margin. The chain's figures in that sum were measured one
-  by one on a loaded machine (see the test plan). The top-level build with
-  coverage, the top-level bench in the simulator, the unit benches and the
-  mutants are estimates from older figures and a few samples. Before this change ``make ci`` took 229 CPU
-  minutes (13,740 s) and 1,795 s on 8 cores, and the chain's Verilator model
-  was not built. The largest parts now are the chain on Verilator (about
-  1,650 s to build and 2,300 s to run), the top-level Verilator build (about
-  1,400 s) and the top-level bench in the simulator.
+  so it has no measured time on two cores or on eight, and the target of 75
+  minutes on two cores is not shown to be met. We estimate its CPU time at
+  about 9,300 s, which is 77 minutes on two fully used cores before the
+  coverage and formal targets. The chain on Verilator (1,807 s to build and
+  2,308 s to run), the chain's short tests in the simulator (745 s), the unit
+  benches in both simulators (1,025 s) and the mutants (238 s) were measured
+  on a loaded machine (see the test plan). The top-level Verilator build with
+  coverage (about 1,400 s), its Verilator runs (about 200 s) and its bench in
+  the simulator without the long runs (about 1,500 s) are estimates from older
+  figures. Before this change ``make ci`` took 229 CPU minutes (13,740 s) and
+  1,795 s on 8 cores, and the chain's Verilator model was not built.
 * The flop count is 637,905, about twice the plan's figure for the whole
   design, because of pipeline registers in the filters and lanes.
 

@@ -255,3 +255,15 @@ the table says ``make test``.
    * - Control bench, Verilator build and run, without and with coverage (``make test``)
      - 49 s and 56 s
      - 54 s and 64 s on one core
+   * - Chain, Verilator build, hierarchical, without coverage, empty cache (``make ci``)
+     - 1,807 s
+     - 1,972 s on 2 cores
+   * - Chain, the six short tests in the simulator, in two parts (``make ci``)
+     - 373 s and 372 s
+     - 1,317 s and 844 s on 2 cores
+   * - Unit benches, both simulators (``make test`` of the eleven unit benches)
+     - 1,025 s
+     - 739 s on 3 cores
+   * - Mutants, 38 of 38 killed, passes on the product from the run above (``make mutants-ci``)
+     - 238 s
+     - 512 s on 3 cores
