@@ -264,6 +264,6 @@ the table says ``make test``.
    * - Unit benches, both simulators (``make test`` of the eleven unit benches)
      - 1,025 s
      - 739 s on 3 cores
-   * - Mutants, 38 of 38 killed, passes on the product from the run above (``make mutants-ci``)
+   * - Mutants, 38 of 38 killed (the command of ``make mutants-ci``, with the product passes of the run above)
      - 238 s
      - 512 s on 3 cores
