@@ -65,6 +65,28 @@ Targets
   2-core machine. From the work it does it would take well over an hour there,
   which is not far inside the CI limit.
 * The flop count is 661,968, about twice the plan's figure for the whole
+* The core clock of 360 MHz is met at the slow corner by the synthesis
+  estimate of the layout with only 2 ps to spare, on the tail's scaling
+  product. Two earlier runs missed it by 68 ps (the schedule tick increment,
+  since split into halves) and by 13 ps (the input lead of the ingest checks,
+  since moved to the last check stage). Before buffering, the worst path is a
+  beam lane's weight product (-417 ps), which the estimate expects layout to
+  repair. Each multiply already has its own stage, so shortening it would
+  change the lane latency. That run was made before the last fix to the tail's
+  output FIFO (a slot counter), and no full run was made after it.
+* ``make ci`` has not been run to the end since the chain joined Verilator,
+  so it has no measured time on two cores or on eight, and the target of 75
+  minutes on two cores is not shown to be met. We estimate its CPU time at
+  about 9,300 s, which is 77 minutes on two fully used cores before the
+  coverage and formal targets. The chain on Verilator (1,807 s to build and
+  2,308 s to run), the chain's short tests in the simulator (745 s), the unit
+  benches in both simulators (1,025 s) and the mutants (238 s) were measured
+  on a loaded machine (see the test plan). The top-level Verilator build with
+  coverage (about 1,400 s), its Verilator runs (about 200 s) and its bench in
+  the simulator without the long runs (about 1,500 s) are estimates from older
+  figures. Before this change ``make ci`` took 229 CPU minutes (13,740 s) and
+  1,795 s on 8 cores, and the chain's Verilator model was not built.
+* The flop count is 637,905, about twice the plan's figure for the whole
   design, because of pipeline registers in the filters and lanes.
 
 Tests and checks
@@ -84,6 +106,16 @@ Tests and checks
   reset Farrow coefficients are excluded, each with the test that reaches it.
   For the beam lane's saturations this was seen by measuring a copy whose
   functions set a result instead of returning early.
+* The chain's Verilator model is built without line and branch coverage. It is
+  built as one hierarchical block for its three chips, and such a model
+  crashed (signal 11) while writing its coverage data at the end of a run in
+  which all 24 tests had passed. The top-level bench, built flat, gives the
+  chip's coverage, so the chain adds none of its own.
+* The long runs of the top-level and chain benches (seven top-level tests and
+  eighteen of the chain's 24) run in CI on Verilator only, because the
+  simulator takes about ten times as long over them. The test plan lists them.
+  ``make test ALL_SIMS=1`` runs them in the simulator too, and that has not
+  been done since the split.
 * The specification gives no cycle for the start of a readout in the aligner
   or for the commit deadline of an upstream frame relative to ``f + H``. The
   chain's ``test_skew_window_edge`` therefore finds the edge of the skew

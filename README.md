@@ -48,7 +48,7 @@ and their versions are listed in [tools/README.rst](tools/README.rst).
 
 ## Features
 
-These work and are tested in both simulators, the chain in the simulator:
+These work and are tested in both simulators:
 
 - The 512-bit input stream with its timestamp, antenna flags and framing, the
   input checks (late, early, bad timestamp, epoch straddle) and their counters,
@@ -74,7 +74,8 @@ These work and are tested in both simulators, the chain in the simulator:
   four-packet output FIFO that drops whole packets when the MAC is too slow.
 - The register map of the specification, interrupts and the delay probe.
 
-The chain bench runs in the simulator only (see the known issues). See
+The long runs of the top-level and chain benches run on Verilator only, as the
+test plan lists. See
 [doc/known_issues.rst](doc/known_issues.rst) for every failing test, missed
 target and feature not built yet. The design review and its covering tests are
 in [doc/design_review.rst](doc/design_review.rst).
@@ -85,7 +86,7 @@ Each figure names the make target that measured it.
 
 | Result | Figure | Target | Measured by |
 |---|---|---|---|
-| Tests, every bench (the chain in the simulator only) | 366 passed, 0 failed | all pass | `make test` |
+| Tests, every bench, in the last whole run, made while the chain ran in the simulator only | 366 passed, 0 failed | all pass | `make test` |
 | Throughput and exactness, chain of three in modes 0 to 3, positions 0 to 2, 20,000 cycles | every frame summed and bit-exact, input ready never low on any chip | bit-exact, nothing lost | `make test`, chain `test_full_rate_mode0` to `test_full_rate_mode3` |
 | The same at positions 13 to 15 | modes 0 and 3, every frame bit-exact | bit-exact, nothing lost | `make test`, chain `test_full_rate_far_mode0`, `test_full_rate_far_mode3` |
 | Throughput and exactness, single role, modes 0 to 3 | every frame bit-exact, input ready never low | bit-exact, nothing lost | `make test`, top-level `test_full_rate_bitexact` and `test_full_rate_mode1` to `test_full_rate_mode3` |
@@ -100,7 +101,7 @@ Each figure names the make target that measured it.
 | Link clocks at the slow corner, netlist before buffering | receive +756 ps, transmit +838 ps against 2,560 ps | met | `make synth` |
 | Cells, flops, area | 3,342,601 cells, 661,968 flops, 624,052 um2 with 208 macros | | `make synth` |
 
-`make ci` took 1,795 s on 8 cores, at its aim of half an hour, mostly for the
-chain bench in the simulator and the mutants. The synthesis figures are by
-unit in the output of `make synth`, and the excerpts of the last full run are
-kept with the tools.
+`make ci` took 1,795 s on 8 cores before the chain bench joined Verilator. It
+has not been run to the end since (see the known issues). The synthesis figures are by
+unit in the output of `make synth`, from a run made before the last fix to the
+tail's output FIFO, which changed a slot counter and no datapath.
