@@ -98,9 +98,9 @@ skipped = $(if $(and $(SHARDING),$(if $(ALL_SIMS),,yes),$(filter-out $(LONG_SIM)
 RUNS := $(foreach b,$(BENCH),$(foreach s,$(call bench_sims,$b),\
   $(foreach n,$(call shard_names,$b,$s),$(BUILD)/$s/$n/exit)))
 
-.PHONY: ci lint elab test coverage coverage-code model mutants mutants-ci formal synth clean FORCE
+.PHONY: ci lint elab test coverage coverage-code coverage-points model mutants mutants-ci formal synth clean FORCE
 
-ci: lint elab test mutants-ci formal
+ci: lint elab test coverage mutants-ci formal
 
 # Lint
 lint:
@@ -206,8 +206,9 @@ synth: $(BUILD)/synth/$(SYNTH_TOP)/summary.txt
 # and a run without data fails. Each check is a target of its own, listed in
 # COVERAGE_CHECKS, and -k runs the rest when one fails.
 COVERAGE_DIR := $(BUILD)/coverage
-COVERAGE_RUNS = $(foreach b,$(BENCHES),$(foreach n,$(call shard_names,$b),$(BUILD)/verilator/$n))
-COVERAGE_CHECKS := coverage-code
+COVERAGE_RUNS = $(foreach b,$(BENCHES),$(if $($b.no_coverage),,\
+  $(foreach n,$(call shard_names,$b,verilator),$(BUILD)/verilator/$n)))
+COVERAGE_CHECKS := coverage-code coverage-points
 
 coverage: $(COVERAGE_CHECKS)
 
@@ -216,6 +217,10 @@ coverage-code:
 	$(PYTHON) dv/coverage/report.py --out $(COVERAGE_DIR) --file-list $(TOP_FILES) \
 	  --exclusions dv/coverage/exclusions.txt --known dv/coverage/known_misses.txt \
 	  $(COVERAGE_RUNS:%=%/coverage.dat)
+
+# Functional cover points of the test plan, from every run of both simulators
+coverage-points:
+	$(PYTHON) dv/lib/check_cover.py $(BUILD)
 
 
 # Proofs
