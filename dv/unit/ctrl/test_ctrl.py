@@ -1,6 +1,7 @@
 """Unit tests of the control unit against the register map of the specification."""
 
 import cocotb
+from cocotb.triggers import FallingEdge, ReadOnly
 
 from ctrl_env import (COUNTERS, EPOCH_ALIGN, EPOCH_MIN_LEAD, EVENTS, IRQ_NAMES, MASK32, OKAY, REGS, SCHED_LEAD,
                       SLVERR, START_BOUNDARIES, STATUS_INPUTS, ctrl_test, field_of, irq_bit, signed)
@@ -676,6 +677,69 @@ async def test_probe(bench):
 
 
 # core reset
+
+@ctrl_test(cycles=20000)
+async def test_response_backpressure(bench):
+    regs = REGS
+    rng = bench.random
+    dut = bench.dut
+
+    # BREADY and RREADY low in about half the cycles, so every response may have to wait
+    def pauses():
+        while True:
+            yield rng.random() < 0.5
+
+    bench.axil.write_if.b_channel.set_pause_generator(pauses())
+    bench.axil.read_if.r_channel.set_pause_generator(pauses())
+
+    waits = {"b": 0, "r": 0}
+
+    async def watch():
+        edge = FallingEdge(dut.clk)
+        while True:
+            await edge
+            await ReadOnly()
+            waits["b"] += int(dut.s_axil_bvalid.value) and not int(dut.s_axil_bready.value)
+            waits["r"] += int(dut.s_axil_rvalid.value) and not int(dut.s_axil_rready.value)
+
+    watcher = cocotb.start_soon(watch())
+
+    # writes and reads side by side, some of them refused, with counters moving under the reads
+    bench.traffic = 0.2
+    written = []
+
+    async def writer():
+        for _ in range(80):
+            if rng.random() < 0.25:
+                await bench.write(regs.ID, rng.randrange(1 << 32), resp=SLVERR)
+            else:
+                value = rng.randrange(1 << 17)
+                await bench.write(regs.PWR_SAMPLES, value)
+                written.append(value)
+
+    async def reader():
+        for _ in range(80):
+            if rng.random() < 0.25:
+                await bench.read(rng.randrange(0x1000, 0x10000, 4), resp=SLVERR)
+            elif rng.random() < 0.5:
+                await bench.expect(regs.VERSION, regs.VERSION_VALUE)
+            else:
+                await bench.read(getattr(regs, rng.choice(COUNTERS)))
+
+    writes = cocotb.start_soon(writer())
+    reads = cocotb.start_soon(reader())
+    await writes
+    await reads
+    watcher.cancel()
+    bench.traffic = 0
+
+    # Clearing the generators leaves the last pause in force, so lift it too
+    for channel in (bench.axil.write_if.b_channel, bench.axil.read_if.r_channel):
+        channel.clear_pause_generator()
+        channel.pause = False
+    await bench.expect(regs.PWR_SAMPLES, written[-1])
+    assert waits["b"] > 20 and waits["r"] > 20, f"responses held waiting in only {waits} cycles"
+
 
 @ctrl_test(cycles=40000)
 async def test_core_reset_mid_traffic(bench):
