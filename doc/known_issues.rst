@@ -23,10 +23,9 @@ Features not built yet
   are checked in the receiver's bench only.
 * ``make formal`` proves the synchronous FIFO (flops only) and the packet
   FIFO. The RAM form of ``ngp_fifo`` is not proved, because its threshold of
-  4,096 bits is fixed in the module. The AXI4-Lite register slave of
-  ``ngp_ctrl`` has no proof yet. The AXI4 table slave is checked to a depth
-  of 14 cycles only, because PDR did not finish on it in five minutes and a
-  deeper bounded run does not fit the time of CI. That proof does not show
+  4,096 bits is fixed in the module. The AXI4 table slave is checked to a
+  depth of 14 cycles only, because PDR did not finish on it in five minutes
+  and a deeper bounded run does not fit the time of CI. That proof does not show
   that every request is answered in the end, only that none is answered
   twice or out of turn.
 * The crossing FIFO's proof is bounded at 40 steps and checks order, loss,

@@ -476,6 +476,10 @@ Proofs
      - ``ngp_table_axi``, as in the product
      - bounded, 14 cycles
      - none besides the reset at the start
+   * - ``ctrl_axil``
+     - ``ngp_ctrl`` whole, with ``ngp_ctrl_time``, as in the product
+     - unbounded (PDR)
+     - none besides the reset at the start
    * - ``cdc_fifo``
      - ``ngp_cdc_fifo``, 4 words of 5 bits in flops, two clocks
      - bounded, 40 steps
@@ -498,7 +502,16 @@ The table slave's master is free, so bursts of any length, size and type
 come at any time with any write strobes, and the slave counts the beats of a
 write burst by its length. 14 cycles hold a write and a read burst of a few
 beats each with back-pressure on both response channels, but not a burst of
-the full 256 beats. The AXI4-Lite slave of ``ngp_ctrl`` has no proof.
+the full 256 beats.
+
+The register slave is proved on the whole control unit, timebase, staged
+settings and counters included, because the proof fits in about 12 s of CPU.
+Every input is free, so the master may drop or change a request before it is
+taken and the event, probe and status inputs move at random. The slave
+answers a request in the cycle after its handshake and we prove exactly that.
+With the hold rule and the rule that no response comes without an open
+request, this means each request is answered once. A request still open when
+a core reset comes gets no response, because the reset drops it.
 
 Properties
 ----------
@@ -586,3 +599,26 @@ Properties
      - ``ngp_table_axi``
      - ``table_axi``
      - ``a_b_held``, ``a_r_held``
+   * - a write takes its address and its data in the same cycle
+     - ``ngp_ctrl``
+     - ``ctrl_axil``
+     - ``a_write_whole``
+   * - each write and each read is answered in the cycle after its handshake,
+       with at most one request open on each channel
+     - ``ngp_ctrl``
+     - ``ctrl_axil``
+     - ``a_b_after_write``, ``a_r_after_read``, ``a_one_write_open``,
+       ``a_one_read_open``
+   * - no BVALID or RVALID without an open request
+     - ``ngp_ctrl``
+     - ``ctrl_axil``
+     - ``a_b_only_for_request``, ``a_r_only_for_request``
+   * - BVALID and RVALID are held with a stable response code and read data
+       until ready
+     - ``ngp_ctrl``
+     - ``ctrl_axil``
+     - ``a_b_held``, ``a_r_held``
+   * - nothing ready or valid on the register slave in a reset cycle
+     - ``ngp_ctrl``
+     - ``ctrl_axil``
+     - ``a_idle_in_reset``
