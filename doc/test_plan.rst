@@ -392,6 +392,22 @@ for every word.
      - full size, free CRC
      - unbounded (PDR)
      - ``a_commit_whole``, ``a_commit_good_header``, ``a_commit_own_number``
+   * - every upstream slot step (allocate, commit, release, dequeue,
+       readout end) takes the slot from the owner it names, a slot takes at
+       most one step a cycle, and the writer, the queue and the readout hold
+       exactly their own slots
+     - ``ngp_upstream_buffer``
+     - full size, free RAM and head classes
+     - unbounded (induction, depth 3)
+     - ``a_allocate_free``, ``a_commit_written``, ``a_release_written``,
+       ``a_pop_queued``, ``a_done_read``, ``a_one_step``,
+       ``a_owners_counted``
+   * - the frame RAM is written only inside the writer's slot and read only
+       inside the readout's slot
+     - ``ngp_upstream_buffer``
+     - full size, free RAM and head classes
+     - unbounded (induction, depth 3)
+     - ``a_write_own_slot``, ``a_read_own_slot``
 
 The link units take their sizes from the package, so their proofs run at full
 size. The framer's local FIFO keeps its columns in a RAM, and the CRC unit
@@ -424,5 +440,16 @@ each header against the field layout on its own. The CRC unit is a stand-in
 with free outputs, so the proof covers the header half of the verdict and
 the framing, and not the CRC half, which only the receiver's bench checks.
 
-The proofs of the aligner and of the receiver's relock bound are not written
-yet (see the known issues).
+The aligner's slot proof runs on the upstream buffer at full size, six
+slots, with the frame RAM as a stand-in with free read data. Words, flushes,
+the base tick and the readout starts are free, except that readout starts
+are at least 64 cycles apart, as the aligner's row stages give them. The
+harness keeps its own owner for every slot and moves it on the buffer's own
+strobes, so a step taken from the wrong owner, or two steps on one slot in a
+cycle, fails the proof. The registered window classes are cut, so the head
+may be taken, matched or purged in any cycle. The proof is by induction with
+helper assertions on the queue, the owners and the RAM addresses. The other
+two aligner properties are not proved yet (see the known issues).
+
+The proof of the receiver's relock bound is not written yet (see the known
+issues).
