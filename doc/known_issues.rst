@@ -13,11 +13,11 @@ Features not built yet
   it is the next step.
 * The coverage target is not built. Every unit now runs at the top level, so
   it is the next step.
-* Two of the aligner's properties are not proved: no two sums with
-  different timestamps added, and every local frame out once and in order
-  whatever the upstream side does. The slot ownership proof is in ``make
-  formal``. The aligner's own assertions and the Murphi models of its
-  protocol still hold for the other two.
+* The aligner's property that every local frame leaves once and in order
+  whatever the upstream side does is not proved. A proof needs the skew
+  buffer's row RAM in front of the aligner and two copies of the aligner
+  with independent upstream inputs, and did not fit the time of ``make
+  formal``. Its twins in ``dv/sva`` check it in every aligner in simulation.
 * The receiver's relock bound (aligned again within 400 link cycles of the
   last fault on a clean link) is not proved, as it needs a model of four
   skewed lanes in front of the search. The CRC half of the rule that only a

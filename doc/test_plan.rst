@@ -408,6 +408,12 @@ for every word.
      - full size, free RAM and head classes
      - unbounded (induction, depth 3)
      - ``a_write_own_slot``, ``a_read_own_slot``
+   * - a matched frame carries the stamp of the readout's frame and its mode,
+       and its slot keeps that stamp until the readout ends
+     - ``ngp_upstream_buffer``
+     - full size, free RAM
+     - unbounded (induction, depth 3)
+     - ``a_add_first_row``, ``a_add_same_frame``
 
 The link units take their sizes from the package, so their proofs run at full
 size. The framer's local FIFO keeps its columns in a RAM, and the CRC unit
@@ -440,16 +446,39 @@ each header against the field layout on its own. The CRC unit is a stand-in
 with free outputs, so the proof covers the header half of the verdict and
 the framing, and not the CRC half, which only the receiver's bench checks.
 
-The aligner's slot proof runs on the upstream buffer at full size, six
-slots, with the frame RAM as a stand-in with free read data. Words, flushes,
-the base tick and the readout starts are free, except that readout starts
-are at least 64 cycles apart, as the aligner's row stages give them. The
-harness keeps its own owner for every slot and moves it on the buffer's own
-strobes, so a step taken from the wrong owner, or two steps on one slot in a
-cycle, fails the proof. The registered window classes are cut, so the head
-may be taken, matched or purged in any cycle. The proof is by induction with
-helper assertions on the queue, the owners and the RAM addresses. The other
-two aligner properties are not proved yet (see the known issues).
+The aligner's proofs run on the upstream buffer, where the slots and the
+match live. The buffer takes its sizes from the package, so they run at full
+size with six slots, which is enough for a frame being written, queued
+frames and a readout to collide. The frame RAM is a stand-in with free read
+data, as no property reads the rows. Words, flushes, the base tick and the
+readout starts are free, with two assumptions that the aligner's row stages
+give the buffer. Readout starts are at least 64 cycles apart. A readout start
+comes two cycles after a valid base tick whose low six bits are zero, and
+that tick is the readout's frame. The first is checked by the twin
+``a_readouts_apart`` in every aligner, and the second follows from how the
+aligner connects the buffer to its row stages.
+
+The harness keeps its own owner for every slot (none, writer, queue or
+readout) and moves it on the buffer's own strobes for allocate, commit,
+release, dequeue and readout end, so a step the buffer takes from the wrong
+owner, or two steps on one slot in a cycle, fails the proof. For the stamp
+proof it also keeps each slot's stamp and mode as the header word gave them.
+The slot proof cuts the registered window classes of the slots, so the head
+may be taken, matched or purged in any cycle. The stamp proof keeps them.
+
+Both proofs are by induction with helper assertions that are proved with the
+rest: the owners agree with the buffer's slot states, the queue between its
+pointers holds exactly the queued slots, each once, the write and read
+addresses follow the column and readout counters, and an owned slot's stamp
+and mode equal the shadow copies. The check that a matched frame's rows are
+added at the frame's own ticks is in the aligner, two cycles after the
+readout start, and only its twin checks it there.
+
+The third property, that every local frame leaves once and in order whatever
+the upstream side does, has no proof yet (see the known issues). Its twins
+``a_frame_whole`` and ``a_frame_in_order`` check in every aligner that a
+frame is emitted only after its 64 rows left with run set and consecutive
+ticks, and that each emitted frame is later than the one before.
 
 The proof of the receiver's relock bound is not written yet (see the known
 issues).

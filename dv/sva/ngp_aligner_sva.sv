@@ -1,4 +1,5 @@
 // Concurrent twins of the aligner proofs, bound into every upstream buffer
+// and every aligner
 
 module ngp_upstream_buffer_sva
   import ngp_pkg::*;
@@ -152,4 +153,116 @@ bind ngp_upstream_buffer ngp_upstream_buffer_sva u_upstream_buffer_sva (
     .writer_filling(writer_r == 2'd1),
     .read_active   (read_active_r),
     .queue_count   (count_r)
+);
+
+module ngp_aligner_sva
+  import ngp_pkg::*;
+(
+    input logic                        i_clk,
+    input logic                        i_rst_n,
+    input logic                        i_up_valid,
+    input up_word_t                    i_up_word,
+    input logic                        allocate,
+    input logic [$clog2(UP_SLOTS)-1:0] free_slot,
+    input logic [$clog2(UP_SLOTS)-1:0] read_slot,
+    input logic                        add_match,
+    input tag_t                        add_tag,
+    input logic                        i_readout,
+    input tag_t                        o_row_tag,
+    input logic                        o_frame_out
+);
+
+  localparam int SLOT_W = $clog2(UP_SLOTS);
+  localparam int FRAME_W = TICK_W - 6;
+
+  // Stamp and mode of each slot, taken from the header word it was given
+  logic [UP_SLOTS-1:0][TICK_W-1:0] stamp_r;
+  logic [UP_SLOTS-1:0][MODE_W-1:0] mode_r;
+
+  always_ff @(posedge i_clk) begin
+    if (allocate) begin
+      stamp_r[free_slot] <= i_up_word.data[TICK_W-1:0];
+      mode_r[free_slot]  <= i_up_word.data[TICK_W+:MODE_W];
+    end
+  end
+
+  // Rows of the output since the last break in valid, run and tick
+  logic [6:0]          rows_r;
+  logic [TICK_W-1:0]   last_tick_r;
+  logic                emitted_r;
+  logic [FRAME_W-1:0]  emitted_frame_r;
+  logic                row_continues;
+
+  assign row_continues = o_row_tag.valid && o_row_tag.run && rows_r != '0 &&
+      o_row_tag.tick == last_tick_r + 1'b1;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rows_r <= '0;
+      emitted_r <= 1'b0;
+    end else begin
+      if (!(o_row_tag.valid && o_row_tag.run)) begin
+        rows_r <= '0;
+      end else if (!row_continues) begin
+        rows_r <= 7'd1;
+      end else if (rows_r != '1) begin
+        rows_r <= rows_r + 1'b1;
+      end
+      if (o_frame_out) begin
+        emitted_r <= 1'b1;
+        emitted_frame_r <= o_row_tag.tick[TICK_W-1:6];
+      end
+    end
+    last_tick_r <= o_row_tag.tick;
+  end
+
+  // Sums of one frame tick only. The read slot moves on with the next
+  // readout start, a cycle before the last row of the frame reaches the add,
+  // so later rows are checked against the stamp taken at the first.
+  logic [FRAME_W-1:0] added_frame_r;
+
+  always_ff @(posedge i_clk) begin
+    if (add_match && add_tag.tick[5:0] == 6'd0) begin
+      added_frame_r <= stamp_r[read_slot][TICK_W-1:6];
+    end
+  end
+
+  a_add_first_row :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      add_match && add_tag.run && add_tag.tick[5:0] == 6'd0 |->
+      stamp_r[read_slot] == add_tag.tick && mode_r[read_slot] == add_tag.mode);
+
+  a_add_same_frame :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      add_match && add_tag.run && add_tag.tick[5:0] != 6'd0 |->
+      added_frame_r == add_tag.tick[TICK_W-1:6]);
+
+  // Each frame out once, in order, after all its rows
+  a_frame_whole :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_frame_out |-> o_row_tag.tick[5:0] == 6'd63 && row_continues && rows_r >= 7'd63);
+
+  a_frame_in_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_frame_out && emitted_r |-> o_row_tag.tick[TICK_W-1:6] > emitted_frame_r);
+
+  a_readouts_apart :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_readout |=> !i_readout [* (FRAME_TICKS - 1)]);
+
+endmodule
+
+bind ngp_aligner ngp_aligner_sva u_aligner_sva (
+    .i_clk      (i_clk),
+    .i_rst_n    (i_rst_n),
+    .i_up_valid (i_up_valid),
+    .i_up_word  (i_up_word),
+    .allocate   (u_upstream.allocate),
+    .free_slot  (u_upstream.free_slot),
+    .read_slot  (u_upstream.read_slot_r),
+    .add_match  (add_match),
+    .add_tag    (add_tag),
+    .i_readout  (readout),
+    .o_row_tag  (o_row_tag),
+    .o_frame_out(o_frame_out)
 );

@@ -1,6 +1,7 @@
 // Proof harness of the upstream buffer. Words, flushes and the readout
 // schedule are free, and a shadow owner per slot follows the buffer's own
-// allocate, commit, release, dequeue and readout-end strobes.
+// allocate, commit, release, dequeue and readout-end strobes. With
+// STAMP_PROOF defined it also checks the stamp and mode of every match.
 
 module ngp_upstream_buffer_formal
   import ngp_pkg::*;
@@ -256,5 +257,53 @@ module ngp_upstream_buffer_formal
       end
     end
   end
+
+`ifdef STAMP_PROOF
+  // The aligner takes the base tick from the skew buffer's output and starts
+  // a readout when that row reaches the readout stage two cycles later
+  logic [1:0]             base_valid_r;
+  logic [1:0][TICK_W-1:0] base_tick_r;
+
+  always_ff @(posedge i_clk) begin
+    base_valid_r <= {base_valid_r[0], i_base_valid};
+    base_tick_r  <= {base_tick_r[0], i_base_tick};
+  end
+
+  always_comb begin
+    if (i_rst_n && i_readout) begin
+      assume (started_r && base_valid_r[1] && base_tick_r[1][5:0] == 6'd0);
+    end
+  end
+
+  // Stamp and mode of each slot, as the header word gave them
+  link_header_t                      header;
+  logic [UP_SLOTS-1:0][TICK_W-1:0]   stamp_r;
+  logic [UP_SLOTS-1:0][MODE_W-1:0]   mode_r;
+  logic [TICK_W-1:0]                 read_stamp_r;
+
+  assign header = link_header_t'(i_up_word.data);
+
+  always_ff @(posedge i_clk) begin
+    if (allocate) begin
+      stamp_r[free_slot] <= header.stamp;
+      mode_r[free_slot]  <= header.mode;
+    end
+    if (readout_match) begin
+      read_stamp_r <= stamp_r[head_slot];
+    end
+  end
+
+  always_comb begin
+    if (i_rst_n && started_r) begin
+      a_match_stamp : assert (!readout_match || (stamp_r[head_slot] == base_tick_r[1] &&
+          mode_r[head_slot] == i_readout_mode));
+      a_read_stamp_kept : assert (!u_dut.read_active_r || stamp_r[read_slot] == read_stamp_r);
+      for (int slot = 0; slot < UP_SLOTS; slot++) begin
+        assert (owner_r[slot] == OWNER_NONE ||
+            (u_dut.stamp_r[slot] == stamp_r[slot] && u_dut.mode_r[slot] == mode_r[slot]));
+      end
+    end
+  end
+`endif
 
 endmodule
