@@ -9,12 +9,11 @@ without failing it.
 Features not built yet
 ======================
 
-* The aligner has no proofs yet. Its three properties (no two sums with
-  different timestamps added, every local frame out once and in order
-  whatever the upstream side does, an upstream slot owned by one frame at a
-  time) are not in ``make formal`` and have no twins in ``dv/sva``. The
-  aligner's own assertions and the Murphi models of its protocol still hold
-  for them.
+* The aligner's property that every local frame leaves once and in order
+  whatever the upstream side does is not proved. A proof needs the skew
+  buffer's row RAM in front of the aligner and two copies of the aligner
+  with independent upstream inputs, and did not fit the time of ``make
+  formal``. Its twins in ``dv/sva`` check it in every aligner in simulation.
 * The receiver's relock bound (aligned again within 400 link cycles of the
   last fault on a clean link) is not proved, as it needs a model of four
   skewed lanes in front of the search. The CRC half of the rule that only a
