@@ -1,6 +1,6 @@
 # Synthesis at the slow corner: gatesyn tools/synth.tcl key value ..
 
-set settings [dict create threads 1 keep {} keep_mode {} lefs {}]
+set settings [dict create threads 1 keep {} keep_mode {} lefs {} stages {}]
 foreach {key value} $argv {
   dict set settings $key $value
 }
@@ -42,7 +42,12 @@ set_thread_count [dict get $settings threads]
 set resets_untimed 1
 read_sdc [dict get $settings sdc]
 
-synthesize -profile
+# The stages let the equivalence checker follow each step of the build
+if {[dict get $settings stages] ne {}} {
+  synthesize -profile -stages [dict get $settings stages]
+} else {
+  synthesize -profile
+}
 
 # Reports
 report_results > $out/results.txt

@@ -1,0 +1,86 @@
+# Layout by unit: gatesyn, laypnr under the stock flow, eqcheck, poppy
+#
+# make pnr UNIT=name lays out one unit, make pnr every unit of PNR_UNITS in
+# turn. Each unit has its own folder $(BUILD)/pnr/UNIT with the netlist
+# (synth/), the flow's folders (flow/), the equivalence run (eq/) and the wall
+# time of each step (*.seconds). The summary decides the result.
+
+PNR_UNITS ?= ngp_adder_tree ngp_phasor ngp_ctrl ngp_model_engine ngp_aligner ngp_ingest \
+  ngp_branch_filter ngp_beam_lane ngp_tail ngp_link_rx ngp_link_tx
+UNIT ?= $(PNR_UNITS)
+PNR_CONFIG := syn/config.mk
+PNR_CORES ?= 4
+PNR_THREADS ?= 4
+PNR_EQ_SECONDS ?= 1800
+PNR_ROUTER := $(shell command -v laypnr)
+
+pnr_dir = $(BUILD)/pnr/$1
+pnr_results = $(BUILD)/pnr/$1/flow/results/asap7/$1/base
+# The netlist and the stamps of each step are kept for reruns and the
+# gate-level benches
+.PRECIOUS: $(BUILD)/pnr/%/synth/netlist.v $(BUILD)/pnr/%/flow.done $(BUILD)/pnr/%/eq.done
+
+pnr_timed = (start=$$(date +%s); $2; code=$$?; echo $$(( $$(date +%s) - start )) > $1; exit $$code)
+
+# Synthesis with stages for the equivalence checker. The unit is flattened,
+# as the router lays it out whole.
+$(BUILD)/pnr/%/synth/netlist.v: tools/synth.tcl $(SYNTH_SDC) $(TOP_FILES) $(SYNTH_SOURCES)
+	@rm -rf $(@D) && mkdir -p $(@D)
+	@echo "$*: synthesis, log in $(@D)/synth.log"
+	@$(call pnr_timed,$(call pnr_dir,$*)/synth.seconds,\
+	  TMPDIR=/tmp gatesyn tools/synth.tcl top $* filelist $(TOP_FILES) sdc $(SYNTH_SDC) \
+	  out $(abspath $(@D)) threads $(PNR_THREADS) libs "$(SYNTH_LIBS)" lefs "$(SYNTH_LEFS)" \
+	  stages $(abspath $(@D))/stages > $(@D)/synth.log 2>&1) \
+	  || { grep -E '^ERROR' $(@D)/synth.log | head -n 20; exit 1; }
+	@mv $(@D)/$*.v $@
+
+# Layout. The flow's own synthesis step is skipped, because make is told
+# that its netlist and constraints are made already.
+pnr_flow = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) DESIGN_NAME=$1 \
+  WORK_HOME=$(abspath $(call pnr_dir,$1))/flow \
+  OPENROAD_EXE=$(PNR_ROUTER) NUM_CORES=$(PNR_CORES) \
+  SYNTH_NETLIST_FILES=$(abspath $(call pnr_dir,$1))/synth/netlist.v \
+  -o $(abspath $(call pnr_results,$1))/1_2_yosys.v -o $(abspath $(call pnr_results,$1))/1_2_yosys.sdc
+
+$(BUILD)/pnr/%/flow.done: $(BUILD)/pnr/%/synth/netlist.v $(PNR_CONFIG) $(SYNTH_SDC) syn/pnr_signoff.tcl
+	@rm -rf $(call pnr_dir,$*)/flow $@
+	@mkdir -p $(call pnr_results,$*)
+	@cp $< $(call pnr_results,$*)/1_2_yosys.v
+	@cp $(SYNTH_SDC) $(call pnr_results,$*)/1_2_yosys.sdc
+	@echo "$*: layout, log in $(call pnr_dir,$*)/flow.log"
+	@$(call pnr_timed,$(call pnr_dir,$*)/flow.seconds,\
+	  $(call pnr_flow,$*) finish > $(call pnr_dir,$*)/flow.log 2>&1) \
+	  || { tail -n 20 $(call pnr_dir,$*)/flow.log; exit 1; }
+	@$(call pnr_flow,$*) RUN_SCRIPT=$(abspath syn/pnr_signoff.tcl) RUN_LOG_NAME_STEM=7_signoff run \
+	  > $(call pnr_dir,$*)/signoff.log 2>&1 || { tail -n 20 $(call pnr_dir,$*)/signoff.log; exit 1; }
+	@touch $@
+
+# Equivalence of the routed netlist with the RTL. eqcheck wants its inputs
+# one folder below the folder it runs in.
+pnr_clocks = $(filter i_clk i_rx_clk i_tx_clk,$(shell sed -n -E 's/^\s*input\s+(logic\s+)?(i_\w*clk)\s*,?.*/\2/p' rtl/$1.sv))
+
+$(BUILD)/pnr/%/eq.done: $(BUILD)/pnr/%/flow.done
+	@rm -rf $(call pnr_dir,$*)/eq $@ && mkdir -p $(call pnr_dir,$*)/eq/in
+	@cp $(call pnr_results,$*)/6_final.v $(call pnr_dir,$*)/eq/in/net.v
+	@cp -r $(call pnr_dir,$*)/synth/stages $(call pnr_dir,$*)/eq/in/stages
+	@echo "$*: equivalence, log in $(call pnr_dir,$*)/eq/eq.log"
+	@gatesyn ref --top $* $(addprefix --lib ,$(SYNTH_LIBS)) -o $(call pnr_dir,$*)/eq/in/ref.v \
+	  --findings $(call pnr_dir,$*)/eq/in/findings.txt --ignore-assertions \
+	  $(SYNTH_SOURCES) > $(call pnr_dir,$*)/eq/ref.log 2>&1 || { tail -n 20 $(call pnr_dir,$*)/eq/ref.log; exit 1; }
+	@$(PYTHON) tools/pnr_eq_job.py --top $* --clocks "$(call pnr_clocks,$*)" \
+	  --libs "$(abspath $(SYNTH_LIBS))" --findings $(call pnr_dir,$*)/eq/in/findings.txt --seconds $(PNR_EQ_SECONDS) > $(call pnr_dir,$*)/eq/job.yaml
+	@cd $(call pnr_dir,$*)/eq && $(call pnr_timed,../eq.seconds,\
+	  timeout -k 30 $$(( $(PNR_EQ_SECONDS) + 300 )) eqcheck --config job.yaml > eq.log 2>&1); \
+	  echo $$? > exit
+	@touch $@
+
+# Summary of one unit, and of all
+$(BUILD)/pnr/%/summary.txt: FORCE
+	@$(MAKE) --no-print-directory -k $(BUILD)/pnr/$*/eq.done || true
+	@$(PYTHON) tools/pnr_summary.py --dir $(call pnr_dir,$*) --unit $* > $@ || true
+	@cat $@
+
+pnr:
+	@for unit in $(UNIT); do $(MAKE) --no-print-directory $(BUILD)/pnr/$$unit/summary.txt; done
+	@$(PYTHON) tools/pnr_summary.py $(foreach u,$(UNIT),--dir $(call pnr_dir,$u) --unit $u)
