@@ -21,6 +21,7 @@ SYNTH_UNITS := ngp_ctrl ngp_beamformer ngp_ingest ngp_branch_filter ngp_beam_lan
   ngp_adder_tree ngp_model_engine ngp_aligner ngp_tail ngp_link_tx ngp_link_rx
 
 include tools/flow.mk
+include tools/pnr.mk
 
 # Benches
 #
@@ -80,7 +81,7 @@ shard_names = $(if $(and $(SHARDING),$($1.shards)),$(foreach i,$(shell seq $($1.
 bench_sims = $(if $(and $($1.sims),$(if $(ALL_SIMS),,yes)),$(filter $($1.sims),$(SIM)),$(SIM))
 RUNS := $(foreach b,$(BENCH),$(foreach s,$(call bench_sims,$b),$(foreach n,$(call shard_names,$b),$(BUILD)/$s/$n/exit)))
 
-.PHONY: ci lint elab test model mutants mutants-ci synth clean FORCE
+.PHONY: ci lint elab test model mutants mutants-ci synth pnr clean FORCE
 
 ci: lint elab test mutants-ci
 
@@ -165,7 +166,7 @@ mutants-ci:
 synth: $(BUILD)/synth/$(SYNTH_TOP)/summary.txt
 	@cat $<
 
-# Later: coverage, formal and pnr
+# Later: coverage and formal
 
 clean:
 	rm -rf $(BUILD)

@@ -1,0 +1,33 @@
+# Layout of one unit on ASAP7 with the stock flow
+#
+# DESIGN_NAME names the unit. Its netlist comes from synthesis of the same
+# sources and constraints, so the flow's own synthesis step only copies it.
+
+export PLATFORM = asap7
+export DESIGN_NAME ?= ngp_adder_tree
+export DESIGN_NICKNAME = $(DESIGN_NAME)
+
+project_dir := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))..)
+export VERILOG_FILES = $(addprefix $(project_dir)/,$(shell sed -e 's://.*::' $(project_dir)/rtl/ngp_top.f))
+export SDC_FILE = $(project_dir)/syn/ngp_top.sdc
+
+# Memory macros
+macro_names = fakeram7_256x256 fakeram7_2048x39 fakeram7_256x32 fakeram7_256x34 fakeram7_128x64 \
+  fakeram7_64x256 fakeram7_64x21 fakeram7_64x25 fakeram7_64x28 \
+  fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
+export ADDITIONAL_LEFS = $(macro_names:%=$(PLATFORM_DIR)/lef/%.lef)
+export ADDITIONAL_LIBS = $(macro_names:%=$(PLATFORM_DIR)/lib/NLDM/%.lib)
+export GDS_ALLOW_EMPTY = fake.*
+export MACRO_PLACE_HALO = 2 2
+
+# Slow and fast corners
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Floorplan
+export CORE_UTILIZATION ?= 50
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export PLACE_DENSITY ?= 0.65
