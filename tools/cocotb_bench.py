@@ -54,6 +54,9 @@ def test_modules(args):
     names = sorted(p.stem for p in (ROOT / args.tests).glob("test_*.py"))
     if not names:
         sys.exit(f"no test_*.py in {args.tests}")
+    # Further tests run first, so that a check from power-up sees the start
+    if args.extra_tests:
+        names = sorted(p.stem for p in (ROOT / args.extra_tests).glob("test_*.py")) + names
     return ",".join(names)
 
 
@@ -80,7 +83,10 @@ def shard_filter(args):
 
 
 def python_path(args):
-    return [str(ROOT / args.tests), str(ROOT / "dv" / "model"), str(ROOT / "dv" / "lib")]
+    folders = [str(ROOT / args.tests), str(ROOT / "dv" / "model"), str(ROOT / "dv" / "lib")]
+    if args.extra_tests:
+        folders.append(str(ROOT / args.extra_tests))
+    return folders
 
 
 def run_poppy(args, build, sources, modules):
@@ -99,13 +105,17 @@ def run_poppy(args, build, sources, modules):
         GPI_USERS=f"{find_libpython.find_libpython()};{config.pygpi_entry_point()}",
         PYTHONPATH=os.pathsep.join(python_path(args) + sys.path),
     )
+    # A netlist runs in four states from X, with the cell models' timing off
+    if args.gate_level:
+        states = ["-nospecify"]
+    else:
+        states = [f"--two-state=random:{args.seed}", "--two-state-module", args.dut or args.toplevel]
     command = [
         "poppy", "sim", "-f", str(sources), *args.compile_options,
         "--top", args.toplevel,
         "--timescale", "1ns/1ps",
         "--seed", str(args.seed),
-        f"--two-state=random:{args.seed}",
-        "--two-state-module", args.dut or args.toplevel,
+        *states,
         "-vpi", str(config.lib_name_path("vpi", "icarus")),
         *args.plusargs,
     ]
@@ -340,6 +350,9 @@ def main():
         bench.add_argument("--options", type=str.split, default=[])
         bench.add_argument("--shard", help="I/K: run the I-th of K parts of the tests")
         bench.add_argument("--build", help="Verilator: run the model built in this folder")
+        bench.add_argument("--gate-level", action="store_true",
+                           help="poppy: a netlist in four states from X, without timing checks")
+        bench.add_argument("--extra-tests", help="a folder of further test modules")
     summary = commands.add_parser("report")
     summary.add_argument("runs", nargs="*")
     args = parser.parse_args()

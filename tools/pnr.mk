@@ -1,9 +1,10 @@
 # Layout by unit: gatesyn, laypnr under the stock flow, eqcheck, poppy
 #
-# make pnr UNIT=name lays out one unit, make pnr every unit of PNR_UNITS in
-# turn. Each unit has its own folder $(BUILD)/pnr/UNIT with the netlist
-# (synth/), the flow's folders (flow/), the equivalence run (eq/) and the wall
-# time of each step (*.seconds). The summary decides the result.
+# make pnr UNIT=name lays out one unit and runs its checks, make pnr every
+# unit of PNR_UNITS in turn. Each unit has its own folder $(BUILD)/pnr/UNIT
+# with the netlist (synth/), the flow's folders (flow/), the equivalence run
+# (eq/), the gate-level run (gate/) and the wall time of each step
+# (*.seconds). The summary decides the result.
 
 PNR_UNITS ?= ngp_adder_tree ngp_phasor ngp_ctrl ngp_model_engine ngp_aligner ngp_ingest \
   ngp_branch_filter ngp_beam_lane ngp_tail ngp_link_rx ngp_link_tx
@@ -77,10 +78,49 @@ $(BUILD)/pnr/%/eq.done: $(BUILD)/pnr/%/flow.done
 
 # Summary of one unit, and of all
 $(BUILD)/pnr/%/summary.txt: FORCE
-	@$(MAKE) --no-print-directory -k $(BUILD)/pnr/$*/eq.done || true
+	@$(MAKE) --no-print-directory -k $(BUILD)/pnr/$*/eq.done $(BUILD)/pnr/$*/gate.done || true
 	@$(PYTHON) tools/pnr_summary.py --dir $(call pnr_dir,$*) --unit $* > $@ || true
 	@cat $@
 
 pnr:
 	@for unit in $(UNIT); do $(MAKE) --no-print-directory $(BUILD)/pnr/$$unit/summary.txt; done
+	@$(PYTHON) tools/pnr_summary.py $(foreach u,$(UNIT),--dir $(call pnr_dir,$u) --unit $u)
+
+# Gate level: the routed netlist in the unit's own bench, on poppy in four
+# states from X, with the cell models of the platform and without timing.
+# The reset check runs first, then one bit-exact test of the bench. The bound
+# checkers of dv/sva/ are left out, as they look inside the RTL.
+PNR_CELL_MODELS = $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v))
+PNR_GATE_SECONDS ?= 3600
+pnr_gate_bench = $($1.gate_bench)
+pnr_gate_run = $(call pnr_dir,$1)/gate/poppy/$(call pnr_gate_bench,$1)
+
+$(BUILD)/pnr/%/gate.done: $(BUILD)/pnr/%/flow.done
+	@rm -rf $(call pnr_dir,$*)/gate $@ && mkdir -p $(call pnr_gate_run,$*)
+	@test -n "$(call pnr_gate_bench,$*)" || { echo "not run: $* has no gate-level bench" \
+	  > $(call pnr_dir,$*)/gate/result.txt; echo "$*: no gate-level bench"; exit 1; }
+	@grep -v -x "rtl/$*.sv" $(TOP_FILES) > $(call pnr_dir,$*)/gate/rtl.f
+	@cp $(call pnr_results,$*)/6_final.v $(call pnr_dir,$*)/gate/net.v
+	@echo "$*: gate level in bench $(call pnr_gate_bench,$*), log in $(call pnr_gate_run,$*)/run.log"
+	@start=$$(date +%s); \
+	NGP_GATE_UNIT=$* NGP_GATE_INSTANCE=$($*.gate_instance) \
+	COCOTB_TEST_FILTER='^(test_gate_reset\.test_reset_from_x|$(subst .,\.,$($*.gate_test)))$$' \
+	timeout -k 30 $(PNR_GATE_SECONDS) $(PYTHON) tools/cocotb_bench.py run --sim poppy \
+	  --dir $(call pnr_gate_run,$*) --gate-level --extra-tests dv/gate \
+	  --toplevel $($(call pnr_gate_bench,$*).top) --tests $($(call pnr_gate_bench,$*).tests) --seed $(SEED) \
+	  --files $(call pnr_dir,$*)/gate/rtl.f $(MACRO_FILES) $(abspath $(PNR_CELL_MODELS)) \
+	    $(abspath $(call pnr_dir,$*))/gate/net.v $($(call pnr_gate_bench,$*).files) \
+	  --options="$(filter-out --ports-only,$($(call pnr_gate_bench,$*).options))" \
+	  > $(call pnr_gate_run,$*)/run.log 2>&1 && code=0 || code=$$?; \
+	seconds=$$(( $$(date +%s) - start )); echo "$$code $$seconds" > $(call pnr_gate_run,$*)/exit; \
+	echo $$seconds > $(call pnr_dir,$*)/gate.seconds
+	@$(PYTHON) tools/cocotb_bench.py report $(call pnr_gate_run,$*)/exit > $(call pnr_dir,$*)/gate/report.txt \
+	  && grep -q -x "2 passed, 0 failed" $(call pnr_dir,$*)/gate/report.txt \
+	  && echo "pass, reset from X and $($*.gate_test)" > $(call pnr_dir,$*)/gate/result.txt \
+	  || { echo "FAIL, $$(grep -m 1 -E 'FAILED|passed' $(call pnr_dir,$*)/gate/report.txt)" \
+	       > $(call pnr_dir,$*)/gate/result.txt; cat $(call pnr_dir,$*)/gate/report.txt; exit 1; }
+	@touch $@
+
+pnr-gate:
+	@for unit in $(UNIT); do $(MAKE) --no-print-directory -k $(BUILD)/pnr/$$unit/gate.done || true; done
 	@$(PYTHON) tools/pnr_summary.py $(foreach u,$(UNIT),--dir $(call pnr_dir,$u) --unit $u)

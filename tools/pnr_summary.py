@@ -118,6 +118,8 @@ def read_gate_level(folder, row):
         row["gate level"] = path.read_text().strip() or "no result"
     except OSError:
         row["gate level"] = "not run"
+    if not row["gate level"].startswith("pass"):
+        row["faults"].append(f"gate level {row['gate level']}")
 
 
 def main():
@@ -137,13 +139,13 @@ def main():
             row = {"unit": unit, "faults": [f"missing: {error}"]}
         read_equivalence(folder, row)
         read_gate_level(folder, row)
-        for step in ("synth", "flow", "eq"):
+        for step in ("synth", "flow", "eq", "gate"):
             row[f"{step} s"] = seconds(folder / f"{step}.seconds")
         rows.append(row)
 
     columns = ["unit", "cells", "macros", "area", "utilization",
                "setup WC", "hold WC", "setup BC", "hold BC", "drc", "unrouted",
-               "equivalence", "gate level", "synth s", "flow s", "eq s"]
+               "equivalence", "gate level", "synth s", "flow s", "eq s", "gate s"]
     formats = {"area": "{:.0f}", "utilization": "{:.2f}", "setup WC": "{:.0f}",
                "hold WC": "{:.0f}", "setup BC": "{:.0f}", "hold BC": "{:.0f}"}
     table = [columns]
