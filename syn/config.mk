@@ -27,7 +27,14 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # Floorplan
-export CORE_UTILIZATION ?= 50
+#
+# Pins take every track on the edge. The control unit (8,436 port bits) and a
+# beam lane (10,904) still need a core larger than their cells, so they are
+# placed at a lower utilization.
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+utilization_ngp_ctrl = 30
+utilization_ngp_beam_lane = 22
+export CORE_UTILIZATION = $(or $(utilization_$(DESIGN_NAME)),50)
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.65
