@@ -70,6 +70,35 @@ chain.shards := 8
 # CPU seconds, so ALL_SIMS=1 adds it outside CI.
 chain.sims := $(SIMULATOR)
 
+# Gate-level runs of the laid-out units (make pnr): the bench, the unit's
+# instance in its toplevel, and one bit-exact test. The phasor's bench widens
+# its side channel by a parameter and the beam lane's holds two variants, so
+# their netlists have no bench.
+ngp_adder_tree.gate_bench := beam_lane
+ngp_adder_tree.gate_instance := u_tree
+ngp_adder_tree.gate_test := test_beam_lane.test_adder_tree
+ngp_ctrl.gate_bench := ctrl
+ngp_ctrl.gate_instance := dut
+ngp_ctrl.gate_test := test_ctrl.test_register_map
+ngp_model_engine.gate_bench := model_engine
+ngp_model_engine.gate_instance := dut
+ngp_model_engine.gate_test := test_model_engine.test_random_mode0
+ngp_aligner.gate_bench := aligner
+ngp_aligner.gate_test := test_aligner.test_match
+ngp_ingest.gate_bench := ingest
+ngp_ingest.gate_instance := dut
+ngp_ingest.gate_test := test_ingest.test_frames_all_modes
+ngp_branch_filter.gate_bench := branch_filter
+ngp_branch_filter.gate_test := test_branch_filter.test_reset_coefficients
+ngp_tail.gate_bench := tail
+ngp_tail.gate_test := test_tail.test_quantize_packets
+ngp_link_rx.gate_bench := link_rx
+ngp_link_rx.gate_instance := dut
+ngp_link_rx.gate_test := test_link_rx.test_clean_link
+ngp_link_tx.gate_bench := link_tx
+ngp_link_tx.gate_instance := dut
+ngp_link_tx.gate_test := test_link_tx.test_head_frames_every_mode
+
 SIMS := $(SIMULATOR) verilator
 SIM ?= $(SIMS)
 # The longest benches start first
