@@ -18,7 +18,9 @@ macro_names = fakeram7_256x256 fakeram7_2048x39 fakeram7_256x32 fakeram7_256x34 
 export ADDITIONAL_LEFS = $(macro_names:%=$(PLATFORM_DIR)/lef/%.lef)
 export ADDITIONAL_LIBS = $(macro_names:%=$(PLATFORM_DIR)/lib/NLDM/%.lib)
 export GDS_ALLOW_EMPTY = fake.*
-export MACRO_PLACE_HALO = 2 2
+# A halo of 2 um left channels between macros too narrow to route, with
+# shorts to the power rails along a macro edge, so each macro keeps 5 um
+export MACRO_PLACE_HALO = 5 5
 
 # Slow and fast corners
 export CORNER = WC
