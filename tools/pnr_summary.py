@@ -113,7 +113,7 @@ def read_equivalence(folder, row):
 
 
 def read_gate_level(folder, row):
-    path = folder / "gl/result.txt"
+    path = folder / "gate/result.txt"
     try:
         row["gate level"] = path.read_text().strip() or "no result"
     except OSError:
