@@ -124,3 +124,30 @@ $(BUILD)/pnr/%/gate.done: $(BUILD)/pnr/%/flow.done
 pnr-gate:
 	@for unit in $(UNIT); do $(MAKE) --no-print-directory -k $(BUILD)/pnr/$$unit/gate.done || true; done
 	@$(PYTHON) tools/pnr_summary.py $(foreach u,$(UNIT),--dir $(call pnr_dir,$u) --unit $u)
+
+# The whole chip at gate level: the netlist of make synth in the top bench,
+# from X, for at most PNR_TOP_GATE_SECONDS. The summary gives how far the
+# bit-exact test got in that time, from the last time stamp that cocotb
+# printed, and the peak memory of the run.
+PNR_TOP_GATE_SECONDS ?= 1800
+PNR_TOP_GATE_TEST ?= test_top.test_full_rate_bitexact
+pnr_top_gate := $(BUILD)/pnr/$(TOP)/gate
+
+pnr-gate-top: $(BUILD)/synth/$(TOP)/summary.txt
+	@rm -rf $(pnr_top_gate) && mkdir -p $(pnr_top_gate)/poppy/top
+	@printf 'rtl/ngp_pkg.sv\nrtl/ngp_regfile_pkg.sv\n' > $(pnr_top_gate)/rtl.f
+	@echo "$(TOP): gate level in bench top for at most $(PNR_TOP_GATE_SECONDS) s, log in $(pnr_top_gate)/poppy/top/run.log"
+	@start=$$(date +%s); \
+	NGP_GATE_UNIT=$(TOP) NGP_GATE_INSTANCE=dut \
+	COCOTB_TEST_FILTER='^(test_gate_reset\.test_reset_from_x|$(subst .,\.,$(PNR_TOP_GATE_TEST)))$$' \
+	/usr/bin/time -v -o $(pnr_top_gate)/time.txt timeout -k 30 $(PNR_TOP_GATE_SECONDS) \
+	  $(PYTHON) tools/cocotb_bench.py run --sim poppy --dir $(pnr_top_gate)/poppy/top --gate-level \
+	  --extra-tests dv/gate --toplevel $(top.top) --tests $(top.tests) --seed $(SEED) \
+	  --files $(pnr_top_gate)/rtl.f $(MACRO_FILES) $(abspath $(PNR_CELL_MODELS)) \
+	    $(abspath $(BUILD)/synth/$(TOP)/$(TOP).v) $(top.files) \
+	  > $(pnr_top_gate)/poppy/top/run.log 2>&1 && code=0 || code=$$?; \
+	echo "$$code $$(( $$(date +%s) - start ))" > $(pnr_top_gate)/poppy/top/exit
+	@grep -E '^\s+[0-9.]+ns ' $(pnr_top_gate)/poppy/top/run.log | tail -n 1 \
+	  | sed -E 's/^\s+([0-9.]+)ns.*/simulated up to \1 ns/' || echo "no time stamp in the log"
+	@grep -E 'Maximum resident|Elapsed' $(pnr_top_gate)/time.txt
+	@$(PYTHON) tools/cocotb_bench.py report $(pnr_top_gate)/poppy/top/exit
