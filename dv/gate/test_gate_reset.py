@@ -20,6 +20,7 @@ DATA_OUTPUTS = {
     "ngp_link_rx": {"o_up_word"},
     "ngp_link_tx": {"o_tx_data"},
     "ngp_adder_tree": {"o_sum"},
+    "ngp_top": {"o_out_tdata", "o_tx_data", "o_regs_rdata", "o_tbl_rdata"},
     "ngp_phasor": set(),
     "ngp_beam_lane": set(),
 }
