@@ -18,9 +18,10 @@ macro_names = fakeram7_256x256 fakeram7_2048x39 fakeram7_256x32 fakeram7_256x34 
 export ADDITIONAL_LEFS = $(macro_names:%=$(PLATFORM_DIR)/lef/%.lef)
 export ADDITIONAL_LIBS = $(macro_names:%=$(PLATFORM_DIR)/lib/NLDM/%.lib)
 export GDS_ALLOW_EMPTY = fake.*
-# A halo of 2 um left channels between macros too narrow to route, with
-# shorts to the power rails along a macro edge, so each macro keeps 5 um
-export MACRO_PLACE_HALO = 5 5
+# The router leaves the halo on the pin side of a macro only. Channels of 2
+# and 5 um in front of the pins of the register-file macros (about 140 pins
+# on M4 along one edge) did not route, so each macro keeps 10 um there.
+export MACRO_PLACE_HALO = 10 10
 
 # Slow and fast corners
 export CORNER = WC
@@ -32,10 +33,14 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 #
 # Pins take every track on the edge. The control unit (8,436 port bits) and a
 # beam lane (10,904) still need a core larger than their cells, so they are
-# placed at a lower utilization.
+# placed at a lower utilization. The aligner (52 macros, 95 % of its area)
+# and the model engine (32 macros) are placed lower too, because at 50 % the
+# channels between their macros did not route.
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 utilization_ngp_ctrl = 30
 utilization_ngp_beam_lane = 22
+utilization_ngp_aligner = 30
+utilization_ngp_model_engine = 35
 export CORE_UTILIZATION = $(or $(utilization_$(DESIGN_NAME)),50)
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
