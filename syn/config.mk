@@ -33,13 +33,14 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 #
 # Pins take every track on the edge. The control unit (8,436 port bits) and a
 # beam lane (10,904) still need a core larger than their cells, so they are
-# placed at a lower utilization. The aligner (52 macros, 95 % of its area)
-# and the model engine (32 macros) are placed lower too, because at 50 % the
-# channels between their macros did not route.
+# placed at a lower utilization. The aligner (52 macros, 95 % of its area),
+# the ingest (64 macros) and the model engine (32 macros) are placed lower
+# too, because at 50 % the channels between their macros did not route.
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 utilization_ngp_ctrl = 30
 utilization_ngp_beam_lane = 22
 utilization_ngp_aligner = 30
+utilization_ngp_ingest = 30
 utilization_ngp_model_engine = 35
 export CORE_UTILIZATION = $(or $(utilization_$(DESIGN_NAME)),50)
 export CORE_ASPECT_RATIO = 1
