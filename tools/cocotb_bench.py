@@ -105,11 +105,13 @@ def run_poppy(args, build, sources, modules):
         GPI_USERS=f"{find_libpython.find_libpython()};{config.pygpi_entry_point()}",
         PYTHONPATH=os.pathsep.join(python_path(args) + sys.path),
     )
-    # A netlist runs in four states from X, with the cell models' timing off
-    if args.gate_level:
-        states = ["-nospecify"]
+    if args.from_x:
+        states = []
     else:
         states = [f"--two-state=random:{args.seed}", "--two-state-module", args.dut or args.toplevel]
+    # A netlist runs with the cell models' timing off
+    if args.gate_level:
+        states.append("-nospecify")
     command = [
         "poppy", "sim", "-f", str(sources), *args.compile_options,
         "--top", args.toplevel,
@@ -351,7 +353,9 @@ def main():
         bench.add_argument("--shard", help="I/K: run the I-th of K parts of the tests")
         bench.add_argument("--build", help="Verilator: run the model built in this folder")
         bench.add_argument("--gate-level", action="store_true",
-                           help="poppy: a netlist in four states from X, without timing checks")
+                           help="poppy: a netlist, without the cell models' timing checks")
+        bench.add_argument("--from-x", action="store_true",
+                           help="poppy: four states from X, with no part in two states")
         bench.add_argument("--extra-tests", help="a folder of further test modules")
     summary = commands.add_parser("report")
     summary.add_argument("runs", nargs="*")

@@ -86,38 +86,48 @@ pnr:
 	@for unit in $(UNIT); do $(MAKE) --no-print-directory $(BUILD)/pnr/$$unit/summary.txt; done
 	@$(PYTHON) tools/pnr_summary.py $(foreach u,$(UNIT),--dir $(call pnr_dir,$u) --unit $u)
 
-# Gate level: the routed netlist in the unit's own bench, on poppy in four
-# states from X, with the cell models of the platform and without timing.
-# The reset check runs first, then one bit-exact test of the bench. The bound
-# checkers of dv/sva/ are left out, as they look inside the RTL.
+# Gate level: the routed netlist in the unit's own bench on poppy, with the
+# cell models of the platform and without timing. The reset check runs in
+# four states from X. The bit-exact test of the bench then runs on its own,
+# with the netlist started from random values as in the RTL benches, because
+# four states make a product of an unknown history and a zero coefficient
+# unknown where the silicon gives zero. The bound checkers of dv/sva/ are left
+# out, as they look inside the RTL.
 PNR_CELL_MODELS = $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v))
 PNR_GATE_SECONDS ?= 3600
 pnr_gate_bench = $($1.gate_bench)
-pnr_gate_run = $(call pnr_dir,$1)/gate/poppy/$(call pnr_gate_bench,$1)
+pnr_gate_run = $(call pnr_dir,$1)/gate/poppy/$(call pnr_gate_bench,$1).$2
+
+# Unit, run (reset or test), test filter, further options
+define pnr_gate_call
+NGP_GATE_UNIT=$1 NGP_GATE_INSTANCE=$($1.gate_instance) COCOTB_TEST_FILTER='^($(subst .,\.,$3))$$' \
+timeout -k 30 $(PNR_GATE_SECONDS) $(PYTHON) tools/cocotb_bench.py run --sim poppy \
+  --dir $(call pnr_gate_run,$1,$2) --gate-level $4 --extra-tests dv/gate --dut $1 \
+  --toplevel $($(call pnr_gate_bench,$1).top) --tests $($(call pnr_gate_bench,$1).tests) --seed $(SEED) \
+  --files $(call pnr_dir,$1)/gate/rtl.f $(MACRO_FILES) $(abspath $(PNR_CELL_MODELS)) \
+    $(abspath $(call pnr_dir,$1))/gate/net.v $($(call pnr_gate_bench,$1).files) \
+  --options="$(filter-out --ports-only,$($(call pnr_gate_bench,$1).options))" \
+  > $(call pnr_gate_run,$1,$2)/run.log 2>&1 && code=0 || code=$$?; \
+echo "$$code $$(( $$(date +%s) - start ))" > $(call pnr_gate_run,$1,$2)/exit
+endef
 
 $(BUILD)/pnr/%/gate.done: $(BUILD)/pnr/%/flow.done
-	@rm -rf $(call pnr_dir,$*)/gate $@ && mkdir -p $(call pnr_gate_run,$*)
+	@rm -rf $(call pnr_dir,$*)/gate $@ && mkdir -p $(call pnr_dir,$*)/gate
 	@test -n "$(call pnr_gate_bench,$*)" || { echo "not run: $* has no gate-level bench" \
 	  > $(call pnr_dir,$*)/gate/result.txt; echo "$*: no gate-level bench"; exit 1; }
+	@mkdir -p $(call pnr_gate_run,$*,reset) $(call pnr_gate_run,$*,test)
 	@grep -v -x "rtl/$*.sv" $(TOP_FILES) > $(call pnr_dir,$*)/gate/rtl.f
 	@cp $(call pnr_results,$*)/6_final.v $(call pnr_dir,$*)/gate/net.v
-	@echo "$*: gate level in bench $(call pnr_gate_bench,$*), log in $(call pnr_gate_run,$*)/run.log"
-	@start=$$(date +%s); \
-	NGP_GATE_UNIT=$* NGP_GATE_INSTANCE=$($*.gate_instance) \
-	COCOTB_TEST_FILTER='^(test_gate_reset\.test_reset_from_x|$(subst .,\.,$($*.gate_test)))$$' \
-	timeout -k 30 $(PNR_GATE_SECONDS) $(PYTHON) tools/cocotb_bench.py run --sim poppy \
-	  --dir $(call pnr_gate_run,$*) --gate-level --extra-tests dv/gate \
-	  --toplevel $($(call pnr_gate_bench,$*).top) --tests $($(call pnr_gate_bench,$*).tests) --seed $(SEED) \
-	  --files $(call pnr_dir,$*)/gate/rtl.f $(MACRO_FILES) $(abspath $(PNR_CELL_MODELS)) \
-	    $(abspath $(call pnr_dir,$*))/gate/net.v $($(call pnr_gate_bench,$*).files) \
-	  --options="$(filter-out --ports-only,$($(call pnr_gate_bench,$*).options))" \
-	  > $(call pnr_gate_run,$*)/run.log 2>&1 && code=0 || code=$$?; \
-	seconds=$$(( $$(date +%s) - start )); echo "$$code $$seconds" > $(call pnr_gate_run,$*)/exit; \
-	echo $$seconds > $(call pnr_dir,$*)/gate.seconds
-	@$(PYTHON) tools/cocotb_bench.py report $(call pnr_gate_run,$*)/exit > $(call pnr_dir,$*)/gate/report.txt \
+	@echo "$*: gate level in bench $(call pnr_gate_bench,$*), logs in $(call pnr_dir,$*)/gate/poppy"
+	@begin=$$(date +%s); \
+	start=$$(date +%s); $(call pnr_gate_call,$*,reset,test_gate_reset.test_reset_from_x,--from-x); \
+	start=$$(date +%s); $(call pnr_gate_call,$*,test,$($*.gate_test)); \
+	echo $$(( $$(date +%s) - begin )) > $(call pnr_dir,$*)/gate.seconds
+	@$(PYTHON) tools/cocotb_bench.py report $(call pnr_gate_run,$*,reset)/exit $(call pnr_gate_run,$*,test)/exit \
+	  > $(call pnr_dir,$*)/gate/report.txt \
 	  && grep -q -x "2 passed, 0 failed" $(call pnr_dir,$*)/gate/report.txt \
 	  && echo "pass, reset from X and $($*.gate_test)" > $(call pnr_dir,$*)/gate/result.txt \
-	  || { echo "FAIL, $$(grep -m 1 -E 'FAILED|passed' $(call pnr_dir,$*)/gate/report.txt)" \
+	  || { echo "FAIL, $$(grep -m 1 -o -E 'FAILED: .{0,100}' $(call pnr_dir,$*)/gate/report.txt)" \
 	       > $(call pnr_dir,$*)/gate/result.txt; cat $(call pnr_dir,$*)/gate/report.txt; exit 1; }
 	@touch $@
 
@@ -142,7 +152,7 @@ pnr-gate-top: $(BUILD)/synth/$(TOP)/summary.txt
 	COCOTB_TEST_FILTER='^(test_gate_reset\.test_reset_from_x|$(subst .,\.,$(PNR_TOP_GATE_TEST)))$$' \
 	/usr/bin/time -v -o $(pnr_top_gate)/time.txt timeout -k 30 $(PNR_TOP_GATE_SECONDS) \
 	  $(PYTHON) tools/cocotb_bench.py run --sim poppy --dir $(pnr_top_gate)/poppy/top --gate-level \
-	  --extra-tests dv/gate --toplevel $(top.top) --tests $(top.tests) --seed $(SEED) \
+	  --from-x --extra-tests dv/gate --toplevel $(top.top) --tests $(top.tests) --seed $(SEED) \
 	  --files $(pnr_top_gate)/rtl.f $(MACRO_FILES) $(abspath $(PNR_CELL_MODELS)) \
 	    $(abspath $(BUILD)/synth/$(TOP)/$(TOP).v) $(top.files) \
 	  > $(pnr_top_gate)/poppy/top/run.log 2>&1 && code=0 || code=$$?; \
