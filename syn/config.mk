@@ -18,10 +18,11 @@ macro_names = fakeram7_256x256 fakeram7_2048x39 fakeram7_256x32 fakeram7_256x34 
 export ADDITIONAL_LEFS = $(macro_names:%=$(PLATFORM_DIR)/lef/%.lef)
 export ADDITIONAL_LIBS = $(macro_names:%=$(PLATFORM_DIR)/lib/NLDM/%.lib)
 export GDS_ALLOW_EMPTY = fake.*
-# The router leaves the halo on the pin side of a macro only. Channels of 2
-# and 5 um in front of the pins of the register-file macros (about 140 pins
-# on M4 along one edge) did not route, so each macro keeps 10 um there.
-export MACRO_PLACE_HALO = 10 10
+# The router leaves the halo on the pin side of a macro only. A register-file
+# macro of 128 words has 212 pins on M4 at a pitch of three tracks along one
+# edge, and their fan-out did not route in 2, 5 or 10 um, so each macro keeps
+# 20 um in front of its pins.
+export MACRO_PLACE_HALO = 20 20
 
 # Slow and fast corners
 export CORNER = WC
