@@ -110,9 +110,9 @@ shard_names = $(if $(and $(SHARDING),$($1.shards)),$(foreach i,$(shell seq $($1.
 bench_sims = $(if $(and $($1.sims),$(if $(ALL_SIMS),,yes)),$(filter $($1.sims),$(SIM)),$(SIM))
 RUNS := $(foreach b,$(BENCH),$(foreach s,$(call bench_sims,$b),$(foreach n,$(call shard_names,$b),$(BUILD)/$s/$n/exit)))
 
-.PHONY: ci lint elab test model mutants mutants-ci synth pnr clean FORCE
+.PHONY: ci lint elab test coverage coverage-code model mutants mutants-ci formal synth pnr pnr-gate pnr-gate-top clean FORCE
 
-ci: lint elab test mutants-ci
+ci: lint elab test mutants-ci formal
 
 # Lint
 lint:
@@ -195,7 +195,35 @@ mutants-ci:
 synth: $(BUILD)/synth/$(SYNTH_TOP)/summary.txt
 	@cat $<
 
-# Later: coverage and formal
+# Coverage
+#
+# The Verilator runs of make test are the coverage runs, so this reads the
+# data they left and runs nothing again. Every bench counts, the chain too,
+# and a run without data fails. Each check is a target of its own, listed in
+# COVERAGE_CHECKS, and -k runs the rest when one fails.
+COVERAGE_DIR := $(BUILD)/coverage
+COVERAGE_RUNS = $(foreach b,$(BENCHES),$(foreach n,$(call shard_names,$b),$(BUILD)/verilator/$n))
+COVERAGE_CHECKS := coverage-code
+
+coverage: $(COVERAGE_CHECKS)
+
+# Line and branch coverage of the shipped RTL
+coverage-code:
+	$(PYTHON) dv/coverage/report.py --out $(COVERAGE_DIR) --file-list $(TOP_FILES) \
+	  --exclusions dv/coverage/exclusions.txt --known dv/coverage/known_misses.txt \
+	  $(COVERAGE_RUNS:%=%/coverage.dat)
+
+
+# Proofs
+#
+# Each proof NAME is dv/formal/NAME/NAME.sby with its harness, and runs in
+# $(BUILD)/formal/NAME. Anything but a pass fails, a time-out included.
+FORMAL_PROOFS := $(sort $(wildcard dv/formal/*/*.sby))
+FORMAL_SECONDS ?= 600
+
+formal:
+	$(PYTHON) dv/formal/run.py --jobs $(JOBS) --seconds $(FORMAL_SECONDS) --build $(BUILD)/formal $(FORMAL_PROOFS)
+
 
 clean:
 	rm -rf $(BUILD)

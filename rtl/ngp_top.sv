@@ -97,6 +97,12 @@ module ngp_top
   localparam int INGEST_TAG_DELAY = SCHED_LEAD + INGEST_READ_LAG;
   localparam int ENGINE_TAG_DELAY = SCHED_LEAD + LANE_LAG - ENGINE_LAT;
 
+  // Cycles from the buffer read to its underrun event, and from the lane's
+  // offset check to its clamp event
+  localparam int UNDERRUN_LAG = INGEST_LAT;
+  localparam int CLAMP_LAG = 3;
+  localparam int RUNNING_HISTORY = UNDERRUN_LAG > CLAMP_LAG ? UNDERRUN_LAG : CLAMP_LAG;
+
   // Control
   logic [TICK_W-1:0] tb;
   logic tb_running;
@@ -157,7 +163,6 @@ module ngp_top
   logic pkt_sent;
   logic tx_drop;
   logic tail_enable;
-  logic tail_tvalid;
 
   // Link domains
   logic up_valid;
@@ -402,7 +407,7 @@ module ngp_top
       .i_epoch_pending(epoch_pending),
       .i_epoch_tick   (epoch_tick),
       .o_epoch_passed (epoch_passed),
-      .o_out_tvalid   (tail_tvalid),
+      .o_out_tvalid   (o_out_tvalid),
       .i_out_tready   (i_out_tready),
       .o_out_tdata    (o_out_tdata),
       .o_out_tlast    (o_out_tlast),
@@ -411,8 +416,18 @@ module ngp_top
       .o_pkt_sent     (pkt_sent)
   );
 
-  // A registered valid can still be high in the first cycle of a reset
-  assign o_out_tvalid = tail_tvalid && i_rst_n;
+  // Running in the cycle in which each counted sample or row reached its
+  // stage. The tags were issued ahead of the timebase, so samples and rows of
+  // later ticks are still in the pipeline at a stop, and must not count.
+  logic [RUNNING_HISTORY-1:0] running_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      running_r <= '0;
+    end else begin
+      running_r <= {running_r[RUNNING_HISTORY-2:0], running};
+    end
+  end
 
   // Events into the counters
   always_comb begin
@@ -420,8 +435,8 @@ module ngp_top
     events.in_late = in_late;
     events.in_early = in_early;
     events.in_ts = in_ts;
-    events.underrun = underrun;
-    events.clamp = clamp;
+    events.underrun = running_r[UNDERRUN_LAG-1] ? underrun : '0;
+    events.clamp = running_r[CLAMP_LAG-1] ? clamp : '0;
     events.rx_crc = rx_crc;
     events.rx_align = rx_align;
     events.rx_lane_ovf = rx_lane_ovf;
@@ -473,8 +488,10 @@ module ngp_top
   assert property (@(posedge i_clk) !i_rst_n |-> !o_in_tready);
   a_tready_high :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_in_tready);
+  // The output valid is a register, so it is low from the edge after the one
+  // that first samples the reset
   a_no_out_valid_in_reset :
-  assert property (@(posedge i_clk) !i_rst_n |-> !o_out_tvalid);
+  assert property (@(posedge i_clk) !i_rst_n |=> !o_out_tvalid);
   a_out_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_out_tvalid && !i_out_tready |=> o_out_tvalid && $stable(

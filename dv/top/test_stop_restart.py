@@ -1,9 +1,9 @@
-"""Top-level tests of what a stop and a start keep: power, buffered beats, a pending epoch or switch, and a full upstream buffer."""
+"""Top-level tests of what a stop and a start keep: power, buffered beats, a pending epoch or switch, a full upstream buffer, and the discards of that buffer while stopped."""
 
 import cocotb
 import numpy as np
 
-from ngp_env import (ANTENNAS, APS, REGS, SLVERR, Config, check_stream, random_bank, random_coefs,
+from ngp_env import (ANTENNAS, APS, OKAY, REGS, SLVERR, Config, check_stream, random_bank, random_coefs,
                      random_samples, random_scales, stream)
 from ngp_model.chip import ROLE_TAIL, Upstream, UpstreamBuffer
 from ngp_model.link import check_frame, pack_frame
@@ -268,6 +268,17 @@ async def test_stop_counts_no_later_underrun(bench):
 
 # a pending epoch at a stop
 
+async def poll_status(bench, until, step):
+    """STATUS read every step cycles up to TB until, as (first TB, last TB, value) of each read."""
+    reads = []
+    while bench.tb < until:
+        first = bench.tb
+        value = await bench.read(REGS.STATUS)
+        reads.append((first, bench.tb, value))
+        await bench.cycles(step)
+    return reads
+
+
 @bench_test(cycles=16000)
 async def test_stop_with_epoch_pending(bench):
     rng = bench.rng
@@ -280,10 +291,19 @@ async def test_stop_with_epoch_pending(bench):
     _, arm_tb = await arm_epoch(bench, epoch)
     run.epochs.append((arm_tb, epoch, new))
 
-    # stopped before the epoch tick, started so that T_START is past it
-    stop, start = plan(epoch - 300, 200)
+    # The tags run on while stopped, so the epoch ends by the model's schedule before the
+    # start. The specification gives no cycle for the tail, so the end may fall anywhere
+    # from the row tagged E reaching the aligner to a frame after the model's end.
+    timing = config.model()
+    timing.enable(run.load)
+    assert timing.arm_epoch(arm_tb, epoch, **new)
+    done = timing.epochs[0].done_tb
+    earliest = epoch + timing.hold + timing.readout_lag
+    latest = done + 64
+
+    # stopped before the epoch tick, started once it has ended, so that T_START is past it
+    stop, start = plan(epoch - 300, latest + 150 - (epoch - 300))
     t_restart = 512 * (start // 512 + 3)
-    assert t_restart > epoch
     last = t_restart + 64 * 8
     # a lead past the schedule lead keeps the beats dropped around the stop out of its last reads
     lead = int(rng.integers(20, 50)) * 4
@@ -302,29 +322,24 @@ async def test_stop_with_epoch_pending(bench):
     await bench.expect(regs.MODE_ACTIVE, config.mode, "MODE_ACTIVE while stopped with the epoch pending")
     before = bench.take_packets()
 
-    # pending from the stop until the first row of the new run reaches the tail
-    start_window = await write_ctrl_at(bench, start, regs.CTRL_ENABLE)
-    cleared = None
-    while bench.tb < t_restart - 40 and cleared is None:
-        status = await bench.read(regs.STATUS)
-        if not status & regs.STATUS_EPOCH_PENDING:
-            cleared = bench.tb
-        await bench.cycles(16)
+    # the epoch ends while the chip is still stopped
+    await bench.until_tb(epoch - 64)
+    reads = await poll_status(bench, latest + 8, 8)
+    assert reads[-1][1] < start, "stimulus: the STATUS polls reach the start"
+    cleared = next((first for first, _, value in reads if not value & regs.STATUS_EPOCH_PENDING), None)
+    early = [first for first, last_tb, value in reads if last_tb < earliest and not value & regs.STATUS_EPOCH_PENDING]
+    late = [first for first, _, value in reads if first > latest and value & regs.STATUS_EPOCH_PENDING]
+    bench.log.info("epoch %d first seen ended at TB %s while stopped, model ends it at TB %d", epoch, cleared, done)
+    soft(bench, expect, not early, f"epoch {epoch} ended by TB {early[:1]}, before its row reached the aligner "
+                                   f"at TB {earliest}")
+    soft(bench, expect, not late and cleared is not None,
+         f"epoch {epoch} still pending while stopped at TB {late[:1] or reads[-1][0]}, model ends it at TB {done}")
     active = await bench.read(regs.MODE_ACTIVE)
-    soft(bench, expect, cleared is None, f"epoch {epoch} no longer pending at TB {cleared}, before T_START {t_restart}")
-    soft(bench, expect, active == config.mode, f"MODE_ACTIVE {active} before the first row of the new run, "
-                                               f"expected {config.mode}")
-    while not bench.packets:
-        assert bench.tb < t_restart + 64 + SLACK, "no packet after the start"
-        await bench.cycles(8)
-    first_packet = bench.packets[0].first_tb
-    status = await bench.read(regs.STATUS)
-    soft(bench, expect, not status & regs.STATUS_EPOCH_PENDING, f"STATUS {status:#x} at TB {bench.tb}: epoch "
-                                                                f"still pending after the packet of frame {bench.packets[0].tick}")
-    active = await bench.read(regs.MODE_ACTIVE)
-    soft(bench, expect, active == new["mode"], f"MODE_ACTIVE {active} after the first row of the new run, "
+    soft(bench, expect, active == new["mode"], f"MODE_ACTIVE {active} while stopped after the epoch, "
                                                f"expected {new['mode']}")
+    await bench.write(regs.MODE, new["mode"])
 
+    start_window = await write_ctrl_at(bench, start, regs.CTRL_ENABLE)
     await bench.until_tb(last + 64 + 110 + 200)
     end_window = await finish(bench)
     after = bench.take_packets()
@@ -333,10 +348,11 @@ async def test_stop_with_epoch_pending(bench):
     beats = bench.model_beats()
     first_model = window_models(lambda tb: chip_model(run, beats, tb, stop=tb), stop_window, COUNTERS)
     assert first_model.pending_at(stop_window[1] + 1)[0], "stimulus: the model's epoch is not pending at the stop"
+    assert first_model.epochs[0].done_tb == done
     model = restarted_model(first_model, start_window, beats, end_window)
-    done = model.epochs[0].done_tb
-    bench.log.info("epoch %d, stop at TB %d, T_START %d, model ends the epoch at TB %d, first packet at TB %d",
-                   epoch, stop_window[0], t_restart, done, first_packet)
+    assert not model.pending_at(start_window[0])[0], "stimulus: the model's epoch is pending at the start"
+    bench.log.info("epoch %d, stop at TB %d, start at TB %d, T_START %d", epoch, stop_window[0], start_window[0],
+                   t_restart)
     assert {frame.mode for frame in model.frames} == {new["mode"]}
     check_packets(bench, before, first_model, run.t_start)
     check_packets(bench, after, model, t_restart)
@@ -354,10 +370,10 @@ async def test_stop_with_switch_pending(bench):
     run = await bring_up(bench, config, random_bank(rng), int(rng.integers(0, 1 << 40)))
     n = config.n
 
-    # Stopped well before the engine starts on the switch block, and started so that
-    # T_START is past it.
+    # Stopped well before the engine starts on the switch block, and started after that
+    # block, so that the switch lands while stopped and T_START is past it.
     tick = run.t_start + 1536
-    stop, start = plan(tick - 64 * n - 64 - 400, 200)
+    stop, start = plan(tick - 64 * n - 64 - 400, 64 * n + 64 + 400 + 150)
     t_restart = 512 * (start // 512 + 3)
     assert t_restart > tick
     last = t_restart + 64 * 8
@@ -382,14 +398,22 @@ async def test_stop_with_switch_pending(bench):
     assert status & regs.STATUS_ACTIVE_BANK == bank_before, f"STATUS {status:#x}: active bank changed while stopped"
     resp = await bench.write_table_raw(0, bytes(8))
     assert resp == SLVERR, f"table write while the switch is pending answered {resp}, expected SLVERR"
-    irq = await bench.read(regs.IRQ_STATUS)
-    assert not irq & regs.IRQ_SWITCH_LATE, f"IRQ_STATUS {irq:#x}: SWITCH_LATE while stopped"
     before = bench.take_packets()
+
+    # The engine goes on while stopped and starts on the switch block about one block
+    # ahead of it. The specification gives no cycle for that, so the switch may stop
+    # being pending anywhere from the arm deadline of the block to the block itself.
+    window = (tick - 64 * n - 64, tick)
+    reads = await poll_status(bench, window[1] + 40, 1)
+    assert reads[0][1] < window[0] - 20, "stimulus: the STATUS reads start inside the window"
+    irq_stopped = await bench.read(regs.IRQ_STATUS)
+    landed_resp = await bench.write_table_raw(0, bytes(8))
+    assert bench.tb + WRITE_WINDOW < start, "stimulus: the reads while stopped reach the start"
 
     start_window = await write_ctrl_at(bench, start, regs.CTRL_ENABLE)
     await bench.until_tb(t_restart + 64 * 2)
     status = await bench.read(regs.STATUS)
-    assert not status & regs.STATUS_SWITCH_PENDING, f"STATUS {status:#x}: switch still pending after T_START"
+    assert not status & regs.STATUS_SWITCH_PENDING, f"STATUS {status:#x}: switch pending after T_START"
     assert status & regs.STATUS_ACTIVE_BANK != bank_before, f"STATUS {status:#x}: active bank unchanged after T_START"
     await bench.until_tb(last + 64 + 110 + 200)
     end_window = await finish(bench)
@@ -402,8 +426,39 @@ async def test_stop_with_switch_pending(bench):
     assert first_model.pending_at(stop_window[1] + 1)[1], "stimulus: the model's switch is not pending at the stop"
     model = restarted_model(first_model, start_window, beats, end_window)
     landed = model.switches[0]
-    bench.log.info("switch for tick %d pending at the stop at TB %d, lands at %d (T_START %d), late %s", tick,
-                   stop_window[0], landed.landing, t_restart, landed.late)
+    end = first_model._evaluation_start(landed.landing)
+    bench.log.info("switch for tick %d pending at the stop at TB %d, lands at %d while stopped, no longer pending "
+                   "from TB %d in the model, T_START %d, late %s", tick, stop_window[0], landed.landing, end,
+                   t_restart, landed.late)
+    assert landed.landing == tick and not landed.late, "stimulus: the model's switch does not land on time"
+    assert window[0] < end <= window[1], "stimulus: the model's end is outside the window"
+    assert model._bank_for(t_restart).bank is second, "stimulus: the model runs on without the new bank"
+
+    # STATUS while stopped, by the model outside the window
+    cleared = None
+    for first, final, value in reads:
+        pending = bool(value & regs.STATUS_SWITCH_PENDING)
+        changed = value & regs.STATUS_ACTIVE_BANK != bank_before
+        where = f"STATUS {value:#x} read while stopped from TB {first} to {final}"
+        soft(bench, expect, pending != changed, f"{where}: SWITCH_PENDING {int(pending)} with the active bank "
+                                                f"{'changed' if changed else 'unchanged'}")
+        if final < window[0] or first >= window[1]:
+            expected = [first_model.pending_at(tb)[1] for tb in (first, final)]
+            assert expected[0] == expected[1], f"stimulus: the model's switch ends during the read at TB {first}"
+            soft(bench, expect, pending == expected[0], f"{where}: SWITCH_PENDING {int(pending)}, "
+                                                        f"model {int(expected[0])}")
+        if cleared is None and not pending:
+            cleared = (first, final)
+        soft(bench, expect, cleared is None or not pending, f"{where}: pending again after TB {cleared}")
+    previous = [final for first, final, value in reads if cleared is not None and final < cleared[0]]
+    bench.log.info("SWITCH_PENDING clear from a read at TB %s, pending at a read ending TB %s; window TB %d to %d, "
+                   "model %d", cleared, previous[-1:] or None, window[0], window[1], end)
+
+    soft(bench, expect, bool(irq_stopped & regs.IRQ_SWITCH_LATE) == ("SWITCH_LATE" in first_model.irq_status),
+         f"IRQ_STATUS {irq_stopped:#x} while stopped after the switch block, model "
+         f"{sorted(first_model.irq_status)}")
+    soft(bench, expect, landed_resp == OKAY, f"table write after the switch landed while stopped answered "
+                                             f"{landed_resp}, expected OKAY")
 
     # with the switch lost at the stop, the new run would use the first bank
     lost = first_model.restarted(start_window[1])
@@ -526,3 +581,78 @@ async def test_link_upstream_full(bench):
     await check_link_counters(bench, model)
     soft(bench, check_irq, await bench.check_irq_line(), model)
     side.stop()
+
+
+# upstream frames while stopped
+
+def stopped_buffer_model(config, run, spans, crossing, stop, until):
+    """Upstream counters of a tail stopped at TB stop, with the buffer followed up to TB until."""
+    model = config.model()
+    model.enable(run.load)
+    for frame, start, verdict in spans:
+        unpacked, reason = check_frame(frame.columns, config.position)
+        assert reason is None, f"frame {frame.tick} rejected: {reason}"
+        model.add_upstream_span(unpacked, start + crossing, verdict + crossing)
+    model.stop(stop, idle_until=until)
+    model.run(stop + 64)
+    return {name: model.counters[name] for name in UP_COUNTERS}
+
+
+@bench_test(cycles=9000)
+async def test_link_upstream_discards_while_stopped(bench):
+    rng = bench.rng
+    position = 1
+    mode = 1
+    config = local_config(rng, ROLE_TAIL, position, mode)
+    side = Link(bench, position, skew=[0] * 4, ppm=0, bubble_rate=0, idle_rate=0).start()
+    times = LaneTimes(bench, side)
+    run = await bring_up(bench, config, random_bank(rng), int(rng.integers(0, 1 << 40)))
+    t_start = run.t_start
+    timing = config.model()
+
+    # Frames on time through a stop after the readout of frame 4. While stopped the
+    # frames go stale one by one as the schedule passes them, and a far-future frame
+    # sent behind frame 9 goes as soon as it reaches the head.
+    stop_frame = t_start + 64 * 4
+    stop = clear_tb(timing.readout_tb(stop_frame) + 8, busy_phases(config.hold, True))
+    reads = [timing.readout_tb(stop_frame + 64 * k) + 32 for k in (4, 8)]
+    ticks = range(t_start, stop_frame + 64 * 11, 64)
+    far = upstream_frame(rng, stop_frame + 64 * 16, mode, 0)
+    schedule = [(send_tb(config, tick), [upstream_frame(rng, tick, mode, 0)]) for tick in ticks]
+    schedule[9][1].append(far)
+
+    async def feed():
+        for tb, frames in schedule:
+            await bench.until_tb(tb)
+            for frame in frames:
+                side.source.send(pack_frame(frame), tag=frame.tick)
+
+    feeder = cocotb.start_soon(feed())
+    ctrl = await bench.read(REGS.CTRL)
+    stop_window = await write_ctrl_at(bench, stop, ctrl & ~REGS.CTRL_ENABLE)
+    values = []
+    for tb in reads:
+        await bench.until_tb(tb)
+        first = bench.tb
+        counters = await read_counters(bench, UP_COUNTERS)
+        values.append(((first, bench.tb), counters))
+    await feeder
+    side.stop()
+
+    # the model's counts must hold for any cycle of the stop write and of the reads
+    for window, counters in values:
+        outcomes = [stopped_buffer_model(config, run, times.spans, crossing, stop_tb, until)
+                    for crossing in CROSSING[::4] for stop_tb in (stop_window[0] + 1, stop_window[1] + 1)
+                    for until in (window[0], window[1] + 1)]
+        expected = outcomes[0]
+        assert all(outcome == expected for outcome in outcomes), \
+            f"stimulus: the model's counters at TB {window} depend on the cycle: {outcomes}"
+        bench.log.info("stopped at TB %d, upstream counters at TB %d: %s, model %s", stop_window[0], window[0],
+                       counters, expected)
+        wrong = [f"{name} read {counters[name]}, model {expected[name]}" for name in UP_COUNTERS
+                 if counters[name] != expected[name]]
+        soft(bench, expect, not wrong, f"stopped, at TB {window[0]}: " + "; ".join(wrong))
+
+        # a buffer that stopped discarding at the stop would read otherwise
+        quiet = stopped_buffer_model(config, run, times.spans, CROSSING[0], stop_window[0] + 1, None)
+        assert quiet["CNT_UP_STALE"] < expected["CNT_UP_STALE"], "stimulus: no discard while stopped"

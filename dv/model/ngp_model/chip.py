@@ -33,6 +33,7 @@ EPOCH_MIN_LEAD = 2048
 SWITCH_MARGIN = 64
 H_STEP = 256
 FAR_FUTURE = 384
+OUT_LATENCY = 111
 UPSTREAM_FRAMES = 6
 COUNTER_MASK = (1 << 32) - 1
 
@@ -114,8 +115,8 @@ class Switch:
     accepted: bool = False
     landing: Optional[int] = None
     late: bool = False
-    # start tick of the run in which a switch pending at a stop lands
-    restart: Optional[int] = None
+    # carried across a stop, with the landing and lateness of the run before
+    carried: bool = False
 
 
 @dataclass
@@ -196,6 +197,21 @@ class UpstreamBuffer:
             else:
                 item.free_tb = cycle + 1
 
+    def idle(self, until, scheduled):
+        """Every cycle before until without a readout start, as while the datapath is stopped.
+
+        The purge compares the head with scheduled(cycle), the frame of the next readout
+        start that the schedule would make at or after that cycle.
+        """
+        cycle = self.cycle
+        if cycle is None:
+            cycle = min([item.start_tb for item in self.starts[:1]] + [until])
+        while cycle < until:
+            self.next = scheduled(cycle)
+            self._events(cycle, purge=True)
+            cycle += 1
+        self.cycle = until
+
     def _advance(self, until):
         """Every cycle before until, skipping those in which nothing can happen."""
         cycle = self.cycle
@@ -262,6 +278,7 @@ class ChipModel:
         self.align_lag = readout_lag if align_lag is None else align_lag
         self.out_lag = out_lag
         self.stop_tb = None
+        self.idle_until = None
         self.previous = None
         self.carried_bank = None
         self.mac_ready = None
@@ -311,17 +328,24 @@ class ChipModel:
         self.t_start = 512 * (tb // 512 + START_BOUNDARIES)
         return self.t_start
 
-    def stop(self, tb):
+    def stop(self, tb, idle_until=None):
         """tb is the TB value in the first cycle with ENABLE clear, or, for a timebase load,
-        the value the old timebase would have had in the first cycle after the load."""
+        the value the old timebase would have had in the first cycle after the load.
+
+        With idle_until, the upstream buffer goes on discarding by the schedule while
+        stopped, up to that TB, which is when its counters are read. Without it the model
+        follows the buffer only up to the stop.
+        """
         self.stop_tb = tb
+        self.idle_until = idle_until
 
     def restarted(self, tb):
         """The next run after stop(): same role, active settings, bank and counters, enabled at tb.
 
         Call it after run(). The returned model adds this run's counters to its own. The
-        coarse delay buffers keep their entries, and an epoch or table switch that was
-        pending at the stop stays pending into the new run.
+        coarse delay buffers keep their entries. An epoch that was pending at the stop ends
+        by the schedule, whether or not the chip was started again by then, and so does a
+        pending table switch, which the start then rebases. The upstream buffer is not carried.
         """
         assert self.stop_tb is not None and hasattr(self, "counters"), "stop and run the model first"
         settings = self.active_settings(self.stop_tb)
@@ -329,9 +353,8 @@ class ChipModel:
                           read_lag=self.read_lag, tail_lag=self.tail_lag, readout_lag=self.readout_lag,
                           align_lag=self.align_lag, out_lag=self.out_lag)
         model.initial = settings
-        last_block = max((b for b in self.blocks if b < self.stop_tb), default=None)
-        landed = self._bank_for(last_block) if last_block is not None else None
-        model.carried_bank = landed.bank if landed is not None else self.carried_bank
+        landed = self._bank_for(self.stop_tb - 1)
+        model.carried_bank = landed.bank if landed is not None else None
         model.previous = self
         t_start = model.enable(tb)
 
@@ -340,17 +363,17 @@ class ChipModel:
         model.buffer_base = self._index(t_start, self._segment_starts())
         model.carried_writes = self.carried_writes + self.writes
 
-        # An epoch before T_START is in force from the first row of the new run, and stops
-        # being pending when that row passes the tail.
+        # Tags run on while stopped, so a pending epoch keeps the end it had. Until then the
+        # active values are those at the stop, and data from tag E on uses the shadows.
         for epoch in self.epochs:
             if epoch.arm_tb <= self.stop_tb < epoch.done_tb:
-                done = max(epoch.tick, t_start) + model.hold + model.tail_lag
-                model.epochs.append(Epoch(epoch.arm_tb, epoch.tick, epoch.settings, done))
+                model.epochs.append(replace(epoch))
 
-        # The engine evaluates no block while stopped.
+        # The engine follows the schedule while stopped, so a switch not landed by the stop
+        # keeps its block. One that lands before T_START is rebased there by _block_state.
         for switch in self.switches:
-            if switch.accepted and self._evaluation_start(switch.landing) >= self.stop_tb:
-                model.switches.append(Switch(switch.arm_tb, switch.tick, switch.bank, restart=t_start))
+            if switch.accepted and switch.landing >= self.stop_tb:
+                model.switches.append(replace(switch, carried=True))
         return model
 
     def pending_at(self, tb):
@@ -503,13 +526,14 @@ class ChipModel:
     def _resolve_switches(self):
         pending_until = None
         for switch in self.switches:
+            if switch.carried:
+                pending_until = self._evaluation_start(switch.landing)
+                continue
             switch.accepted = pending_until is None or switch.arm_tb >= pending_until
             if not switch.accepted:
                 continue
             block = self._block_after(switch.tick)
             first = block
-            if switch.restart is not None:
-                block = max(block, switch.restart)
             while switch.arm_tb > self._evaluation_start(block) - SWITCH_MARGIN:
                 block += 64 * self.settings_at(block).n
             switch.landing = block
@@ -858,7 +882,14 @@ class ChipModel:
                 counters["CNT_UP_MISSING"] += 1
                 self.irq_status.add("UP_MISSING")
             out.append(combine(local, matched))
+
+        if self.stop_tb is not None and self.idle_until is not None:
+            buffer.idle(self.idle_until, self._scheduled_frame)
         return out
+
+    def _scheduled_frame(self, tb):
+        """Frame of the first readout start the schedule makes at or after TB tb."""
+        return -(-(tb - self.hold - self.readout_lag) // 64) * 64
 
     def _tail(self, frame):
         settings = self.settings_at(frame.tick)

@@ -254,6 +254,7 @@ class LinkTxBench:
         self.core_cycle = 0
         self.rst_n = 0
         self.tx_rst_n = 0
+        self.driven_tx_rst_n = 0
         self.core_reset_cycles = []
         self.tx_reset_cycles = []
         self.drops = []
@@ -330,20 +331,24 @@ class LinkTxBench:
         dut = self.dut
         while True:
             await FallingEdge(dut.tx_clk)
+            # The lanes are registers, so they answer the reset that the last
+            # rising edge sampled, not the one driven now
+            sampled_rst_n = self.driven_tx_rst_n
             dut.tx_rst_n.value = self.tx_rst_n
+            self.driven_tx_rst_n = self.tx_rst_n
             await Timer(1, unit="ps")
             valid, ctrl, data = read(dut.tx_valid), read(dut.tx_ctrl), read(dut.tx_data)
             frames = len(self.monitor.frames)
-            self.monitor.feed(self.tx_rst_n, valid, ctrl, data)
+            self.monitor.feed(sampled_rst_n, valid, ctrl, data)
             if len(self.monitor.frames) > frames:
                 header = self.monitor.frames[-1][1][0]
                 span = (DATA_COLUMNS + 1) * self.link_period / 1000
                 self.align_ns[header & TICK_MASK] = get_sim_time("ns") - span
-            self.feed_checker(valid, ctrl, data)
+            self.feed_checker(sampled_rst_n, valid, ctrl, data)
 
-    def feed_checker(self, valid, ctrl, data):
+    def feed_checker(self, rst_n, valid, ctrl, data):
         """Feeds the shared column checker too, restarted after each transmit reset."""
-        if not self.tx_rst_n:
+        if not rst_n:
             self.checker_in_reset = True
             return
         if self.checker_in_reset:
@@ -684,3 +689,28 @@ async def test_tx_held_in_reset(dut):
     assert len(inside) >= 8 and set(inside) <= set(dropped)
     assert len(dropped) <= len(inside) + 2
     assert len(clear) >= 5
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_core_reset_while_discarding(dut):
+    """Short core resets soon after frames stopped late at the aligner, so the
+    crossing FIFOs are flushed while the framer drops the stopped frame's columns.
+    The stopped frames never go out, and frames clear of the resets go out whole."""
+    bench = LinkTxBench(dut, SEED + 13, role=ROLE_HEAD, position=0)
+    await bench.start()
+    resets, stopped = [], []
+    for delay in (4, 10, 16, 24, 32, 44):
+        bench.add_frames(8)
+        stop = bench.rng.randrange(48, 64)
+        bench.add_stopped_frame(stop)
+        stopped.append(bench.slots[-1].frame.tick)
+        resets.append((ROWS * (len(bench.slots) - 1) + stop + delay, bench.rng.randrange(2, 6)))
+    bench.add_frames(8)
+    await bench.run(core_resets=resets)
+    complete = bench.complete_frames()
+    clear = bench.frames_clear_of(resets, complete)
+    lose = [tick for tick in complete if tick not in clear]
+    sent, dropped = bench.check(must_send=clear, may_lose=lose)
+    assert not set(stopped) & set(sent)
+    assert len(clear) >= 12
+    dut._log.info(f"{len(sent)} sent, {len(dropped)} dropped, {len(clear)} clear of the resets")
