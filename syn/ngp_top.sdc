@@ -116,8 +116,11 @@ if {[llength $link_clocks] > 0} {
 }
 
 # Ports by domain. Unit ports named for the link (such as status from the
-# receiver) belong to the core where the unit has no link clock.
+# receiver) belong to the core where the unit has no link clock. The
+# transmitter's drop pulse is named for the link but comes from a core
+# register, so it stays with the core.
 set clock_ports {i_clk i_rx_clk i_tx_clk}
+set core_named_ports {o_tx_drop}
 set reset_ports {}
 foreach domain {core rx tx} {
   set inputs($domain) {}
@@ -141,7 +144,9 @@ foreach port [all_inputs] {
 }
 foreach port [all_outputs] {
   set name [get_full_name $port]
-  if {[string match o_rx_* $name] && "i_rx_clk" in $link_clocks} {
+  if {$name in $core_named_ports} {
+    lappend outputs(core) $port
+  } elseif {[string match o_rx_* $name] && "i_rx_clk" in $link_clocks} {
     lappend outputs(rx) $port
   } elseif {[string match o_tx_* $name] && "i_tx_clk" in $link_clocks} {
     lappend outputs(tx) $port
