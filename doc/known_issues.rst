@@ -25,8 +25,9 @@ Features not built yet
   frame whose CRC and header checks pass is committed is not proved either,
   because the deframer's proof replaces the CRC unit with free outputs. Both
   are checked in the receiver's bench only.
-* The place-and-route target is not built, and no routed netlist has been
-  checked for equivalence or simulated from an unknown start.
+* ``make pnr`` does not pass. Of the eleven units, five route clean,
+  meet timing at both corners and are proved equal to their RTL, and the
+  units with register-file macros do not route (see Layout below).
 
 Targets
 =======
@@ -123,6 +124,73 @@ Tests and checks
   search model does not cover it.
 * The relock bound of 400 link cycles is checked in the receiver's bench. The
   RTL assertion bounds only a run of search cycles on ALIGN heads.
+
+Layout
+======
+
+* The whole chip is laid out unit by unit, never whole, because at 3.27M
+  cells it is far past what the stock flow takes in a working session. The
+  units are laid out apart, so the wires between them and the top-level
+  clock tree are not timed.
+* The beam lane is laid out as lane 0 only, and the phasor with its default
+  side channel of one bit, where the chip's engine gives it a wider one. The
+  other lane variants differ in their constant antenna and slot only.
+* The phasor and the beam lane have no gate-level run, so they fail
+  ``make pnr``. The phasor's bench widens the side channel by a parameter,
+  and the beam lane's bench holds two lane variants, so neither takes the
+  routed netlist as it is.
+* The bit-exact test of each gate-level run starts the netlist from random
+  values, as the RTL benches do. From X, the branch filter's
+  ``test_reset_coefficients`` failed with an unknown window, because four
+  states make the product of an unknown history sample and a zero
+  coefficient unknown. The from-X reset check runs apart, in four states.
+* The reset check takes every output of the unit but its data buses as a
+  control output and checks it over 8 cycles after 20 cycles of reset with
+  every input at 0. A pipeline such as the adder tree flushes its unknown
+  values within the reset cycles, so it passes even with its reset cut. The
+  control unit with its reset input cut failed the check on 27 of its 30
+  control outputs, as it should.
+* The fast-corner libraries of the platform lack the A-to-Y arcs of the
+  XOR2 and XNOR2 cells (timer warning STA-1122), so the timer skips those
+  arcs at BC. Hold at BC on paths through them is not fully timed.
+* The reference of the control unit holds two unknown values, one from an
+  array index that can pass the end of its array and one constant, so its
+  proof lets both take any value (``golden_x: dont_care``). The other proved
+  units have none.
+* The link units are checked for equivalence with the guard against pulses
+  off, as the checker requires with several clocks, so glitches and clock
+  crossings are not part of their proof.
+* The whole synthesized chip was started at gate level in the top bench
+  (``make pnr-gate-top``) with ``test_full_rate_bitexact``. The simulator
+  reached 12.8 GB of memory after 3.5 minutes, still before the first test
+  began, and was stopped to stay within the machine's share. The gate-level
+  runs are therefore made by unit.
+
+* The six units that hold ``fakeregfile_128x64`` macros do not route. Such
+  a macro has 212 pins on M4 along one edge, one every third track, and the
+  router's violations gather at those pin edges (mostly M4 spacing and
+  shorts). A halo does not reach the pins themselves, so the next step is
+  the tiling in ``ngp_ram_1r1w`` (flops or another macro for these
+  memories), which was not tried. The config places the aligner and the
+  ingest at 30 %, which has not been run.
+* The model engine (12 such macros beside 20 SRAMs) was laid out four times.
+  At 50 % utilization with a 2 um halo it left 264 violations, the best
+  figure, with 5 um 1,005, at 35 % with 10 um 688, and at 35 % with 20 um it
+  still had 1,000 after six passes and was stopped. On its best run global
+  routing gave +422 ps of setup and +9.5 ps of hold slack at WC, and the
+  flow's final report stopped at extraction on the shorts. On the RTL
+  before the multiplier change, the tail (8 macros, 50 %, 20 um) left 1,114
+  violations and unrouted nets, with +188 ps of setup and +3 ps of hold at
+  WC after global routing. The ingest (64 macros, 50 %, 10 um) had 8,136
+  violations after three passes and the aligner (32 register files and 20
+  SRAMs, 50 %, 10 um) 3,059 after two, and both were stopped for time.
+* On the current RTL the transmitter (8 such macros and 8 of 64 words) left
+  1,024 violations and the receiver (12 and 24 of 32 words) 931, at 50 % and
+  20 um. After global routing the transmitter had +1,251 ps of setup and
+  +0.5 ps of hold slack at WC, and the receiver +1,152 ps and +11 ps. An
+  earlier run of the transmitter showed -1,130 ps there, on ``o_tx_drop``,
+  which the SDC had timed on the link clock though a core register drives
+  it. The SDC now times it on the core clock.
 
 Design limits
 =============

@@ -101,3 +101,54 @@ Each figure names the make target that measured it.
 chain bench in the simulator and the mutants. The synthesis figures are by
 unit in the output of `make synth`, and the excerpts of the last full run are
 kept with the tools.
+
+## Layout
+
+The whole chip is 3.27M cells, far past what the stock flow lays out whole in
+a working session, so `make pnr` lays it out unit by unit. Each unit is
+synthesized alone, flattened, from `rtl/ngp_top.f` and `syn/ngp_top.sdc`,
+and laid out whole with its memory macros by the stock OpenROAD-flow-scripts
+on ASAP7, from the one config `syn/config.mk`. The same SDC serves every
+unit. A unit alone has the core clock only, and the link units add their own
+link clock, with the crossing limits of the SDC. Every port has separate
+minimum and maximum delays. `make pnr UNIT=ngp_tail` does one unit, and
+`make pnr` does every unit of `PNR_UNITS` in turn and prints the table below.
+The router and the other tools of each step are named in
+[tools/README.rst](tools/README.rst).
+
+A unit passes when every net is routed, the router leaves no DRC violation,
+setup and hold slack are not negative at the WC and BC corners (2,778 ps for
+the core clock, 2,560 ps for the link clocks), the equivalence checker proves
+the routed netlist equal to the RTL, and the routed netlist passes its gate
+level run. That run has two parts in the unit's own bench. A reset check
+starts the netlist from X and requires every output but the data buses to be
+known after reset. One bit-exact test of the bench then runs with the netlist
+started from random values. The beam lane is laid out as lane 0 (antenna 0,
+slot 0), the variant that its bench holds first.
+
+The last runs gave these figures, from `make pnr UNIT=name` on a shared
+machine with 4 cores for the router. Slacks are in ps at the WC and BC
+corners, and times are wall seconds of synthesis, layout, equivalence and
+gate level. The beam lane and the link units were run on the current RTL.
+The other rows come from the RTL before the change of the lane and tail
+multipliers and the link valid registers, and from synthesis before its
+layout aim of 89 % of the period, so `make pnr` runs them again.
+
+| Unit | Cells | Area um2 | Util. | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Unrouted | Equivalence | Gate level | Times s |
+|---|---|---|---|---|---|---|---|---|---|---|---|---|
+| ngp_adder_tree | 1,926 | 231 | 0.64 | +837 | +83 | +1,388 | +37 | 0 | 0 | proved | pass | 1, 110, 4, 14 |
+| ngp_phasor | 11,645 | 1,704 | 0.53 | +675 | +40 | +1,741 | +10 | 0 | 0 | proved | no bench | 5, 198, 28, - |
+| ngp_ctrl | 37,894 | 4,504 | 0.37 | +607 | +54 | +845 | +18 | 0 | 0 | proved | pass | 6, 417, 42, 266 |
+| ngp_branch_filter | 47,696 | 6,351 | 0.57 | +534 | +43 | +1,252 | +12 | 0 | 0 | proved | pass | 10, 324, 57, 77 |
+| ngp_beam_lane | 46,983 | 5,718 | 0.28 | +575 | +41 | +1,287 | +9 | 0 | 0 | proved | no bench | 8, 246, 73, - |
+| ngp_model_engine | | | | | | | | 264 | | not run | not run | |
+| ngp_tail | 56,177 | | | | | | | 1,114 | yes | not run | not run | |
+| ngp_ingest | | | | | | | | 8,136 (stopped) | | not run | not run | |
+| ngp_aligner | | | | | | | | 3,059 (stopped) | | not run | not run | |
+| ngp_link_tx | 28,978 | | | | | | | 1,024 | | not run | not run | |
+| ngp_link_rx | 33,990 | | | | | | | 931 | | not run | not run | |
+
+The six units with register-file macros do not route, and the known issues
+give their best figures and the reason. Cells count the standard cells with
+taps and buffers, without fillers (for the units that do not route, after
+global routing), and the area holds the macros.
