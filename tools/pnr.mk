@@ -1,10 +1,4 @@
-# Layout by unit: gatesyn, laypnr under the stock flow, eqcheck, poppy
-#
-# make pnr UNIT=name lays out one unit and runs its checks, make pnr every
-# unit of PNR_UNITS in turn. Each unit has its own folder $(BUILD)/pnr/UNIT
-# with the netlist (synth/), the flow's folders (flow/), the equivalence run
-# (eq/), the gate-level run (gate/) and the wall time of each step
-# (*.seconds). The summary decides the result.
+# Layout by unit, in build/pnr/UNIT
 
 PNR_UNITS ?= ngp_adder_tree ngp_phasor ngp_ctrl ngp_model_engine ngp_aligner ngp_ingest \
   ngp_branch_filter ngp_beam_lane ngp_tail ngp_link_rx ngp_link_tx
