@@ -1,14 +1,11 @@
-# Sign-off figures of a routed unit, read by the layout summary
-#
-# Run by the flow's run target, so that the flow's variables are set. Each
-# corner gets the worst late and early path of every clock as JSON, and the
-# signal nets that have pins to join but no wire are counted.
+# Sign-off figures of a routed unit, run by the flow's run target
 
 source $::env(SCRIPTS_DIR)/load.tcl
 load_design 6_final.odb 6_final.sdc
 set_propagated_clock [all_clocks]
 read_spef $::env(RESULTS_DIR)/6_final.spef
 
+# Worst paths by corner
 foreach corner $::env(CORNERS) {
   foreach delay {max min} {
     report_checks -path_delay $delay -corner $corner -group_path_count 1 -format json \
