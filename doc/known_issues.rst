@@ -150,9 +150,9 @@ Layout
   values within the reset cycles, so it passes even with its reset cut. The
   control unit with its reset input cut failed the check on 27 of its 30
   control outputs, as it should.
-* The fast-corner libraries of the platform lack the A-to-Y arcs of the
-  XOR2 and XNOR2 cells (timer warning STA-1122), so the timer skips those
-  arcs at BC. Hold at BC on paths through them is not fully timed.
+* The timer warns that the fast-corner libraries of the platform have no
+  timing group for the A-to-Y arcs of the XOR2 and XNOR2 cells, and skips
+  those arcs at BC. Hold at BC on paths through them is not fully timed.
 * The reference of the control unit holds two unknown values, one from an
   array index that can pass the end of its array and one constant, so its
   proof lets both take any value (``golden_x: dont_care``). The other proved
