@@ -129,17 +129,15 @@ slot 0), the variant that its bench holds first.
 The last runs gave these figures, from `make pnr UNIT=name` on a shared
 machine with 4 cores for the router. Slacks are in ps at the WC and BC
 corners, and times are wall seconds of synthesis, layout, equivalence and
-gate level. The adder tree, the phasor, the branch filter, the beam lane
-and the link units were run on the current RTL. The other rows come from the
-RTL before the change of the lane and tail multipliers and the link valid
-registers, and from synthesis before its layout aim of 89 % of the period,
-so `make pnr` runs them again.
+gate level. The first five rows and the link units were run on the current
+RTL. The model engine, the tail, the ingest and the aligner were run before
+the change of the lane and tail multipliers and of the synthesis aim.
 
 | Unit | Cells | Area um2 | Util. | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Unrouted | Equivalence | Gate level | Times s |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|
 | ngp_adder_tree | 1,922 | 231 | 0.64 | +854 | +84 | +1,396 | +36 | 0 | 0 | proved | pass | 1, 90, 3, 13 |
 | ngp_phasor | 11,795 | 1,710 | 0.53 | +710 | +41 | +1,756 | +12 | 0 | 0 | proved | no bench | 3, 118, 11, - |
-| ngp_ctrl | 37,894 | 4,504 | 0.37 | +607 | +54 | +845 | +18 | 0 | 0 | proved | pass | 6, 417, 42, 266 |
+| ngp_ctrl | 37,921 | 4,517 | 0.38 | +582 | +53 | +834 | +20 | 0 | 0 | proved | pass | 7, 180, 13, 138 |
 | ngp_branch_filter | 47,798 | 6,358 | 0.57 | +573 | +45 | +1,264 | +12 | 0 | 0 | proved | pass | 9, 210, 27, 34 |
 | ngp_beam_lane | 46,983 | 5,718 | 0.28 | +575 | +41 | +1,287 | +9 | 0 | 0 | proved | no bench | 8, 246, 73, - |
 | ngp_model_engine | | | | | | | | 264 | | not run | not run | |
