@@ -21,6 +21,7 @@ SYNTH_UNITS := ngp_ctrl ngp_beamformer ngp_ingest ngp_branch_filter ngp_beam_lan
   ngp_adder_tree ngp_model_engine ngp_aligner ngp_tail ngp_link_tx ngp_link_rx
 
 include tools/flow.mk
+include tools/pnr.mk
 
 # Benches
 #
@@ -84,6 +85,35 @@ top.shards := 4
 chain.shards := 4
 chain.$(SIMULATOR).shards := 2
 
+# Gate-level runs of the laid-out units (make pnr): the bench, the unit's
+# instance in its toplevel, and one bit-exact test. The phasor's bench widens
+# its side channel by a parameter and the beam lane's holds two variants, so
+# their netlists have no bench.
+ngp_adder_tree.gate_bench := beam_lane
+ngp_adder_tree.gate_instance := u_tree
+ngp_adder_tree.gate_test := test_beam_lane.test_adder_tree
+ngp_ctrl.gate_bench := ctrl
+ngp_ctrl.gate_instance := dut
+ngp_ctrl.gate_test := test_ctrl.test_register_map
+ngp_model_engine.gate_bench := model_engine
+ngp_model_engine.gate_instance := dut
+ngp_model_engine.gate_test := test_model_engine.test_random_mode0
+ngp_aligner.gate_bench := aligner
+ngp_aligner.gate_test := test_aligner.test_match
+ngp_ingest.gate_bench := ingest
+ngp_ingest.gate_instance := dut
+ngp_ingest.gate_test := test_ingest.test_frames_all_modes
+ngp_branch_filter.gate_bench := branch_filter
+ngp_branch_filter.gate_test := test_branch_filter.test_reset_coefficients
+ngp_tail.gate_bench := tail
+ngp_tail.gate_test := test_tail.test_quantize_packets
+ngp_link_rx.gate_bench := link_rx
+ngp_link_rx.gate_instance := dut
+ngp_link_rx.gate_test := test_link_rx.test_clean_link
+ngp_link_tx.gate_bench := link_tx
+ngp_link_tx.gate_instance := dut
+ngp_link_tx.gate_test := test_link_tx.test_head_frames_every_mode
+
 SIMS := verilator $(SIMULATOR)
 SIM ?= $(SIMS)
 # The longest benches start first
@@ -98,7 +128,7 @@ skipped = $(if $(and $(SHARDING),$(if $(ALL_SIMS),,yes),$(filter-out $(LONG_SIM)
 RUNS := $(foreach b,$(BENCH),$(foreach s,$(call bench_sims,$b),\
   $(foreach n,$(call shard_names,$b,$s),$(BUILD)/$s/$n/exit)))
 
-.PHONY: ci lint elab test coverage coverage-code coverage-points model mutants mutants-ci formal synth clean FORCE
+.PHONY: ci lint elab test coverage coverage-code coverage-points model mutants mutants-ci formal synth pnr pnr-gate pnr-gate-top clean FORCE
 
 ci: lint elab test coverage mutants-ci formal
 
@@ -233,7 +263,6 @@ FORMAL_SECONDS ?= 600
 formal:
 	$(PYTHON) dv/formal/run.py --jobs $(JOBS) --seconds $(FORMAL_SECONDS) --build $(BUILD)/formal $(FORMAL_PROOFS)
 
-# Later: pnr
 
 clean:
 	rm -rf $(BUILD)

@@ -60,6 +60,9 @@ def test_modules(args):
     names = sorted(p.stem for p in (ROOT / args.tests).glob("test_*.py"))
     if not names:
         sys.exit(f"no test_*.py in {args.tests}")
+    # Further tests run first, so that a check from power-up sees the start
+    if args.extra_tests:
+        names = sorted(p.stem for p in (ROOT / args.extra_tests).glob("test_*.py")) + names
     return ",".join(names)
 
 
@@ -95,7 +98,10 @@ def test_filter(args):
 
 
 def python_path(args):
-    return [str(ROOT / args.tests), str(ROOT / "dv" / "model"), str(ROOT / "dv" / "lib")]
+    folders = [str(ROOT / args.tests), str(ROOT / "dv" / "model"), str(ROOT / "dv" / "lib")]
+    if args.extra_tests:
+        folders.append(str(ROOT / args.extra_tests))
+    return folders
 
 
 def run_poppy(args, build, sources, modules):
@@ -114,13 +120,19 @@ def run_poppy(args, build, sources, modules):
         GPI_USERS=f"{find_libpython.find_libpython()};{config.pygpi_entry_point()}",
         PYTHONPATH=os.pathsep.join(python_path(args) + sys.path),
     )
+    if args.from_x:
+        states = []
+    else:
+        states = [f"--two-state=random:{args.seed}", "--two-state-module", args.dut or args.toplevel]
+    # A netlist runs with the cell models' timing off
+    if args.gate_level:
+        states.append("-nospecify")
     command = [
         "poppy", "sim", "-f", str(sources), *args.compile_options,
         "--top", args.toplevel,
         "--timescale", "1ns/1ps",
         "--seed", str(args.seed),
-        f"--two-state=random:{args.seed}",
-        "--two-state-module", args.dut or args.toplevel,
+        *states,
         "-vpi", str(config.lib_name_path("vpi", "icarus")),
         *args.plusargs,
     ]
@@ -377,6 +389,11 @@ def main():
         bench.add_argument("--build", help="Verilator: run the model built in this folder")
         bench.add_argument("--no-coverage", action="store_true", help="Verilator: build without coverage")
         bench.add_argument("--skip", type=str.split, default=[], help="tests this run leaves out")
+        bench.add_argument("--gate-level", action="store_true",
+                           help="poppy: a netlist, without the cell models' timing checks")
+        bench.add_argument("--from-x", action="store_true",
+                           help="poppy: four states from X, with no part in two states")
+        bench.add_argument("--extra-tests", help="a folder of further test modules")
     summary = commands.add_parser("report")
     summary.add_argument("runs", nargs="*")
     args = parser.parse_args()

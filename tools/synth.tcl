@@ -1,6 +1,6 @@
 # Synthesis at the slow corner: gatesyn tools/synth.tcl key value ..
 
-set settings [dict create threads 1 keep {} keep_mode {} lefs {}]
+set settings [dict create threads 1 keep {} keep_mode {} lefs {} stages {}]
 foreach {key value} $argv {
   dict set settings $key $value
 }
@@ -49,7 +49,12 @@ read_sdc [dict get $settings sdc]
 # and 11% of that is the 278 ps that the core clock needs.
 set_layout_estimate -figures {aim 0.89}
 
-synthesize -profile
+# The stages let the equivalence checker follow each step of the build
+if {[dict get $settings stages] ne {}} {
+  synthesize -profile -stages [dict get $settings stages]
+} else {
+  synthesize -profile
+}
 
 # Reports
 report_results > $out/results.txt

@@ -1,0 +1,49 @@
+# Layout of one unit on ASAP7 with the stock flow
+#
+# DESIGN_NAME names the unit. Its netlist comes from synthesis of the same
+# sources and constraints, so the flow's own synthesis step only copies it.
+
+export PLATFORM = asap7
+export DESIGN_NAME ?= ngp_adder_tree
+export DESIGN_NICKNAME = $(DESIGN_NAME)
+
+project_dir := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))..)
+export VERILOG_FILES = $(addprefix $(project_dir)/,$(shell sed -e 's://.*::' $(project_dir)/rtl/ngp_top.f))
+export SDC_FILE = $(project_dir)/syn/ngp_top.sdc
+
+# Memory macros
+macro_names = fakeram7_256x256 fakeram7_2048x39 fakeram7_256x32 fakeram7_256x34 fakeram7_128x64 \
+  fakeram7_64x256 fakeram7_64x21 fakeram7_64x25 fakeram7_64x28 \
+  fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
+export ADDITIONAL_LEFS = $(macro_names:%=$(PLATFORM_DIR)/lef/%.lef)
+export ADDITIONAL_LIBS = $(macro_names:%=$(PLATFORM_DIR)/lib/NLDM/%.lib)
+export GDS_ALLOW_EMPTY = fake.*
+# The router leaves the halo on the pin side of a macro only. A register-file
+# macro of 128 words has 212 pins on M4 at a pitch of three tracks along one
+# edge, and their fan-out did not route in 2, 5 or 10 um, so each macro keeps
+# 20 um in front of its pins.
+export MACRO_PLACE_HALO = 20 20
+
+# Slow and fast corners
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Floorplan
+#
+# Pins take every track on the edge. The control unit (8,436 port bits) and a
+# beam lane (10,904) still need a core larger than their cells, so they are
+# placed at a lower utilization. The aligner (52 macros, 95 % of its area),
+# the ingest (64 macros) and the model engine (32 macros) are placed lower
+# too, because at 50 % the channels between their macros did not route.
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+utilization_ngp_ctrl = 30
+utilization_ngp_beam_lane = 22
+utilization_ngp_aligner = 30
+utilization_ngp_ingest = 30
+utilization_ngp_model_engine = 35
+export CORE_UTILIZATION = $(or $(utilization_$(DESIGN_NAME)),50)
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export PLACE_DENSITY ?= 0.65

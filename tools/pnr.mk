@@ -1,0 +1,157 @@
+# Layout by unit, in build/pnr/UNIT
+
+PNR_UNITS ?= ngp_adder_tree ngp_phasor ngp_ctrl ngp_model_engine ngp_aligner ngp_ingest \
+  ngp_branch_filter ngp_beam_lane ngp_tail ngp_link_rx ngp_link_tx
+UNIT ?= $(PNR_UNITS)
+PNR_CONFIG := syn/config.mk
+PNR_CORES ?= 4
+PNR_THREADS ?= 4
+PNR_EQ_SECONDS ?= 1800
+PNR_ROUTER := $(shell command -v laypnr)
+
+pnr_dir = $(BUILD)/pnr/$1
+pnr_results = $(BUILD)/pnr/$1/flow/results/asap7/$1/base
+# The netlist and the stamps of each step are kept for reruns and the
+# gate-level benches
+.PRECIOUS: $(BUILD)/pnr/%/synth/netlist.v $(BUILD)/pnr/%/flow.done $(BUILD)/pnr/%/eq.done
+
+pnr_timed = (start=$$(date +%s); $2; code=$$?; echo $$(( $$(date +%s) - start )) > $1; exit $$code)
+
+# Synthesis with stages for the equivalence checker. The unit is flattened,
+# as the router lays it out whole.
+$(BUILD)/pnr/%/synth/netlist.v: tools/synth.tcl $(SYNTH_SDC) $(TOP_FILES) $(SYNTH_SOURCES)
+	@rm -rf $(@D) && mkdir -p $(@D)
+	@echo "$*: synthesis, log in $(@D)/synth.log"
+	@$(call pnr_timed,$(call pnr_dir,$*)/synth.seconds,\
+	  TMPDIR=/tmp gatesyn tools/synth.tcl top $* filelist $(TOP_FILES) sdc $(SYNTH_SDC) \
+	  out $(abspath $(@D)) threads $(PNR_THREADS) libs "$(SYNTH_LIBS)" lefs "$(SYNTH_LEFS)" \
+	  stages $(abspath $(@D))/stages > $(@D)/synth.log 2>&1) \
+	  || { grep -E '^ERROR' $(@D)/synth.log | head -n 20; exit 1; }
+	@mv $(@D)/$*.v $@
+
+# Layout. The flow's own synthesis step is skipped, because make is told
+# that its netlist and constraints are made already.
+pnr_flow = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) DESIGN_NAME=$1 \
+  WORK_HOME=$(abspath $(call pnr_dir,$1))/flow \
+  OPENROAD_EXE=$(PNR_ROUTER) NUM_CORES=$(PNR_CORES) \
+  SYNTH_NETLIST_FILES=$(abspath $(call pnr_dir,$1))/synth/netlist.v \
+  -o $(abspath $(call pnr_results,$1))/1_2_yosys.v -o $(abspath $(call pnr_results,$1))/1_2_yosys.sdc
+
+$(BUILD)/pnr/%/flow.done: $(BUILD)/pnr/%/synth/netlist.v $(PNR_CONFIG) $(SYNTH_SDC) syn/pnr_signoff.tcl
+	@rm -rf $(call pnr_dir,$*)/flow $@
+	@mkdir -p $(call pnr_results,$*)
+	@cp $< $(call pnr_results,$*)/1_2_yosys.v
+	@cp $(SYNTH_SDC) $(call pnr_results,$*)/1_2_yosys.sdc
+	@echo "$*: layout, log in $(call pnr_dir,$*)/flow.log"
+	@$(call pnr_timed,$(call pnr_dir,$*)/flow.seconds,\
+	  $(call pnr_flow,$*) finish > $(call pnr_dir,$*)/flow.log 2>&1) \
+	  || { tail -n 20 $(call pnr_dir,$*)/flow.log; exit 1; }
+	@$(call pnr_flow,$*) RUN_SCRIPT=$(abspath syn/pnr_signoff.tcl) RUN_LOG_NAME_STEM=7_signoff run \
+	  > $(call pnr_dir,$*)/signoff.log 2>&1 || { tail -n 20 $(call pnr_dir,$*)/signoff.log; exit 1; }
+	@touch $@
+
+# Equivalence of the routed netlist with the RTL. eqcheck wants its inputs
+# one folder below the folder it runs in.
+pnr_clocks = $(filter i_clk i_rx_clk i_tx_clk,$(shell sed -n -E 's/^\s*input\s+(logic\s+)?(i_\w*clk)\s*,?.*/\2/p' rtl/$1.sv))
+
+$(BUILD)/pnr/%/eq.done: $(BUILD)/pnr/%/flow.done
+	@rm -rf $(call pnr_dir,$*)/eq $@ && mkdir -p $(call pnr_dir,$*)/eq/in
+	@cp $(call pnr_results,$*)/6_final.v $(call pnr_dir,$*)/eq/in/net.v
+	@cp -r $(call pnr_dir,$*)/synth/stages $(call pnr_dir,$*)/eq/in/stages
+	@echo "$*: equivalence, log in $(call pnr_dir,$*)/eq/eq.log"
+	@gatesyn ref --top $* $(addprefix --lib ,$(SYNTH_LIBS)) -o $(call pnr_dir,$*)/eq/in/ref.v \
+	  --findings $(call pnr_dir,$*)/eq/in/findings.txt --ignore-assertions \
+	  $(SYNTH_SOURCES) > $(call pnr_dir,$*)/eq/ref.log 2>&1 || { tail -n 20 $(call pnr_dir,$*)/eq/ref.log; exit 1; }
+	@$(PYTHON) tools/pnr_eq_job.py --top $* --clocks "$(call pnr_clocks,$*)" \
+	  --libs "$(abspath $(SYNTH_LIBS))" --findings $(call pnr_dir,$*)/eq/in/findings.txt --seconds $(PNR_EQ_SECONDS) > $(call pnr_dir,$*)/eq/job.yaml
+	@cd $(call pnr_dir,$*)/eq && $(call pnr_timed,../eq.seconds,\
+	  timeout -k 30 $$(( $(PNR_EQ_SECONDS) + 300 )) eqcheck --config job.yaml > eq.log 2>&1); \
+	  echo $$? > exit
+	@touch $@
+
+# Summary of one unit, and of all
+$(BUILD)/pnr/%/summary.txt: FORCE
+	@$(MAKE) --no-print-directory -k $(BUILD)/pnr/$*/eq.done $(BUILD)/pnr/$*/gate.done || true
+	@$(PYTHON) tools/pnr_summary.py --dir $(call pnr_dir,$*) --unit $* > $@ || true
+	@cat $@
+
+pnr:
+	@for unit in $(UNIT); do $(MAKE) --no-print-directory $(BUILD)/pnr/$$unit/summary.txt; done
+	@$(PYTHON) tools/pnr_summary.py $(foreach u,$(UNIT),--dir $(call pnr_dir,$u) --unit $u)
+
+# Gate level: the routed netlist in the unit's own bench on poppy, with the
+# cell models of the platform and without timing. The reset check runs in
+# four states from X. The bit-exact test of the bench then runs on its own,
+# with the netlist started from random values as in the RTL benches, because
+# four states make a product of an unknown history and a zero coefficient
+# unknown where the silicon gives zero. The bound checkers of dv/sva/ are left
+# out, as they look inside the RTL.
+PNR_CELL_MODELS = $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v))
+PNR_GATE_SECONDS ?= 3600
+pnr_gate_bench = $($1.gate_bench)
+pnr_gate_run = $(call pnr_dir,$1)/gate/poppy/$(call pnr_gate_bench,$1).$2
+
+# Unit, run (reset or test), test filter, further options
+define pnr_gate_call
+NGP_GATE_UNIT=$1 NGP_GATE_INSTANCE=$($1.gate_instance) COCOTB_TEST_FILTER='^($(subst .,\.,$3))$$' \
+timeout -k 30 $(PNR_GATE_SECONDS) $(PYTHON) tools/cocotb_bench.py run --sim poppy \
+  --dir $(call pnr_gate_run,$1,$2) --gate-level $4 --extra-tests dv/gate --dut $1 \
+  --toplevel $($(call pnr_gate_bench,$1).top) --tests $($(call pnr_gate_bench,$1).tests) --seed $(SEED) \
+  --files $(call pnr_dir,$1)/gate/rtl.f $(MACRO_FILES) $(abspath $(PNR_CELL_MODELS)) \
+    $(abspath $(call pnr_dir,$1))/gate/net.v $($(call pnr_gate_bench,$1).files) \
+  --options="$(filter-out --ports-only,$($(call pnr_gate_bench,$1).options))" \
+  > $(call pnr_gate_run,$1,$2)/run.log 2>&1 && code=0 || code=$$?; \
+echo "$$code $$(( $$(date +%s) - start ))" > $(call pnr_gate_run,$1,$2)/exit
+endef
+
+$(BUILD)/pnr/%/gate.done: $(BUILD)/pnr/%/flow.done
+	@rm -rf $(call pnr_dir,$*)/gate $@ && mkdir -p $(call pnr_dir,$*)/gate
+	@test -n "$(call pnr_gate_bench,$*)" || { echo "not run: $* has no gate-level bench" \
+	  > $(call pnr_dir,$*)/gate/result.txt; echo "$*: no gate-level bench"; exit 1; }
+	@mkdir -p $(call pnr_gate_run,$*,reset) $(call pnr_gate_run,$*,test)
+	@grep -v -x "rtl/$*.sv" $(TOP_FILES) > $(call pnr_dir,$*)/gate/rtl.f
+	@cp $(call pnr_results,$*)/6_final.v $(call pnr_dir,$*)/gate/net.v
+	@echo "$*: gate level in bench $(call pnr_gate_bench,$*), logs in $(call pnr_dir,$*)/gate/poppy"
+	@begin=$$(date +%s); \
+	start=$$(date +%s); $(call pnr_gate_call,$*,reset,test_gate_reset.test_reset_from_x,--from-x); \
+	start=$$(date +%s); $(call pnr_gate_call,$*,test,$($*.gate_test)); \
+	echo $$(( $$(date +%s) - begin )) > $(call pnr_dir,$*)/gate.seconds
+	@$(PYTHON) tools/cocotb_bench.py report $(call pnr_gate_run,$*,reset)/exit $(call pnr_gate_run,$*,test)/exit \
+	  > $(call pnr_dir,$*)/gate/report.txt \
+	  && grep -q -x "2 passed, 0 failed" $(call pnr_dir,$*)/gate/report.txt \
+	  && echo "pass, reset from X and $($*.gate_test)" > $(call pnr_dir,$*)/gate/result.txt \
+	  || { echo "FAIL, $$(grep -m 1 -o -E 'FAILED: .{0,100}' $(call pnr_dir,$*)/gate/report.txt)" \
+	       > $(call pnr_dir,$*)/gate/result.txt; cat $(call pnr_dir,$*)/gate/report.txt; exit 1; }
+	@touch $@
+
+pnr-gate:
+	@for unit in $(UNIT); do $(MAKE) --no-print-directory -k $(BUILD)/pnr/$$unit/gate.done || true; done
+	@$(PYTHON) tools/pnr_summary.py $(foreach u,$(UNIT),--dir $(call pnr_dir,$u) --unit $u)
+
+# The whole chip at gate level: the netlist of make synth in the top bench,
+# from X, for at most PNR_TOP_GATE_SECONDS. The summary gives how far the
+# bit-exact test got in that time, from the last time stamp that cocotb
+# printed, and the peak memory of the run.
+PNR_TOP_GATE_SECONDS ?= 1800
+PNR_TOP_GATE_TEST ?= test_top.test_full_rate_bitexact
+pnr_top_gate := $(BUILD)/pnr/$(TOP)/gate
+
+pnr-gate-top: $(BUILD)/synth/$(TOP)/summary.txt
+	@rm -rf $(pnr_top_gate) && mkdir -p $(pnr_top_gate)/poppy/top
+	@printf 'rtl/ngp_pkg.sv\nrtl/ngp_regfile_pkg.sv\n' > $(pnr_top_gate)/rtl.f
+	@echo "$(TOP): gate level in bench top for at most $(PNR_TOP_GATE_SECONDS) s, log in $(pnr_top_gate)/poppy/top/run.log"
+	@start=$$(date +%s); \
+	NGP_GATE_UNIT=$(TOP) NGP_GATE_INSTANCE=dut \
+	COCOTB_TEST_FILTER='^(test_gate_reset\.test_reset_from_x|$(subst .,\.,$(PNR_TOP_GATE_TEST)))$$' \
+	/usr/bin/time -v -o $(pnr_top_gate)/time.txt timeout -k 30 $(PNR_TOP_GATE_SECONDS) \
+	  $(PYTHON) tools/cocotb_bench.py run --sim poppy --dir $(pnr_top_gate)/poppy/top --gate-level \
+	  --from-x --extra-tests dv/gate --toplevel $(top.top) --tests $(top.tests) --seed $(SEED) \
+	  --files $(pnr_top_gate)/rtl.f $(MACRO_FILES) $(abspath $(PNR_CELL_MODELS)) \
+	    $(abspath $(BUILD)/synth/$(TOP)/$(TOP).v) $(top.files) \
+	  > $(pnr_top_gate)/poppy/top/run.log 2>&1 && code=0 || code=$$?; \
+	echo "$$code $$(( $$(date +%s) - start ))" > $(pnr_top_gate)/poppy/top/exit
+	@grep -E '^\s+[0-9.]+ns ' $(pnr_top_gate)/poppy/top/run.log | tail -n 1 \
+	  | sed -E 's/^\s+([0-9.]+)ns.*/simulated up to \1 ns/' || echo "no time stamp in the log"
+	@grep -E 'Maximum resident|Elapsed' $(pnr_top_gate)/time.txt
+	@$(PYTHON) tools/cocotb_bench.py report $(pnr_top_gate)/poppy/top/exit
