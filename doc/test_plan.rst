@@ -1,11 +1,109 @@
 Test plan
 #########
 
-Every bench runs in the simulator and in Verilator on fixed seeds, from a
-random start state, with the concurrent assertions of the RTL and of the
-testbench tops switched on. Expected values come from the bit-accurate NumPy
-model in ``dv/model``, which was written from the specification without the
-RTL, or from the float64 reference beside it. ``make test`` runs every bench.
+Every bench runs on fixed seeds, from a random start state, with the
+concurrent assertions of the RTL and of the testbench tops switched on.
+Expected values come from the bit-accurate NumPy model in ``dv/model``, which
+was written from the specification without the RTL, or from the float64
+reference beside it. ``make test`` runs every bench.
+
+Simulators and CI
+=================
+
+Every bench is built and run in both simulators. The long runs of the
+top-level and chain benches are the exception, because the simulator takes
+five to ten times as long as Verilator over them, and in the simulator they
+were most of the CPU time of ``make ci``. They run on Verilator only, and the
+simulator still builds both benches and runs their other tests. ``make test
+ALL_SIMS=1`` runs them in both simulators.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bench
+     - Tests run on Verilator only
+   * - top level
+     - ``test_full_rate_bitexact``, ``test_full_rate_mode1`` to
+       ``test_full_rate_mode3`` (20,000 cycles each), ``test_mode_change_epoch``,
+       ``test_stop_and_restart``, ``test_timebase_load_while_running``
+   * - chain
+     - every test but ``test_tail_saturation``, ``test_wrong_position``,
+       ``test_stale_status``, ``test_crc_error``, ``test_slipped_word``,
+       ``test_lane_alignment_loss`` and
+       ``test_head_then_middle_stop_and_start``, which run in both
+
+The chain bench holds three chips. Built flat, Verilator verilated and
+compiled the chip three times, which took about 5,500 CPU seconds. We now
+build ``ngp_top`` as a hierarchical block (``dv/tb/ngp_top_hier.vlt``), which
+is compiled once into a library and instantiated three times.
+
+Such a block keeps its own copies of its ports, and they start from random
+values like every other register. Its first evaluation at time 0 can therefore
+see a clock edge while its reset copy is high, and the chip's assertions fired
+on the random state. The bench wrapper holds the chip's three resets low for
+the first nanosecond to avoid this. Every test resets the chip for many cycles
+after that anyway.
+
+Every Verilator build of ``make test`` also counts lines and branches, so the
+models that pass or fail the tests are the ones that give the coverage
+figures. There are two exceptions. The mutants are built without it, and so is
+the chain, because the hierarchical model crashed while writing its coverage
+data at the end of a run in which all 24 tests had passed. The top-level bench
+is still built flat, with coverage, and it covers the chip. Building it as the
+same hierarchical block would let the compiler cache serve the chain's build,
+but we expect it to meet the same crash, and that was not tried to the end.
+
+Build and run times
+-------------------
+
+The figures below were measured on a shared 8-core machine with a load
+average of 20 to 30 from other work, so the wall times are long and noisy. The
+CPU times are user plus system time. Each build and run is the command that
+``make test`` gives ``tools/cocotb_bench.py`` for it, run alone, except where
+the table says ``make test``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - CPU time
+     - Wall time
+   * - Chain, Verilator build, flat, before
+     - about 5,500 s
+     -
+   * - Chain, Verilator build, hierarchical, with coverage, empty cache
+     - 1,648 s
+     - 1,740 s on 2 cores
+   * - Chain, Verilator build, hierarchical, chip from the cache
+     - 85 s
+     - 82 s on 2 cores
+   * - Chain, all 24 tests on Verilator, in two parts
+     - 1,110 s and 1,198 s
+     - 1,253 s and 1,353 s, one core each
+   * - Chain, ``test_wrong_position`` alone, Verilator and simulator
+     -
+     - 38 s and 234 s
+   * - Top level, Verilator build, flat, without coverage
+     - 1,180 s
+     - 1,273 s on 2 to 3 cores
+   * - Verilator run library and cocotb's main file, in every build before the cache
+     - 27.5 s
+     -
+   * - Control bench, Verilator build and run, without and with coverage (``make test``)
+     - 49 s and 56 s
+     - 54 s and 64 s on one core
+   * - Chain, Verilator build, hierarchical, without coverage, empty cache (``make ci``)
+     - 1,807 s
+     - 1,972 s on 2 cores
+   * - Chain, the six short tests in the simulator, in two parts (``make ci``)
+     - 373 s and 372 s
+     - 1,317 s and 844 s on 2 cores
+   * - Unit benches, both simulators (``make test`` of the eleven unit benches)
+     - 1,025 s
+     - 739 s on 3 cores
+   * - Mutants, 38 of 38 killed (the command of ``make mutants-ci``, with the product passes of the run above)
+     - 238 s
+     - 512 s on 3 cores
 
 Top level
 =========
@@ -84,6 +182,57 @@ header, and a cycle watchdog in every test.
        deadline to the block, ``SWITCH_LATE`` clear, table writes taken once
        it has landed, and the run after the start with the new bank rebased
        to ``T_START``
+
+Link tests
+----------
+
+``dv/top/test_link.py`` runs one chip with its lanes on the channel model.
+The head and middle roles send frames that are checked column by column
+against the model, and the middle and tail roles receive frames that the model
+builds, with tail packets bit-exact. ``test_link_bad_frames`` puts sixteen
+kinds of lane fault on received frames, and each costs only its frame's
+upstream part. ``test_link_lane_dark``, ``test_link_rx_reset`` and
+``test_link_tx_reset`` cover a dark lane and a reset of each link domain alone
+under traffic.
+
+Two tests of ``dv/top/test_stop_restart.py`` load the upstream buffer of a
+tail at position 1. Its ``test_link_upstream_full`` sends four frames on
+time, stalls the link, and then sends a stale frame and seven frames from
+frame 12 on back to back, ahead of their readouts. The stale frame is
+discarded and the seventh frame finds all six slots held. We record when the
+lane-level receiver takes each frame's ALIGN column and trailer, and the test
+requires the model of the upstream buffer to give the same outcome for every
+crossing latency from 0 to 48 cycles. The packets and the upstream counters,
+with one ``CNT_UP_FULL`` and one ``CNT_UP_STALE``, are then compared with the
+model.
+
+``test_link_upstream_discards_while_stopped`` stops the tail after the
+readout of frame 4 while frames go on arriving on time, with a far-future
+frame sent behind frame 9. The upstream counters are read twice while
+stopped, four and eight frames after the stop, and compared with the model,
+whose stale and far-future discards follow the schedule. The model must give
+the same counts for every cycle of the stop write and of the reads and for
+crossing latencies from 0 to 48 cycles, and a buffer that stopped discarding
+at the stop must read fewer.
+
+Stops and limits
+----------------
+
+``dv/top/test_start_stop.py`` compares a stop and restart, a timebase load
+while running and random MAC stalls with the model.
+
+``dv/top/test_limits.py`` holds four short tests. ``test_link_lane_skew_steps``
+steps the skew of each lane through seven settings between frames, so that
+every lane sits in every skew bin of the cover points below while frames are
+summed bit-exact. Its own ``test_link_upstream_full`` sends seven upstream
+frames in one burst while the upstream buffer is empty, the first stamped 384
+ticks after the frame being read out, so it stays at the head of the queue and
+holds the six behind it. The seventh finds the buffer full, and
+``CNT_UP_FULL`` and the packets equal the model's.
+``test_link_upstream_burst_before_readout`` sends ten frames stamped from
+``T_START`` on before the first readout of the run. It fails in the
+simulator and is listed in the known issues. ``test_table_end_decerr`` reads
+and writes at and above the end of the table space.
 
 Chain
 =====
@@ -195,502 +344,6 @@ The link benches drive their unit through the lane channel model of
   search model at full size, and four random fault campaigns compared with a
   word-level model of the search.
 
-Top-level link tests
-====================
-
-``dv/top/test_link.py`` runs one chip with its lanes on the channel model.
-The head and middle roles send frames that are checked column by column
-against the model, and the middle and tail roles receive frames that the model
-builds, with tail packets bit-exact. ``test_link_bad_frames`` puts sixteen
-kinds of lane fault on received frames, and each costs only its frame's
-upstream part. ``test_link_lane_dark``, ``test_link_rx_reset`` and
-``test_link_tx_reset`` cover a dark lane and a reset of each link domain alone
-under traffic. ``dv/top/test_start_stop.py`` compares a stop and restart, a
-timebase load while running and random MAC stalls with the model.
-
-``test_link_upstream_full`` sends four frames on time to a tail at position 1,
-stalls the link, and then sends a stale frame and seven frames from frame 12
-on back to back, ahead of their readouts. The stale frame is discarded and
-the seventh frame finds all six slots held. We record when the lane-level
-receiver takes each frame's ALIGN column and trailer, and the test requires
-the model of the upstream buffer to give the same outcome for every crossing
-latency from 0 to 48 cycles. The packets and the upstream counters, with
-one ``CNT_UP_FULL`` and one ``CNT_UP_STALE``, are then compared with the
-model.
-
-``test_link_upstream_discards_while_stopped`` stops a tail at position 1 after
-the readout of frame 4 while frames go on arriving on time, with a far-future
-frame sent behind frame 9. The upstream counters are read twice while
-stopped, four and eight frames after the stop, and compared with the model,
-whose stale and far-future discards follow the schedule. The model must give
-the same counts for every cycle of the stop write and of the reads and for
-crossing latencies from 0 to 48 cycles, and a buffer that stopped discarding
-at the stop must read fewer.
-
-Coverage
-========
-
-``make coverage`` measures the line and branch coverage of the shipped RTL,
-which is every file of ``rtl/ngp_top.f`` except the ASAP7 macro models. Every
-Verilator build of ``make test`` is instrumented, and each run leaves its own
-data file, so the target only merges what the last ``make test`` left and runs
-no bench again. It prints the lines and branches reached in each file and in
-the whole of ``rtl/``, with and without the exclusions, and writes annotated
-sources to ``build/coverage/annotated``, where a line never reached is marked
-``%000000``. A branch is one arm of an if (the else too, written or not) or of
-a ``?:``, counted once over every instance of its module. A case item counts
-as a line.
-
-The target is 90% of the lines and of the branches, in each file and in the
-whole, counted with the exclusions. Every run of every bench must have left
-data, the eight parts of the chain included. A missing data file, a line of
-the merged data that cannot be read or a shipped file without any coverage
-point fails the target.
-
-An exclusion is for code that is not logic or cannot be reached.
-``dv/coverage/exclusions.txt`` names each one by the text of its line, with a
-reason, and a line that opens a conditional, a function or a ``begin`` takes
-its whole block along. We exclude:
-
-* the ``ifndef SYNTHESIS`` blocks of assertions and their check enables, and
-  the input jitter of the synchronizer, which exist in simulation only,
-* functions that set a parameter and so run only at elaboration,
-* branches that cannot be reached, with the reason,
-* branches that do run but that Verilator does not count because they end in
-  a ``return`` inside a function, each with the test that reaches them.
-
-Reachable logic gets a test instead. A miss that stays is written in the
-known issues and listed in ``dv/coverage/known_misses.txt`` as
-``file lines|branches  # reason``, so that it is printed and does not fail the
-target, in the way ``dv/known_failures.txt`` works for tests.
-
-
-Formal proofs
-=============
-
-``make formal`` runs every proof ``dv/formal/NAME/NAME.sby`` with SymbiYosys
-in ``build/formal/NAME``, as many side by side as ``JOBS`` allows, and prints
-one line per proof with its result, its depth (a bounded proof) or its engine
-(an unbounded one), and its wall and CPU seconds. Yosys reads the RTL
-unchanged through ``read_slang`` with ``SYNTHESIS`` defined, so the RTL's own
-concurrent assertions are left out and the harness states every property as
-an immediate assertion. A failed or undecided proof, an error, a missing tool
-or a run past ``FORMAL_SECONDS`` (600 s by default) fails the target.
-
-Each harness drives the unit's inputs freely, starts it in reset and lets
-either reset rise again in any cycle. The assumptions it makes are listed
-with its rows below, and each is a rule of the unit's interface. Every
-property also has a concurrent twin in a checker of ``dv/sva/``, bound into
-every instance of the unit, so it runs under every bench that holds the unit,
-in both simulators.
-
-Where a harness says "a watched word", the proof picks any one write, keeps
-its data and counts the words ahead of it. Because the write and its data are
-free, the check that this word leaves at its place, and exactly once, holds
-for every word.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 14 18 14 24
-
-   * - Property
-     - Unit
-     - Parameters
-     - Depth
-     - SVA twin
-   * - ``o_count`` equals writes less reads since the last reset
-     - ``ngp_fifo``
-     - 2 bits, 3 words, flops
-     - unbounded (PDR)
-     - ``a_count_exact``
-   * - ready exactly while a slot is free, valid exactly while a word is held
-     - ``ngp_fifo``
-     - 2 bits, 3 words, flops
-     - unbounded (PDR)
-     - ``a_ready_iff_room``, ``a_valid_iff_words``
-   * - a watched word reaches the head after exactly the words written
-       before it, with its data
-     - ``ngp_fifo``
-     - 2 bits, 3 words, flops
-     - unbounded (PDR)
-     - ``a_head_in_order``
-   * - nothing ready or valid and a zero count in the cycle after a reset
-     - ``ngp_fifo``
-     - 2 bits, 3 words, flops
-     - unbounded (PDR)
-     - ``a_idle_after_reset``
-   * - no lane valid after an edge in transmit reset, all four valid after
-       every other edge
-     - ``ngp_link_tx_framer``
-     - full size, free RAM and CRC
-     - unbounded (PDR)
-     - ``a_no_valid_in_reset``, ``a_valid_out_of_reset``
-   * - every column on the lanes is IDLE, ALIGN or data on all four lanes
-     - ``ngp_link_tx_framer``
-     - full size, free RAM and CRC
-     - unbounded (PDR)
-     - ``a_column_kind``
-   * - a frame starts right after an ALIGN column and its 50 data columns
-       leave back to back
-     - ``ngp_link_tx_framer``
-     - full size, free RAM and CRC
-     - unbounded (PDR)
-     - ``a_frame_starts_after_align``, ``a_frame_back_to_back``
-   * - every header on the lanes follows a descriptor taken without a cancel,
-       and each such descriptor gives one frame before the next is taken, so
-       a cancelled frame leaves nothing on the lanes
-     - ``ngp_link_tx_framer``
-     - full size, free RAM and CRC
-     - unbounded (PDR)
-     - ``a_no_frame_without_descriptor``, ``a_each_frame_sent_once``
-   * - ALIGN columns at most 64 columns apart, the first within five columns
-       of a reset with number 0, each next one numbered one more
-     - ``ngp_link_tx_framer``
-     - full size, free RAM and CRC
-     - unbounded (induction, depth 12)
-     - ``a_align_spacing``, ``a_align_numbers``
-   * - a column passed on was popped from all four lanes at once, and never
-       mixes ALIGN and data heads
-     - ``ngp_link_rx_search``
-     - full size, free heads
-     - unbounded (PDR)
-     - ``a_column_whole``, ``a_column_not_mixed``,
-       ``a_data_column_all_data``
-   * - an ALIGN column passed on had four ALIGN heads with one number, and
-       carries that number
-     - ``ngp_link_rx_search``
-     - full size, free heads
-     - unbounded (PDR)
-     - ``a_align_column_one_number``
-   * - only present heads are popped, and while aligned all four or none
-     - ``ngp_link_rx_search``
-     - full size, free heads
-     - unbounded (PDR)
-     - ``a_pop_only_present``, ``a_aligned_pops_whole``
-   * - data columns are passed on only inside a frame, the header first and
-       the trailer as the 50th
-     - ``ngp_link_rx_search``
-     - full size, free heads
-     - unbounded (PDR)
-     - ``a_data_inside_frame``, ``a_header_first``, ``a_trailer_last``
-   * - a release comes only after a header and before the trailer, and an
-       ALIGN column there always releases the frame
-     - ``ngp_link_rx_search``
-     - full size, free heads
-     - unbounded (PDR)
-     - ``a_release_inside_frame``, ``a_early_align_releases``
-   * - the deframer's words leave as header, 48 payload words, trailer and
-       verdict, and nothing outside a frame
-     - ``ngp_link_rx_frame``
-     - full size, free CRC
-     - unbounded (PDR)
-     - ``a_header_opens``, ``a_words_inside_frame``, ``a_payload_count``,
-       ``a_trailer_count``
-   * - a commit verdict follows all 50 data words of its frame, whose header
-       passed the header checks, and carries the number of the frame's ALIGN
-       column
-     - ``ngp_link_rx_frame``
-     - full size, free CRC
-     - unbounded (PDR)
-     - ``a_commit_whole``, ``a_commit_good_header``, ``a_commit_own_number``
-   * - every upstream slot step (allocate, commit, release, dequeue,
-       readout end) takes the slot from the owner it names, a slot takes at
-       most one step a cycle, and the writer, the queue and the readout hold
-       exactly their own slots
-     - ``ngp_upstream_buffer``
-     - full size, free RAM and head classes
-     - unbounded (induction, depth 3)
-     - ``a_allocate_free``, ``a_commit_written``, ``a_release_written``,
-       ``a_pop_queued``, ``a_done_read``, ``a_one_step``,
-       ``a_owners_counted``
-   * - the frame RAM is written only inside the writer's slot and read only
-       inside the readout's slot
-     - ``ngp_upstream_buffer``
-     - full size, free RAM and head classes
-     - unbounded (induction, depth 3)
-     - ``a_write_own_slot``, ``a_read_own_slot``
-   * - a matched frame carries the stamp of the readout's frame and its mode,
-       and its slot keeps that stamp until the readout ends
-     - ``ngp_upstream_buffer``
-     - full size, free RAM
-     - unbounded (induction, depth 3)
-     - ``a_add_first_row``, ``a_add_same_frame``
-
-The link units take their sizes from the package, so their proofs run at full
-size. The framer's local FIFO keeps its columns in a RAM, and the CRC unit
-sits beside the column path. The framer's harness replaces both with
-stand-ins whose outputs are free in every cycle, so a proof holds for any
-column data and any CRC. None of its properties reads the data of a data
-column, and the column classes are taken from the control bits and the low
-byte of lane 0 (the twin checks every lane word in full). The header fields of
-the descriptors are zero, as only the cancel flag and the word count steer
-the framer. The harness assumes two rules of the crossing FIFOs in front of
-the framer: the descriptor at the head stays unchanged until it is taken, and
-when a FIFO stops, its valid falls and stays low through the flush that
-follows a cycle later.
-
-The ALIGN proof is by induction. We add helper assertions that tie the lane
-watch to the framer's ALIGN counter and number four cycles back, and the
-counter to the column index during a frame. They are proved with the rest.
-
-The search harness gives the lane heads, the overflow, the hold and the
-enable free values in every cycle and makes no assumption, and the head data
-is zero, as it only passes through.
-
-The deframer's harness takes its columns as the search passes them on, which
-the search proof shows: data columns only inside a frame opened by an ALIGN
-column, the header first and the trailer 50th, a release only between a
-header and the trailer and never with a data column, and an ALIGN column
-there only with a release. The position stays unchanged, as it only changes
-while the chip is stopped. The column data is free, and the harness checks
-each header against the field layout on its own. The CRC unit is a stand-in
-with free outputs, so the proof covers the header half of the verdict and
-the framing, and not the CRC half, which only the receiver's bench checks.
-
-The aligner's proofs run on the upstream buffer, where the slots and the
-match live. The buffer takes its sizes from the package, so they run at full
-size with six slots, which is enough for a frame being written, queued
-frames and a readout to collide. The frame RAM is a stand-in with free read
-data, as no property reads the rows. Words, flushes, the base tick and the
-readout starts are free, with two assumptions that the aligner's row stages
-give the buffer. Readout starts are at least 64 cycles apart. A readout start
-comes two cycles after a valid base tick whose low six bits are zero, and
-that tick is the readout's frame. The first is checked by the twin
-``a_readouts_apart`` in every aligner, and the second follows from how the
-aligner connects the buffer to its row stages.
-
-The harness keeps its own owner for every slot (none, writer, queue or
-readout) and moves it on the buffer's own strobes for allocate, commit,
-release, dequeue and readout end, so a step the buffer takes from the wrong
-owner, or two steps on one slot in a cycle, fails the proof. For the stamp
-proof it also keeps each slot's stamp and mode as the header word gave them.
-The slot proof cuts the registered window classes of the slots, so the head
-may be taken, matched or purged in any cycle. The stamp proof keeps them.
-
-Both proofs are by induction with helper assertions that are proved with the
-rest: the owners agree with the buffer's slot states, the queue between its
-pointers holds exactly the queued slots, each once, the write and read
-addresses follow the column and readout counters, and an owned slot's stamp
-and mode equal the shadow copies. The check that a matched frame's rows are
-added at the frame's own ticks is in the aligner, two cycles after the
-readout start, and only its twin checks it there.
-
-The third property, that every local frame leaves once and in order whatever
-the upstream side does, has no proof yet (see the known issues). Its twins
-``a_frame_whole`` and ``a_frame_in_order`` check in every aligner that a
-frame is emitted only after its 64 rows left with run set and consecutive
-ticks, and that each emitted frame is later than the one before.
-
-The proof of the receiver's relock bound is not written yet (see the known
-issues).
-
-or a run past ``FORMAL_SECONDS`` (600 s by default) fails the target. A proof
-listed in ``dv/known_failures.txt`` as ``formal sby NAME`` is reported and not
-counted.
-
-Each harness starts the unit in reset, drives its inputs freely and lets a
-reset come again in any cycle. The assumptions each one makes are listed
-below, and each is a rule of the unit's interface. Every property also has a
-concurrent twin in a checker of ``dv/sva/``, bound into every instance of the
-unit, so it runs under every bench that holds the unit, in both simulators.
-The twins compare against a full reference queue where the proofs use a
-watched word. The crossing FIFO's twin has no tags to go by, so it matches
-the word shown against the record of words written, from the first one still
-allowed, and its first assertion covers three properties of the proof.
-
-A watched word (or beat) is any one write that the proof picks. The harness
-keeps its data and counts the words ahead of it, and checks that it leaves at
-exactly its place with that data. Because the write and its data are free,
-this holds for every word, so nothing is lost, duplicated or reordered.
-
-Proofs
-------
-
-.. list-table::
-   :header-rows: 1
-   :widths: 14 26 16 44
-
-   * - Proof
-     - Unit and parameters
-     - Depth
-     - Assumptions
-   * - ``fifo``
-     - ``ngp_fifo``, 3 words of 2 bits in flops
-     - unbounded (PDR)
-     - none besides the reset at the start
-   * - ``packet_fifo``
-     - ``ngp_packet_fifo``, 2 slots of 2 beats of 1 bit
-     - unbounded (PDR)
-     - a close ends the oldest open packet and an abandon the newest, never
-       with an open in the same cycle; writes go to open packets and beats
-       below the packet length
-   * - ``packet_fifo_four_slots``
-     - the same harness with 4 slots
-     - unbounded (PDR)
-     - as ``packet_fifo``
-   * - ``table_axi``
-     - ``ngp_table_axi``, as in the product
-     - bounded, 14 cycles
-     - none besides the reset at the start
-   * - ``ctrl_axil``
-     - ``ngp_ctrl`` whole, with ``ngp_ctrl_time``, as in the product
-     - unbounded (PDR)
-     - none besides the reset at the start
-   * - ``cdc_fifo``
-     - ``ngp_cdc_fifo``, 4 words of 5 bits in flops, two clocks
-     - bounded, 40 steps
-     - each clock level lasts one or two steps, so the clocks run at any
-       ratio from 1:2 to 2:1 and any phase; both resets are held at power-up
-       until each side has taken a reset edge; the writer writes its count of
-       accepted words
-
-In ``packet_fifo``, two slots are the fewest in which an abandon meets a close
-or the last read of an older packet in the same cycle (the case of design
-review V4), and with four slots all three fall in one cycle. The slot count must be a power of two, as in the product. In
-``cdc_fifo``, 40 steps hold 10 to 20 cycles of each clock, enough for a reset
-of one side while the other is still in its own handshake. The writer's data
-is its count of accepted words, so each word shown carries its place in the
-write order, and the FIFO never looks at its data. A word counts as written
-before a flush if it was accepted before a reset of the read side, or before
-the last write reset that the read side's flush answers.
-
-The table slave's master is free, so bursts of any length, size and type
-come at any time with any write strobes, and the slave counts the beats of a
-write burst by its length. 14 cycles hold a write and a read burst of a few
-beats each with back-pressure on both response channels, but not a burst of
-the full 256 beats.
-
-The register slave is proved on the whole control unit, timebase, staged
-settings and counters included, because the proof fits in about 12 s of CPU.
-Every input is free, so the master may drop or change a request before it is
-taken and the event, probe and status inputs move at random. The slave
-answers a request in the cycle after its handshake and we prove exactly that.
-With the hold rule and the rule that no response comes without an open
-request, this means each request is answered once. A request still open when
-a core reset comes gets no response, because the reset drops it.
-
-Properties
-----------
-
-.. list-table::
-   :header-rows: 1
-   :widths: 36 14 10 40
-
-   * - Property
-     - Unit
-     - Proof
-     - SVA twin
-   * - ``o_count`` equals writes less reads since the last reset
-     - ``ngp_fifo``
-     - ``fifo``
-     - ``a_count_exact``
-   * - ready exactly while a slot is free, valid exactly while a word is held
-     - ``ngp_fifo``
-     - ``fifo``
-     - ``a_ready_iff_room``, ``a_valid_iff_words`` (flops), and
-       ``a_valid_only_with_words``, since a RAM FIFO shows a word two cycles
-       after its write
-   * - a watched word reaches the head after exactly the words written
-       before it, with its data
-     - ``ngp_fifo``
-     - ``fifo``
-     - ``a_head_in_order``
-   * - nothing ready or valid and a zero count in the cycle after a reset
-     - ``ngp_fifo``
-     - ``fifo``
-     - ``a_idle_after_reset``
-   * - the free slot is the next after the open packets, and room is shown
-       exactly while a slot is free
-     - ``ngp_packet_fifo``
-     - ``packet_fifo``, ``packet_fifo_four_slots``
-     - ``a_free_slot``, ``a_room_exact``
-   * - the used count equals the open packets plus the closed packets whose
-       last beat has not been read from the RAM, through any mix of open,
-       close, abandon and read in one cycle
-     - ``ngp_packet_fifo``
-     - ``packet_fifo``, ``packet_fifo_four_slots``
-     - ``a_slots_exact``
-   * - a beat is offered only while a closed packet is still to be sent, and
-       the last beat of each packet, and only it, carries ``tlast``
-     - ``ngp_packet_fifo``
-     - ``packet_fifo``, ``packet_fifo_four_slots``
-     - ``a_only_closed_sent``, ``a_last_beat_marked``
-   * - a watched beat of a watched closed packet leaves after every packet
-       closed before it, with the data last written to it
-     - ``ngp_packet_fifo``
-     - ``packet_fifo``, ``packet_fifo_four_slots``
-     - ``a_beats_in_order``
-   * - nothing offered, room shown and slot 0 free in the cycle after a reset
-     - ``ngp_packet_fifo``
-     - ``packet_fifo``, ``packet_fifo_four_slots``
-     - ``a_idle_after_reset``
-   * - the read side offers only words that were written
-     - ``ngp_cdc_fifo``
-     - ``cdc_fifo``
-     - ``a_shown_written_in_order``
-   * - no word written before a flush is offered after it
-     - ``ngp_cdc_fifo``
-     - ``cdc_fifo``
-     - ``a_shown_written_in_order``
-   * - words leave in write order and none twice
-     - ``ngp_cdc_fifo``
-     - ``cdc_fifo``
-     - ``a_shown_written_in_order``
-   * - with no flush or read reset between two reads, none is skipped
-     - ``ngp_cdc_fifo``
-     - ``cdc_fifo``
-     - ``a_shown_none_lost``
-   * - each write burst gets one response, only after all its beats, with its
-       own id, in order of the address handshake
-     - ``ngp_table_axi``
-     - ``table_axi``
-     - ``a_b_only_after_all_beats``, ``a_b_id_in_order``
-   * - each read burst gets exactly its beats, with its id and the last one
-       marked, and no read data comes without a request
-     - ``ngp_table_axi``
-     - ``table_axi``
-     - ``a_r_only_for_request``, ``a_r_id_in_order``,
-       ``a_r_last_on_last_beat``
-   * - BVALID and RVALID are held with a stable payload until ready
-     - ``ngp_table_axi``
-     - ``table_axi``
-     - ``a_b_held``, ``a_r_held``
-   * - a write takes its address and its data in the same cycle
-     - ``ngp_ctrl``
-     - ``ctrl_axil``
-     - ``a_write_whole``
-   * - each write and each read is answered in the cycle after its handshake,
-       with at most one request open on each channel
-     - ``ngp_ctrl``
-     - ``ctrl_axil``
-     - ``a_b_after_write``, ``a_r_after_read``, ``a_one_write_open``,
-       ``a_one_read_open``
-   * - no BVALID or RVALID without an open request
-     - ``ngp_ctrl``
-     - ``ctrl_axil``
-     - ``a_b_only_for_request``, ``a_r_only_for_request``
-   * - BVALID and RVALID are held with a stable response code and read data
-       until ready
-     - ``ngp_ctrl``
-     - ``ctrl_axil``
-     - ``a_b_held``, ``a_r_held``
-   * - nothing ready or valid on the register slave in a reset cycle
-     - ``ngp_ctrl``
-     - ``ctrl_axil``
-     - ``a_idle_in_reset``
-
-``dv/top/test_limits.py`` holds four short tests. ``test_link_lane_skew_steps``
-steps the skew of each lane through seven settings between frames, so that
-every lane sits in every skew bin of the cover points below while frames are
-summed bit-exact. ``test_link_upstream_full`` sends seven upstream frames in one
-burst while the upstream buffer is empty, the first stamped 384 ticks after
-the frame being read out, so it stays at the head of the queue and holds the
-six behind it. The seventh finds the buffer full, and ``CNT_UP_FULL`` and the
-packets equal the model's. ``test_link_upstream_burst_before_readout`` sends
-ten frames stamped from ``T_START`` on before the first readout of the run.
-``test_table_end_decerr`` reads and writes at and above the end of the table
-space.
-
 Functional cover points
 =======================
 
@@ -710,7 +363,8 @@ run under a build folder and prints the hits of every bin::
 
    python3 dv/lib/check_cover.py build
 
-It exits 1 when a bin has no hit, when a run of the top-level or chain bench
+``make coverage`` runs the same check after the line and branch figures. The
+checker exits 1 when a bin has no hit, when a run of the top-level or chain bench
 has no file or one older than the run, or when a file cannot be read or does
 not hold exactly the bins of ``dv/lib/ngp_cover.py``.
 
@@ -782,96 +436,430 @@ not hold exactly the bins of ``dv/lib/ngp_cover.py``.
        DECERR, table read OKAY and DECERR
      - the register or table slave answers an access of the testbench
 
-Simulators and CI
-=================
+Line and branch coverage
+========================
 
-Every bench is built and run in both simulators. The long runs of the
-top-level and chain benches are the exception, because the simulator takes
-five to ten times as long as Verilator over them, and in the simulator they
-were most of the CPU time of ``make ci``. They run on Verilator only, and the
-simulator still builds both benches and runs their other tests. ``make test
-ALL_SIMS=1`` runs them in both simulators.
+``make coverage`` measures the line and branch coverage of the shipped RTL,
+which is every file of ``rtl/ngp_top.f`` except the ASAP7 macro models. Every
+Verilator build of ``make test`` but the chain's is instrumented, and each run
+leaves its own data file, so the target only merges what the last ``make test`` left and runs
+no bench again. It prints the lines and branches reached in each file and in
+the whole of ``rtl/``, with and without the exclusions, and writes annotated
+sources to ``build/coverage/annotated``, where a line never reached is marked
+``%000000``. A branch is one arm of an if (the else too, written or not) or of
+a ``?:``, counted once over every instance of its module. A case item counts
+as a line.
+
+The target is 90% of the lines and of the branches, in each file and in the
+whole, counted with the exclusions. Every run of every bench but the chain
+must have left data. A missing data file, a line of
+the merged data that cannot be read or a shipped file without any coverage
+point fails the target.
+
+An exclusion is for code that is not logic or cannot be reached.
+``dv/coverage/exclusions.txt`` names each one by the text of its line, with a
+reason, and a line that opens a conditional, a function or a ``begin`` takes
+its whole block along. We exclude:
+
+* the ``ifndef SYNTHESIS`` blocks of assertions and their check enables, and
+  the input jitter of the synchronizer, which exist in simulation only,
+* functions that set a parameter and so run only at elaboration,
+* branches that cannot be reached, with the reason,
+* branches that do run but that Verilator does not count because they end in
+  a ``return`` inside a function, each with the test that reaches them.
+
+Reachable logic gets a test instead. A miss that stays is written in the
+known issues and listed in ``dv/coverage/known_misses.txt`` as
+``file lines|branches  # reason``, so that it is printed and does not fail the
+target, in the way ``dv/known_failures.txt`` works for tests.
+
+Formal proofs
+=============
+
+``make formal`` runs every proof ``dv/formal/NAME/NAME.sby`` with SymbiYosys
+in ``build/formal/NAME``, as many side by side as ``JOBS`` allows, and prints
+one line per proof with its result, its depth (a bounded proof) or its engine
+(an unbounded one), and its wall and CPU seconds. Yosys reads the RTL
+unchanged through ``read_slang`` with ``SYNTHESIS`` defined, so the RTL's own
+concurrent assertions are left out and the harness states every property as
+an immediate assertion. A failed or undecided proof, an error, a missing tool
+or a run past ``FORMAL_SECONDS`` (600 s by default) fails the target. A proof
+listed in ``dv/known_failures.txt`` as ``formal sby NAME`` is reported and not
+counted.
+
+Each harness starts the unit in reset, drives its inputs freely and lets
+either reset rise again in any cycle. The assumptions each one makes are
+listed in the table of proofs, and each is a rule of the unit's interface.
+Every property also has a concurrent twin in a checker of ``dv/sva/``, bound
+into every instance of the unit, so it runs under every bench that holds the
+unit, in both simulators. The twins compare against a full reference queue
+where the proofs use a watched word. The crossing FIFO's twin has no tags to
+go by, so it matches the word shown against the record of words written, from
+the first one still allowed, and its first assertion covers three properties
+of the proof.
+
+A watched word (or beat) is any one write that the proof picks. The harness
+keeps its data and counts the words ahead of it, and checks that it leaves at
+exactly its place with that data. Because the write and its data are free,
+this holds for every word, so nothing is lost, duplicated or reordered.
+
+Proofs
+------
 
 .. list-table::
    :header-rows: 1
+   :widths: 14 26 16 44
 
-   * - Bench
-     - Tests run on Verilator only
-   * - top level
-     - ``test_full_rate_bitexact``, ``test_full_rate_mode1`` to
-       ``test_full_rate_mode3`` (20,000 cycles each), ``test_mode_change_epoch``,
-       ``test_stop_and_restart``, ``test_timebase_load_while_running``
-   * - chain
-     - every test but ``test_tail_saturation``, ``test_wrong_position``,
-       ``test_stale_status``, ``test_crc_error``, ``test_slipped_word`` and
-       ``test_lane_alignment_loss``, which run in both
+   * - Proof
+     - Unit and parameters
+     - Depth
+     - Assumptions
+   * - ``fifo``
+     - ``ngp_fifo``, 3 words of 2 bits in flops
+     - unbounded (PDR)
+     - none besides the reset at the start
+   * - ``packet_fifo``
+     - ``ngp_packet_fifo``, 2 slots of 2 beats of 1 bit
+     - unbounded (PDR)
+     - a close ends the oldest open packet and an abandon the newest, never
+       with an open in the same cycle; writes go to open packets and beats
+       below the packet length
+   * - ``packet_fifo_four_slots``
+     - the same harness with 4 slots
+     - unbounded (PDR)
+     - as ``packet_fifo``
+   * - ``cdc_fifo``
+     - ``ngp_cdc_fifo``, 4 words of 5 bits in flops, two clocks
+     - bounded, 40 steps
+     - each clock level lasts one or two steps, so the clocks run at any
+       ratio from 1:2 to 2:1 and any phase; both resets are held at power-up
+       until each side has taken a reset edge; the writer writes its count of
+       accepted words
+   * - ``table_axi``
+     - ``ngp_table_axi``, as in the product
+     - bounded, 14 cycles
+     - none besides the reset at the start
+   * - ``ctrl_axil``
+     - ``ngp_ctrl`` whole, with ``ngp_ctrl_time``, as in the product
+     - unbounded (PDR)
+     - none besides the reset at the start
+   * - ``link_tx``
+     - ``ngp_link_tx_framer``, full size, free RAM and CRC
+     - unbounded (PDR)
+     - the descriptor at the head of a crossing FIFO stays unchanged until
+       it is taken; when a crossing FIFO stops, its valid falls and stays low
+       through the flush that follows a cycle later
+   * - ``link_tx_align``
+     - the same harness, with the ALIGN helpers
+     - unbounded (induction, depth 12)
+     - as ``link_tx``
+   * - ``link_rx_search``
+     - ``ngp_link_rx_search``, full size, free heads
+     - unbounded (PDR)
+     - none besides the reset at the start
+   * - ``link_rx_frame``
+     - ``ngp_link_rx_frame``, full size, free CRC
+     - unbounded (PDR)
+     - columns come as the search passes them on; the position stays
+       unchanged
+   * - ``aligner_slots``
+     - ``ngp_upstream_buffer``, full size, free RAM and head classes
+     - unbounded (induction, depth 3)
+     - readout starts at least 64 cycles apart
+   * - ``aligner_stamp``
+     - ``ngp_upstream_buffer``, full size, free RAM
+     - unbounded (induction, depth 3)
+     - as ``aligner_slots``; a readout start two cycles after a valid base
+       tick whose low six bits are zero
 
-The chain bench holds three chips. Built flat, Verilator verilated and
-compiled the chip three times, which took about 5,500 CPU seconds. We now
-build ``ngp_top`` as a hierarchical block (``dv/tb/ngp_top_hier.vlt``), which
-is compiled once into a library and instantiated three times.
+Buffers and bus slaves
+----------------------
 
-Such a block keeps its own copies of its ports, and they start from random
-values like every other register. Its first evaluation at time 0 can therefore
-see a clock edge while its reset copy is high, and the chip's assertions fired
-on the random state. The bench wrapper holds the chip's three resets low for
-the first nanosecond to avoid this. Every test resets the chip for many cycles
-after that anyway.
+In ``packet_fifo``, two slots are the fewest in which an abandon meets a close
+or the last read of an older packet in the same cycle (the case V4 of the
+design review), and with four slots all three fall in one cycle. The slot
+count must be a power of two, as in the product.
 
-Every Verilator build of ``make test`` also counts lines and branches, so the
-models that pass or fail the tests are the ones that give the coverage
-figures. There are two exceptions. The mutants are built without it, and so is
-the chain, because the hierarchical model crashed while writing its coverage
-data at the end of a run in which all 24 tests had passed. The top-level bench
-is still built flat, with coverage, and it covers the chip. Building it as the
-same hierarchical block would let the compiler cache serve the chain's build,
-but we expect it to meet the same crash, and that was not tried to the end.
+In ``cdc_fifo``, 40 steps hold 10 to 20 cycles of each clock, enough for a
+reset of one side while the other is still in its own handshake. The writer's
+data is its count of accepted words, so each word shown carries its place in
+the write order, and the FIFO never looks at its data. A word counts as
+written before a flush if it was accepted before a reset of the read side, or
+before the last write reset that the read side's flush answers.
 
-The figures below were measured on a shared 8-core machine with a load
-average of 20 to 30 from other work, so the wall times are long and noisy. The
-CPU times are user plus system time. Each build and run is the command that
-``make test`` gives ``tools/cocotb_bench.py`` for it, run alone, except where
-the table says ``make test``.
+The table slave's master is free, so bursts of any length, size and type
+come at any time with any write strobes, and the slave counts the beats of a
+write burst by its length. 14 cycles hold a write and a read burst of a few
+beats each with back-pressure on both response channels, but not a burst of
+the full 256 beats.
+
+The register slave is proved on the whole control unit, timebase, staged
+settings and counters included, because the proof fits in about 12 s of CPU.
+Every input is free, so the master may drop or change a request before it is
+taken and the event, probe and status inputs move at random. The slave
+answers a request in the cycle after its handshake and we prove exactly that.
+With the hold rule and the rule that no response comes without an open
+request, this means each request is answered once. A request still open when
+a core reset comes gets no response, because the reset drops it.
+
+Link units
+----------
+
+The link units take their sizes from the package, so their proofs run at full
+size. The framer's local FIFO keeps its columns in a RAM, and the CRC unit
+sits beside the column path. The framer's harness replaces both with
+stand-ins whose outputs are free in every cycle, so a proof holds for any
+column data and any CRC. None of its properties reads the data of a data
+column, and the column classes are taken from the control bits and the low
+byte of lane 0 (the twin checks every lane word in full). The header fields of
+the descriptors are zero, as only the cancel flag and the word count steer
+the framer.
+
+The ALIGN proof is by induction. We add helper assertions that tie the lane
+watch to the framer's ALIGN counter and number four cycles back, and the
+counter to the column index during a frame. They are proved with the rest.
+
+The search harness gives the lane heads, the overflow, the hold and the
+enable free values in every cycle and makes no assumption, and the head data
+is zero, as it only passes through.
+
+The deframer's harness takes its columns as the search passes them on, which
+the search proof shows: data columns only inside a frame opened by an ALIGN
+column, the header first and the trailer 50th, a release only between a
+header and the trailer and never with a data column, and an ALIGN column
+there only with a release. The position stays unchanged, as it only changes
+while the chip is stopped. The column data is free, and the harness checks
+each header against the field layout on its own. The CRC unit is a stand-in
+with free outputs, so the proof covers the header half of the verdict and
+the framing, and not the CRC half, which only the receiver's bench checks.
+
+The proof of the receiver's relock bound is not written yet (see the known
+issues).
+
+Aligner
+-------
+
+The aligner's proofs run on the upstream buffer, where the slots and the
+match live. The buffer takes its sizes from the package, so they run at full
+size with six slots, which is enough for a frame being written, queued
+frames and a readout to collide. The frame RAM is a stand-in with free read
+data, as no property reads the rows. Words, flushes, the base tick and the
+readout starts are free, with two assumptions that the aligner's row stages
+give the buffer. Readout starts are at least 64 cycles apart. A readout start
+comes two cycles after a valid base tick whose low six bits are zero, and
+that tick is the readout's frame. The first is checked by the twin
+``a_readouts_apart`` in every aligner, and the second follows from how the
+aligner connects the buffer to its row stages.
+
+The harness keeps its own owner for every slot (none, writer, queue or
+readout) and moves it on the buffer's own strobes for allocate, commit,
+release, dequeue and readout end, so a step the buffer takes from the wrong
+owner, or two steps on one slot in a cycle, fails the proof. For the stamp
+proof it also keeps each slot's stamp and mode as the header word gave them.
+The slot proof cuts the registered window classes of the slots, so the head
+may be taken, matched or purged in any cycle. The stamp proof keeps them.
+
+Both proofs are by induction with helper assertions that are proved with the
+rest: the owners agree with the buffer's slot states, the queue between its
+pointers holds exactly the queued slots, each once, the write and read
+addresses follow the column and readout counters, and an owned slot's stamp
+and mode equal the shadow copies. The check that a matched frame's rows are
+added at the frame's own ticks is in the aligner, two cycles after the
+readout start, and only its twin checks it there.
+
+The third property, that every local frame leaves once and in order whatever
+the upstream side does, has no proof yet (see the known issues). Its twins
+``a_frame_whole`` and ``a_frame_in_order`` check in every aligner that a
+frame is emitted only after its 64 rows left with run set and consecutive
+ticks, and that each emitted frame is later than the one before.
+
+Properties
+----------
 
 .. list-table::
    :header-rows: 1
+   :widths: 36 14 10 40
 
-   * - Step
-     - CPU time
-     - Wall time
-   * - Chain, Verilator build, flat, before
-     - about 5,500 s
-     -
-   * - Chain, Verilator build, hierarchical, with coverage, empty cache
-     - 1,648 s
-     - 1,740 s on 2 cores
-   * - Chain, Verilator build, hierarchical, chip from the cache
-     - 85 s
-     - 82 s on 2 cores
-   * - Chain, all 24 tests on Verilator, in two parts
-     - 1,110 s and 1,198 s
-     - 1,253 s and 1,353 s, one core each
-   * - Chain, ``test_wrong_position`` alone, Verilator and simulator
-     - 
-     - 38 s and 234 s
-   * - Top level, Verilator build, flat, without coverage
-     - 1,180 s
-     - 1,273 s on 2 to 3 cores
-   * - Verilator run library and cocotb's main file, in every build before the cache
-     - 27.5 s
-     - 
-   * - Control bench, Verilator build and run, without and with coverage (``make test``)
-     - 49 s and 56 s
-     - 54 s and 64 s on one core
-   * - Chain, Verilator build, hierarchical, without coverage, empty cache (``make ci``)
-     - 1,807 s
-     - 1,972 s on 2 cores
-   * - Chain, the six short tests in the simulator, in two parts (``make ci``)
-     - 373 s and 372 s
-     - 1,317 s and 844 s on 2 cores
-   * - Unit benches, both simulators (``make test`` of the eleven unit benches)
-     - 1,025 s
-     - 739 s on 3 cores
-   * - Mutants, 38 of 38 killed (the command of ``make mutants-ci``, with the product passes of the run above)
-     - 238 s
-     - 512 s on 3 cores
+   * - Property
+     - Unit
+     - Proof
+     - SVA twin
+   * - ``o_count`` equals writes less reads since the last reset
+     - ``ngp_fifo``
+     - ``fifo``
+     - ``a_count_exact``
+   * - ready exactly while a slot is free, valid exactly while a word is held
+     - ``ngp_fifo``
+     - ``fifo``
+     - ``a_ready_iff_room``, ``a_valid_iff_words`` (flops), and
+       ``a_valid_only_with_words``, since a RAM FIFO shows a word two cycles
+       after its write
+   * - a watched word reaches the head after exactly the words written
+       before it, with its data
+     - ``ngp_fifo``
+     - ``fifo``
+     - ``a_head_in_order``
+   * - nothing ready or valid and a zero count in the cycle after a reset
+     - ``ngp_fifo``
+     - ``fifo``
+     - ``a_idle_after_reset``
+   * - the free slot is the next after the open packets, and room is shown
+       exactly while a slot is free
+     - ``ngp_packet_fifo``
+     - ``packet_fifo``, ``packet_fifo_four_slots``
+     - ``a_free_slot``, ``a_room_exact``
+   * - the used count equals the open packets plus the closed packets whose
+       last beat has not been accepted on the stream, through any mix of
+       open, close, abandon and read in one cycle
+     - ``ngp_packet_fifo``
+     - ``packet_fifo``, ``packet_fifo_four_slots``
+     - ``a_slots_exact``
+   * - a beat is offered only while a closed packet is still to be sent, and
+       the last beat of each packet, and only it, carries ``tlast``
+     - ``ngp_packet_fifo``
+     - ``packet_fifo``, ``packet_fifo_four_slots``
+     - ``a_only_closed_sent``, ``a_last_beat_marked``
+   * - a watched beat of a watched closed packet leaves after every packet
+       closed before it, with the data last written to it
+     - ``ngp_packet_fifo``
+     - ``packet_fifo``, ``packet_fifo_four_slots``
+     - ``a_beats_in_order``
+   * - nothing offered, room shown and slot 0 free in the cycle after a reset
+     - ``ngp_packet_fifo``
+     - ``packet_fifo``, ``packet_fifo_four_slots``
+     - ``a_idle_after_reset``
+   * - the read side offers only words that were written
+     - ``ngp_cdc_fifo``
+     - ``cdc_fifo``
+     - ``a_shown_written_in_order``
+   * - no word written before a flush is offered after it
+     - ``ngp_cdc_fifo``
+     - ``cdc_fifo``
+     - ``a_shown_written_in_order``
+   * - words leave in write order and none twice
+     - ``ngp_cdc_fifo``
+     - ``cdc_fifo``
+     - ``a_shown_written_in_order``
+   * - with no flush or read reset between two reads, none is skipped
+     - ``ngp_cdc_fifo``
+     - ``cdc_fifo``
+     - ``a_shown_none_lost``
+   * - each write burst gets one response, only after all its beats, with its
+       own id, in order of the address handshake
+     - ``ngp_table_axi``
+     - ``table_axi``
+     - ``a_b_only_after_all_beats``, ``a_b_id_in_order``
+   * - each read burst gets exactly its beats, with its id and the last one
+       marked, and no read data comes without a request
+     - ``ngp_table_axi``
+     - ``table_axi``
+     - ``a_r_only_for_request``, ``a_r_id_in_order``,
+       ``a_r_last_on_last_beat``
+   * - BVALID and RVALID are held with a stable payload until ready
+     - ``ngp_table_axi``
+     - ``table_axi``
+     - ``a_b_held``, ``a_r_held``
+   * - a write takes its address and its data in the same cycle
+     - ``ngp_ctrl``
+     - ``ctrl_axil``
+     - ``a_write_whole``
+   * - each write and each read is answered in the cycle after its handshake,
+       with at most one request open on each channel
+     - ``ngp_ctrl``
+     - ``ctrl_axil``
+     - ``a_b_after_write``, ``a_r_after_read``, ``a_one_write_open``,
+       ``a_one_read_open``
+   * - no BVALID or RVALID without an open request
+     - ``ngp_ctrl``
+     - ``ctrl_axil``
+     - ``a_b_only_for_request``, ``a_r_only_for_request``
+   * - BVALID and RVALID are held with a stable response code and read data
+       until ready
+     - ``ngp_ctrl``
+     - ``ctrl_axil``
+     - ``a_b_held``, ``a_r_held``
+   * - nothing ready or valid on the register slave in a reset cycle
+     - ``ngp_ctrl``
+     - ``ctrl_axil``
+     - ``a_idle_in_reset``
+   * - no lane valid after an edge in transmit reset, all four valid after
+       every other edge
+     - ``ngp_link_tx_framer``
+     - ``link_tx``
+     - ``a_no_valid_in_reset``, ``a_valid_out_of_reset``
+   * - every column on the lanes is IDLE, ALIGN or data on all four lanes
+     - ``ngp_link_tx_framer``
+     - ``link_tx``
+     - ``a_column_kind``
+   * - a frame starts right after an ALIGN column and its 50 data columns
+       leave back to back
+     - ``ngp_link_tx_framer``
+     - ``link_tx``
+     - ``a_frame_starts_after_align``, ``a_frame_back_to_back``
+   * - every header on the lanes follows a descriptor taken without a cancel,
+       and each such descriptor gives one frame before the next is taken, so
+       a cancelled frame leaves nothing on the lanes
+     - ``ngp_link_tx_framer``
+     - ``link_tx``
+     - ``a_no_frame_without_descriptor``, ``a_each_frame_sent_once``
+   * - ALIGN columns at most 64 columns apart, the first within five columns
+       of a reset with number 0, each next one numbered one more
+     - ``ngp_link_tx_framer``
+     - ``link_tx_align``
+     - ``a_align_spacing``, ``a_align_numbers``
+   * - a column passed on was popped from all four lanes at once, and never
+       mixes ALIGN and data heads
+     - ``ngp_link_rx_search``
+     - ``link_rx_search``
+     - ``a_column_whole``, ``a_column_not_mixed``,
+       ``a_data_column_all_data``
+   * - an ALIGN column passed on had four ALIGN heads with one number, and
+       carries that number
+     - ``ngp_link_rx_search``
+     - ``link_rx_search``
+     - ``a_align_column_one_number``
+   * - only present heads are popped, and while aligned all four or none
+     - ``ngp_link_rx_search``
+     - ``link_rx_search``
+     - ``a_pop_only_present``, ``a_aligned_pops_whole``
+   * - data columns are passed on only inside a frame, the header first and
+       the trailer as the 50th
+     - ``ngp_link_rx_search``
+     - ``link_rx_search``
+     - ``a_data_inside_frame``, ``a_header_first``, ``a_trailer_last``
+   * - a release comes only after a header and before the trailer, and an
+       ALIGN column there always releases the frame
+     - ``ngp_link_rx_search``
+     - ``link_rx_search``
+     - ``a_release_inside_frame``, ``a_early_align_releases``
+   * - the deframer's words leave as header, 48 payload words, trailer and
+       verdict, and nothing outside a frame
+     - ``ngp_link_rx_frame``
+     - ``link_rx_frame``
+     - ``a_header_opens``, ``a_words_inside_frame``, ``a_payload_count``,
+       ``a_trailer_count``
+   * - a commit verdict follows all 50 data words of its frame, whose header
+       passed the header checks, and carries the number of the frame's ALIGN
+       column
+     - ``ngp_link_rx_frame``
+     - ``link_rx_frame``
+     - ``a_commit_whole``, ``a_commit_good_header``, ``a_commit_own_number``
+   * - every upstream slot step (allocate, commit, release, dequeue,
+       readout end) takes the slot from the owner it names, a slot takes at
+       most one step a cycle, and the writer, the queue and the readout hold
+       exactly their own slots
+     - ``ngp_upstream_buffer``
+     - ``aligner_slots``
+     - ``a_allocate_free``, ``a_commit_written``, ``a_release_written``,
+       ``a_pop_queued``, ``a_done_read``, ``a_one_step``,
+       ``a_owners_counted``
+   * - the frame RAM is written only inside the writer's slot and read only
+       inside the readout's slot
+     - ``ngp_upstream_buffer``
+     - ``aligner_slots``
+     - ``a_write_own_slot``, ``a_read_own_slot``
+   * - a matched frame carries the stamp of the readout's frame and its mode,
+       and its slot keeps that stamp until the readout ends
+     - ``ngp_upstream_buffer``
+     - ``aligner_stamp``
+     - ``a_add_first_row``, ``a_add_same_frame``
