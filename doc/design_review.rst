@@ -5,8 +5,7 @@ The architecture was reviewed before design work by reviewers who had only the
 requirements and the plan. They worked concrete cases through it and reported
 faults they could show. A second reading of the plan and the requirements
 added five more cases. Each row gives the failing case, its severity, the fix
-and the test or run that covers it. Where the covering part is not built yet,
-the row says so, and the rule is already in the specification.
+and the test or run that covers it.
 
 First review
 ============
@@ -61,8 +60,11 @@ First review
      - ``H = 256 * P`` from the row leaving the adder trees to the row leaving
        the aligner, six upstream slots, and a status bit for persistently stale
        upstream frames.
-     - Unit ``aligner`` hold test at several positions. Top-level
-       ``test_tail_role_local_only``. The three-chip chain is not built yet.
+     - Unit ``aligner`` ``test_hold_positions``. Top-level
+       ``test_tail_role_local_only``. Chain ``test_full_rate_mode0`` to
+       ``test_full_rate_mode3`` at positions 0 to 2 and
+       ``test_full_rate_far_mode0`` and ``test_full_rate_far_mode3`` at
+       positions 13 to 15.
    * - DR5
      - One contributor count per beam and frame could describe neither a frame
        with flags nor a chain total.
@@ -90,7 +92,8 @@ First review
        ``link_rx`` ``test_rx_reset_mid_frame`` and ``test_core_reset_mid_frame``,
        unit ``link_tx`` ``test_core_reset_mid_frame`` and
        ``test_tx_reset_mid_frame``, each with a transfer in the first cycle
-       after the reset.
+       after the reset. The bounded proof ``cdc_fifo`` of ``make formal``
+       shows that no word written before a flush is offered after it.
    * - DR8
      - The flop budget was low by about two times.
      - medium
@@ -157,6 +160,8 @@ Second review
 Found in verification
 =====================
 
+These faults were found in the RTL by the benches, the models and the proofs.
+
 .. list-table::
    :header-rows: 1
    :widths: 4 30 6 30 30
@@ -204,7 +209,9 @@ Found in verification
      - The count adds and subtracts each event on its own, and an assertion
        ties it to the slot pointers.
      - Unit ``tail`` ``test_cut_at_every_row``. Top-level
-       ``test_stop_and_restart``.
+       ``test_stop_and_restart``. ``make formal`` (``packet_fifo`` and
+       ``packet_fifo_four_slots``), where an abandon, a close and the last
+       beat of an older packet can fall in one cycle.
    * - V5
      - A reset of one side of a crossing FIFO while the other side still held
        the acknowledge of an earlier handshake. The fresh synchronizer showed
@@ -217,3 +224,30 @@ Found in verification
        until it has seen the other side's real acknowledge low.
      - ``make formal`` (``cdc_fifo``). Unit ``wrappers``
        ``test_cdc_stale_acknowledge`` replays the trace step by step.
+   * - V6
+     - The output FIFO freed a packet's slot when its last beat was read into
+       the skid buffer, up to four beats before the MAC accepted it, while the
+       specification holds the place until the last beat is accepted. Once
+       the lane was one cycle longer, ``test_long_stall_drop`` put the last
+       beat of a packet on the first cycle of the MAC stall, and the chip took
+       one packet more than the model's FIFO (frame 10).
+     - medium
+     - The used count falls when the last beat is accepted on the stream, and
+       the slot-count assertion counts the packets whose last beat waits in
+       the skid buffer.
+     - Top-level ``test_long_stall_drop``, ``test_mac_backpressure`` and
+       ``test_mac_stalls_drop_whole_packets``. ``make formal``
+       (``packet_fifo`` and ``packet_fifo_four_slots``), whose harness frees
+       a slot when its last beat is accepted.
+   * - V7
+     - The schedule's tags are issued 64 ticks ahead of the timebase, so
+       after a stop the ingest still read the samples of about the next 64
+       ticks and counted the missing ones in ``CNT_UNDERRUN`` after the
+       datapath had stopped.
+     - low
+     - The top keeps running for a few cycles after a stop, and an underrun
+       or clamp event counts only if the datapath was running in the cycle in
+       which its sample was read or its row's offset was checked.
+     - Top-level ``test_stop_counts_no_later_underrun``, a stop while every
+       sample read is missing. No test checks ``CNT_CLAMP`` exactly across a
+       stop (see the known issues).
