@@ -863,3 +863,41 @@ Properties
      - ``ngp_upstream_buffer``
      - ``aligner_stamp``
      - ``a_add_first_row``, ``a_add_same_frame``
+
+Mutants
+=======
+
+``make mutants`` applies each deliberate test bug of ``dv/mutants/table.csv``
+to its own copy of the RTL and runs the unit's bench on it. A mutant is killed
+when a test fails or an assertion fires. One that survives must carry a
+written waiver in its row, and at most two rows may. ``make mutants-ci``,
+which ``make ci`` runs, does the same for the units whose own tests pass and
+takes the product's pass from the ``make test`` that has just run. The
+mutants of the crossing FIFO's reset handshake are in a table of their own,
+``dv/mutants/cdc_reset.csv``, which is run by hand and not in CI (see the
+known issues).
+
+Murphi models
+=============
+
+``make model`` compiles each model of ``dv/murphi`` with Rumur and explores
+it exhaustively, with a limit of 300 s each. It is not part of ``make ci``.
+``aligner_messages`` covers the frame messages from the link receiver to the
+upstream buffer across the clock crossing, ``aligner_readout`` the upstream
+buffer, its matching and the readout, and ``link_rx_search`` the receiver's
+lane alignment search, one link cycle per step. The models run at small
+sizes, set by the constants at the head of each file, and the unit benches
+replay the cases they produced at full size. The state counts and times are
+in the measured results of the README.
+
+Gate-level runs
+===============
+
+``make pnr`` runs each routed unit's netlist in the unit's own bench, in the
+simulator. ``test_reset_from_x`` (``dv/gate``) starts the netlist from X and
+requires every output but the data buses to be known after reset, and one
+bit-exact test of the bench, named per unit in the Makefile, then runs with
+the netlist started from random values. The phasor and the beam lane have no
+gate-level bench. ``make pnr-gate-top`` runs the whole synthesized chip in the
+top-level bench for a limited time. The results are in the layout section of
+the README and in the known issues.
