@@ -92,8 +92,9 @@ First review
        ``link_rx`` ``test_rx_reset_mid_frame`` and ``test_core_reset_mid_frame``,
        unit ``link_tx`` ``test_core_reset_mid_frame`` and
        ``test_tx_reset_mid_frame``, each with a transfer in the first cycle
-       after the reset. The bounded proof ``cdc_fifo`` of ``make formal``
-       shows that no word written before a flush is offered after it.
+       after the reset. The proof ``cdc_fifo`` of ``make formal`` shows,
+       bounded at 40 steps, that no word written before a flush is offered
+       after it.
    * - DR8
      - The flop budget was low by about two times.
      - medium
