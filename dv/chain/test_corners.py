@@ -218,7 +218,12 @@ async def test_wrong_position(bench):
     runs, first, last = await local_run(bench, 1, 32)
     await bench.wait_frames(last)
     names = ["CNT_RX_CRC", "CNT_UP_MATCH", "CNT_UP_MISSING", "CNT_UP_STALE"]
+    # The counter may lag the lane-level model by the receiver's verdict and the
+    # event crossing, so it must hold at least what the model had rejected a
+    # frame period before the read
     receiver = bench.links[1].expected
+    rejected_earlier = len(receiver.rejected)
+    await bench.cycles(64)
     rejected_before = len(receiver.rejected)
     counters = await read_counters(bench.tail, names)
     rejected_after = len(receiver.rejected)
@@ -231,9 +236,9 @@ async def test_wrong_position(bench):
     check_sent_frames(bench, sent, first, last)
     assert rejected_before >= 32 and not receiver.committed, \
         f"stimulus: the receiver model rejected {rejected_before} frames and committed {len(receiver.committed)}"
-    if not rejected_before <= counters["CNT_RX_CRC"] <= rejected_after or counters["CNT_UP_MATCH"]:
+    if not rejected_earlier <= counters["CNT_RX_CRC"] <= rejected_after or counters["CNT_UP_MATCH"]:
         bench.finding(f"tail at the middle's position: counters {counters}, receiver model rejected "
-                      f"{rejected_before} to {rejected_after}")
+                      f"{rejected_earlier} to {rejected_after}")
     bench.log.info("wrong position: tail STATUS %#x, counters %s", status, counters)
 
 

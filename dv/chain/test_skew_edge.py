@@ -2,7 +2,7 @@
 
 import ngp_cover
 from chain_env import CHIPS, SLACK, chain_test, chip_settings, match_options, send_traffic
-from ngp_env import CORE_PERIOD_PS, REGS, random_bank, read_counters
+from ngp_env import CORE_PERIOD_PS, LINK_PERIOD_PS, REGS, random_bank, read_counters
 
 COARSE_STEP = 8
 FINE_FRAMES = 32
@@ -103,8 +103,11 @@ async def test_skew_window_edge(bench):
     print(f"skew window edge: added up to {latest_added:.2f} ticks after the frame's tick, refused from "
           f"{earliest_refused:.2f}")
 
-    # one core cycle of slack for the phase of the crossing into the core clock
-    if latest_added > earliest_refused + 1.0:
+    # Slack of one core cycle for the phase of the crossing into the core clock,
+    # and one link cycle for the receiver's own clock, in which the trailer's
+    # arrival is measured
+    slack = 1.0 + LINK_PERIOD_PS / CORE_PERIOD_PS
+    if latest_added > earliest_refused + slack:
         bench.finding(f"a frame arriving {earliest_refused:.2f} ticks after its tick was refused while one arriving "
                       f"{latest_added:.2f} ticks after its tick was added")
     if not 0 < fine_late < len(fine):
@@ -112,7 +115,7 @@ async def test_skew_window_edge(bench):
     if earliest_refused - latest_added > 2.5:
         bench.finding(f"the closest arrivals on either side of the edge are {earliest_refused - latest_added:.2f} "
                       f"ticks apart, the ramp did not resolve the edge to about a cycle")
-    elif latest_added <= earliest_refused + 1.0:
+    elif latest_added <= earliest_refused + slack:
         ngp_cover.skew_window("just inside")
         ngp_cover.skew_window("just outside")
     recovered = [t for t in chosen if t > fine_to + 64 * 4 and chosen[t] != "matched"]
