@@ -18,11 +18,17 @@ macro_names = fakeram7_256x256 fakeram7_2048x39 fakeram7_256x32 fakeram7_256x34 
 export ADDITIONAL_LEFS = $(macro_names:%=$(PLATFORM_DIR)/lef/%.lef)
 export ADDITIONAL_LIBS = $(macro_names:%=$(PLATFORM_DIR)/lib/NLDM/%.lib)
 export GDS_ALLOW_EMPTY = fake.*
-# The router leaves the halo on the pin side of a macro only. A register-file
-# macro of 128 words has 212 pins on M4 at a pitch of three tracks along one
-# edge, and their fan-out did not route in 2, 5 or 10 um, so each macro keeps
-# 20 um in front of its pins.
-export MACRO_PLACE_HALO = 20 20
+# Every register-file macro has its pins on M4 along one edge. The macros are
+# placed in columns along the core's left and right edges with that edge
+# turned to the core, and the halo's width is kept free in front of the pins.
+export MACRO_PLACEMENT_TCL = $(project_dir)/syn/macro_place.tcl
+export MACRO_PLACE_HALO = 10 10
+
+# Vias onto the macros' M4 pins stay inside the pins. Their enclosure
+# otherwise reached past the pin towards the macro's M4 obstruction, and
+# every accessed pin broke the spacing to it.
+export VIA_IN_PIN_MIN_LAYER = M4
+export VIA_IN_PIN_MAX_LAYER = M4
 
 # Slow and fast corners
 export CORNER = WC

@@ -1,0 +1,93 @@
+# Macros in columns across the core, pin edges facing channels
+#
+# The register files and RAMs have all their pins on M4 along one edge. We
+# stack the macros in columns, turn the first column on the left to face
+# right (MY) and the last on the right to face left (R0), and put the columns
+# between back to back in pairs. Every channel then has pins on both sides and
+# gets an equal share of the free width, which must be at least the halo.
+# The automatic placer had put pin edges against the core edge or against the
+# pins of a neighbour, where the detailed router could not reach them.
+
+set block [ord::get_db_block]
+set dbu [$block getDbUnitsPerMicron]
+set core [$block getCoreArea]
+set core_left [expr {[$core xMin] / double($dbu)}]
+set core_right [expr {[$core xMax] / double($dbu)}]
+set core_bottom [expr {[$core yMin] / double($dbu)}]
+set core_top [expr {[$core yMax] / double($dbu)}]
+lassign $::env(MACRO_PLACE_HALO) min_channel stack_gap
+set stack_gap [expr {min($stack_gap, 2.0)}]
+
+set macros {}
+foreach inst [$block getInsts] {
+  if { [[$inst getMaster] isBlock] } {
+    lappend macros [list [$inst getName] $inst]
+  }
+}
+
+if { [llength $macros] > 0 } {
+  # Stack into columns
+  set columns {}
+  set column {}
+  set y $core_bottom
+  foreach entry [lsort -dictionary -index 0 $macros] {
+    set inst [lindex $entry 1]
+    set height [expr {[[$inst getMaster] getHeight] / double($dbu)}]
+    if { $y + $height > $core_top && [llength $column] > 0 } {
+      lappend columns $column
+      set column {}
+      set y $core_bottom
+    }
+    lappend column [list $inst $y]
+    set y [expr {$y + $height + $stack_gap}]
+  }
+  lappend columns $column
+
+  # Width of each column, and of the channels
+  set widths {}
+  set total_width 0.0
+  foreach column $columns {
+    set width 0.0
+    foreach item $column {
+      set width [expr {max($width, [[[lindex $item 0] getMaster] getWidth] / double($dbu))}]
+    }
+    lappend widths $width
+    set total_width [expr {$total_width + $width}]
+  }
+  set channels [expr {max(1, ([llength $columns] + 1) / 2)}]
+  set channel [expr {floor(($core_right - $core_left - $total_width) / $channels * 10) / 10.0}]
+  if { $channel < $min_channel } {
+    error "macro_place.tcl: [llength $columns] columns of macros leave channels of $channel um"
+  }
+  puts "macro_place.tcl: [llength $macros] macros in [llength $columns] columns, channels of $channel um"
+
+  # Columns of even index face right, the others left
+  set x $core_left
+  set index 0
+  foreach column $columns width $widths {
+    if { $index % 2 == 0 } {
+      set orientation MY
+    } else {
+      set orientation R0
+    }
+    if { $index == [llength $columns] - 1 && $index % 2 == 1 } {
+      set x [expr {$core_right - $width}]
+    }
+    foreach item $column {
+      lassign $item inst y
+      set macro_width [expr {[[$inst getMaster] getWidth] / double($dbu)}]
+      if { $orientation eq "MY" } {
+        set macro_x $x
+      } else {
+        set macro_x [expr {$x + $width - $macro_width}]
+      }
+      place_macro -macro_name [$inst getName] -location [list $macro_x $y] -orientation $orientation
+      $inst setPlacementStatus FIRM
+    }
+    set x [expr {$x + $width}]
+    if { $index % 2 == 0 } {
+      set x [expr {$x + $channel}]
+    }
+    incr index
+  }
+}
