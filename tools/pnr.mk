@@ -38,7 +38,8 @@ pnr_flow = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
   SYNTH_NETLIST_FILES=$(abspath $(call pnr_dir,$1))/synth/netlist.v \
   -o $(abspath $(call pnr_results,$1))/1_2_yosys.v -o $(abspath $(call pnr_results,$1))/1_2_yosys.sdc
 
-$(BUILD)/pnr/%/flow.done: $(BUILD)/pnr/%/synth/netlist.v $(PNR_CONFIG) $(SYNTH_SDC) syn/pnr_signoff.tcl
+$(BUILD)/pnr/%/flow.done: $(BUILD)/pnr/%/synth/netlist.v $(PNR_CONFIG) $(SYNTH_SDC) syn/pnr_signoff.tcl \
+  syn/macro_place.tcl
 	@rm -rf $(call pnr_dir,$*)/flow $@
 	@mkdir -p $(call pnr_results,$*)
 	@cp $< $(call pnr_results,$*)/1_2_yosys.v
