@@ -7,6 +7,12 @@
 # gets an equal share of the free width, which must be at least the halo.
 # The automatic placer had put pin edges against the core edge or against the
 # pins of a neighbour, where the detailed router could not reach them.
+#
+# Each macro is also moved by less than a track so that no M5 track (offset
+# 0.012 um, pitch 0.048 um in the platform's make_tracks.tcl) passes within
+# 0.012 um of its pin edge. Where one did, the router broke a spacing rule on
+# nearly every pin of that macro, because a via kept inside a 0.024 um pin
+# has no room there.
 
 set block [ord::get_db_block]
 set dbu [$block getDbUnitsPerMicron]
@@ -17,6 +23,14 @@ set core_bottom [expr {[$core yMin] / double($dbu)}]
 set core_top [expr {[$core yMax] / double($dbu)}]
 lassign $::env(MACRO_PLACE_HALO) min_channel stack_gap
 set stack_gap [expr {min($stack_gap, 2.0)}]
+set track_offset [expr {round(0.012 * $dbu)}]
+set track_pitch [expr {round(0.048 * $dbu)}]
+
+# Nearest place at or below x (dbu) with this phase to the M5 tracks
+proc snap_down { x phase } {
+  global track_offset track_pitch
+  return [expr {$x - (($x - $track_offset - $phase) % $track_pitch)}]
+}
 
 set macros {}
 foreach inst [$block getInsts] {
@@ -75,11 +89,15 @@ if { [llength $macros] > 0 } {
     }
     foreach item $column {
       lassign $item inst y
-      set macro_width [expr {[[$inst getMaster] getWidth] / double($dbu)}]
+      set macro_width [[$inst getMaster] getWidth]
       if { $orientation eq "MY" } {
-        set macro_x $x
+        # Pin edge 0.036 um past a track, the nearest 0.012 um short of the next
+        set edge [snap_down [expr {round($x * $dbu) + $macro_width + $track_pitch}] [expr {round(0.036 * $dbu)}]]
+        set macro_x [expr {($edge - $macro_width) / double($dbu)}]
       } else {
-        set macro_x [expr {$x + $width - $macro_width}]
+        # Pin edge 0.024 um past a track, the next one at the pin's inner end
+        set edge [snap_down [expr {round(($x + $width) * $dbu) - $macro_width}] [expr {round(0.024 * $dbu)}]]
+        set macro_x [expr {$edge / double($dbu)}]
       }
       place_macro -macro_name [$inst getName] -location [list $macro_x $y] -orientation $orientation
       $inst setPlacementStatus FIRM
