@@ -8,11 +8,12 @@
 # The automatic placer had put pin edges against the core edge or against the
 # pins of a neighbour, where the detailed router could not reach them.
 #
-# Each macro is also moved by less than a track so that no M5 track (offset
-# 0.012 um, pitch 0.048 um in the platform's make_tracks.tcl) passes within
-# 0.012 um of its pin edge. Where one did, the router broke a spacing rule on
-# nearly every pin of that macro, because a via kept inside a 0.024 um pin
-# has no room there.
+# Each macro is also moved by less than a track to a fixed offset from the M5
+# tracks (offset 0.012 um, pitch 0.048 um in the platform's make_tracks.tcl).
+# A column of 128-word register files either routed clean or kept about one
+# M4 violation per pin, depending on its exact x position. The offsets below
+# routed the tail and the link receiver clean, but a transmitter column at
+# one of them still failed, so the rule behind it is not known yet.
 
 set block [ord::get_db_block]
 set dbu [$block getDbUnitsPerMicron]
