@@ -35,9 +35,12 @@ Features not built yet
   wrappers bench alone.
 * The place-and-route target is not built, and no routed netlist has been
   checked for equivalence or simulated from an unknown start.
-* ``make pnr`` does not pass. Of the eleven units, five route clean,
-  meet timing at both corners and are proved equal to their RTL, and the
-  units with register-file macros do not route (see Layout below).
+* ``make pnr`` does not pass. Of the eleven units, seven route clean, meet
+  timing at both corners and are proved equal to their RTL, but the two of
+  these with register-file macros fail their gate-level reset check. The
+  transmitter did not route in its last run, and the model engine, the
+  ingest and the aligner were not laid out with the current macro placement
+  (see Layout below).
 
 Targets
 =======
@@ -240,31 +243,47 @@ Layout
   began, and was stopped to stay within the machine's share. The gate-level
   runs are therefore made by unit.
 
-* The six units that hold ``fakeregfile_128x64`` macros do not route. Such
-  a macro has 212 pins on M4 along one edge, one every third track, and the
-  router's violations gather at those pin edges (mostly M4 spacing and
-  shorts). A halo does not reach the pins themselves, so the next step is
-  the tiling in ``ngp_ram_1r1w`` (flops or another macro for these
-  memories), which was not tried. The config places the aligner and the
-  ingest at 30 %, which has not been run.
-* The model engine (12 such macros beside 20 SRAMs) was laid out four times.
-  At 50 % utilization with a 2 um halo it left 264 violations, the best
-  figure, with 5 um 1,005, at 35 % with 10 um 688, and at 35 % with 20 um it
-  still had 1,000 after six passes and was stopped. On its best run global
-  routing gave +422 ps of setup and +9.5 ps of hold slack at WC, and the
-  flow's final report stopped at extraction on the shorts. On the RTL
-  before the multiplier change, the tail (8 macros, 50 %, 20 um) left 1,114
-  violations and unrouted nets, with +188 ps of setup and +3 ps of hold at
-  WC after global routing. The ingest (64 macros, 50 %, 10 um) had 8,136
-  violations after three passes and the aligner (32 register files and 20
-  SRAMs, 50 %, 10 um) 3,059 after two, and both were stopped for time.
-* On the current RTL the transmitter (8 such macros and 8 of 64 words) left
-  1,024 violations and the receiver (12 and 24 of 32 words) 931, at 50 % and
-  20 um. After global routing the transmitter had +1,251 ps of setup and
-  +0.5 ps of hold slack at WC, and the receiver +1,152 ps and +11 ps. An
-  earlier run of the transmitter showed -1,130 ps there, on ``o_tx_drop``,
-  which the SDC had timed on the link clock though a core register drives
-  it. The SDC now times it on the core clock.
+* The macros are placed by ``syn/macro_place.tcl`` in columns, each pin edge
+  facing a channel, and the router keeps its vias inside their M4 pins. With
+  this, the receiver and the tail route with no violations, meet setup and
+  hold at WC and BC, and are proved equal to their RTL
+  (``make pnr UNIT=ngp_link_rx``, ``make pnr UNIT=ngp_tail``). They still
+  fail ``make pnr`` on the gate-level reset check below. The router warns
+  that 334 and 650 vias stand out of their pins, and on the receiver that a
+  clock wire on M7 lies near the die's edge, which counts only if another
+  block abuts there.
+* The transmitter (``make pnr UNIT=ngp_link_tx``) left 448 violations in
+  its last run, spacing and shorts on M4 along one column of
+  ``fakeregfile_128x64`` at x = 36.5 um, with +1,138 ps of setup and
+  +8.7 ps of hold after global routing. Its best run, with the script before
+  the macros were moved to a fixed offset from the M5 tracks, routed clean
+  with 27,791 cells, 7,740 um2 and 0.54 utilization, +1,350 and +30 ps at
+  WC, +1,542 and +9 ps at BC, no unrouted net, and was proved equal to its
+  RTL. Its bit-exact gate-level test passed and its reset check failed as
+  described below. Times were 5, 162, 12 and 66 s.
+* A column of 128-word register files either routes clean or keeps about one
+  M4 violation per pin, depending on its exact x position, and the cause is
+  not known. The offsets to the M5 tracks that the script now uses routed
+  the tail and the receiver clean and failed one transmitter column, and
+  without them the receiver left 688 violations on one column. The count
+  can still fall to none in the router's later passes, so a run must be let
+  finish before it is judged.
+* The receiver, the tail and the transmitter in its clean run fail their
+  gate-level reset check from X, and pass the bit-exact test. In the link units the simulation models of the
+  register files assert a known read and write enable from the second clock
+  edge (``rtl/asap7/ngp_asap7_regfile_model.sv``), and the routed netlist
+  holds them unknown at 2,560 ps, before the reset has reached the logic that
+  drives them. The bench's own check of the outputs passed there. In the
+  tail ``o_out_tlast`` is unknown in the first cycle after reset, and its
+  source has not been traced. Neither the models nor the benches were
+  changed.
+* The model engine, the ingest and the aligner were not laid out again with
+  the new placement. Their best figures, from the RTL before the multiplier
+  change, are these. The model engine left 264 violations at 50 % with a
+  2 um halo and had +422 ps of setup and +9.5 ps of hold at WC after global
+  routing. The ingest (64 macros, 50 %, 10 um) had 8,136 violations after
+  three passes and the aligner (32 register files and 20 SRAMs, 50 %,
+  10 um) 3,059 after two, and both were stopped for time.
 
 Design limits
 =============

@@ -133,25 +133,34 @@ slot 0), the variant that its bench holds first.
 The last runs gave these figures, from `make pnr UNIT=name` on a shared
 machine with 4 cores for the router. Slacks are in ps at the WC and BC
 corners, and times are wall seconds of synthesis, layout, equivalence and
-gate level. The first five rows and the link units were run on the current
-RTL. The model engine, the tail, the ingest and the aligner were run before
-the change of the lane and tail multipliers and of the synthesis aim.
+gate level. All rows but the model engine, the ingest and the aligner were
+run on the current RTL. Those three were run before the change of the lane
+and tail multipliers and of the synthesis aim, and before the current macro
+placement.
 
 | Unit | Cells | Area um2 | Util. | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Unrouted | Equivalence | Gate level | Times s |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|
-| ngp_adder_tree | 1,922 | 231 | 0.64 | +854 | +84 | +1,396 | +36 | 0 | 0 | proved | pass | 1, 90, 3, 13 |
+| ngp_adder_tree | 1,922 | 231 | 0.64 | +854 | +84 | +1,396 | +36 | 0 | 0 | proved | pass | 0, 94, 4, 15 |
 | ngp_phasor | 11,795 | 1,710 | 0.53 | +710 | +41 | +1,756 | +12 | 0 | 0 | proved | no bench | 3, 118, 11, - |
 | ngp_ctrl | 37,921 | 4,517 | 0.38 | +582 | +53 | +834 | +20 | 0 | 0 | proved | pass | 7, 180, 13, 138 |
 | ngp_branch_filter | 47,798 | 6,358 | 0.57 | +573 | +45 | +1,264 | +12 | 0 | 0 | proved | pass | 9, 210, 27, 34 |
 | ngp_beam_lane | 46,983 | 5,718 | 0.28 | +575 | +41 | +1,287 | +9 | 0 | 0 | proved | no bench | 8, 246, 73, - |
 | ngp_model_engine | | | | | | | | 264 | | not run | not run | |
-| ngp_tail | 56,177 | | | | | | | 1,114 | yes | not run | not run | |
+| ngp_tail | 58,770 | 9,396 | 0.57 | +512 | +38 | +1,312 | +10 | 0 | 0 | proved | reset check fails | 10, 244, 28, 75 |
 | ngp_ingest | | | | | | | | 8,136 (stopped) | | not run | not run | |
 | ngp_aligner | | | | | | | | 3,059 (stopped) | | not run | not run | |
-| ngp_link_tx | 28,978 | | | | | | | 1,024 | | not run | not run | |
-| ngp_link_rx | 33,990 | | | | | | | 931 | | not run | not run | |
+| ngp_link_tx | 27,580 | 7,726 | 0.54 | | | | | 448 | | not run | not run | 7, 194, -, - |
+| ngp_link_rx | 33,593 | 9,839 | 0.55 | +1,133 | +41 | +1,515 | +10 | 0 | 0 | proved | reset check fails | 6, 251, 33, 38 |
 
-The six units with register-file macros do not route, and the known issues
-give their best figures and the reason. Cells count the standard cells with
-taps and buffers, without fillers (for the units that do not route, after
-global routing), and the area holds the macros.
+The memory macros are placed by `syn/macro_place.tcl`, which the config
+names. It stacks them in columns across the core and turns every pin edge
+towards a channel, because a register-file macro has all its 212 pins on M4
+along one edge. The tail and the receiver route clean with it, but their
+gate-level reset check fails on unknown values that the known issues
+explain, while their bit-exact test passes. The transmitter's last run left
+448 violations along one column of macros, and the known issues give its
+clean run with an earlier version of the script. The model engine, the
+ingest and the aligner have not been laid out with it, and the known issues
+give their best figures. Cells count the standard cells with taps and
+buffers, without fillers (for the units that do not route, after global
+routing), and the area holds the macros.
