@@ -38,9 +38,9 @@ Features not built yet
 * ``make pnr`` does not pass. Of the eleven units, seven route clean, meet
   timing at both corners and are proved equal to their RTL, but the two of
   these with register-file macros fail their gate-level reset check. The
-  transmitter did not route in its last run, and the model engine, the
-  ingest and the aligner were not laid out with the current macro placement
-  (see Layout below).
+  transmitter and the model engine did not route clean in their last runs,
+  and the ingest and the aligner were not laid out with the current macro
+  placement (see Layout below).
 
 Targets
 =======
@@ -277,12 +277,20 @@ Layout
   tail ``o_out_tlast`` is unknown in the first cycle after reset, and its
   source has not been traced. Neither the models nor the benches were
   changed.
-* The model engine, the ingest and the aligner were not laid out again with
-  the new placement. Their best figures, from the RTL before the multiplier
-  change, are these. The model engine left 264 violations at 50 % with a
-  2 um halo and had +422 ps of setup and +9.5 ps of hold at WC after global
-  routing. The ingest (64 macros, 50 %, 10 um) had 8,136 violations after
-  three passes and the aligner (32 register files and 20 SRAMs, 50 %,
+* The model engine (``make pnr UNIT=ngp_model_engine``) left 8 M4 spacing
+  violations, each between two macros that the script places back to back,
+  0.044 um apart along their whole height. Its timing was met at both
+  corners and it was proved equal to its RTL. Its gate-level reset check
+  failed with ``o_load`` and five outputs of the table port unknown in the
+  first cycle after reset, and with the SRAM models' assertions of a known
+  enable (``rtl/asap7/ngp_asap7_sram_model.sv``) at 2,778 ps. Its bit-exact
+  test was stopped for time after about 4 minutes, unfinished. A gap between the columns of
+  a pair is the next step, and it moves every macro of the other units, so
+  they must be laid out again with it.
+* The ingest and the aligner were not laid out again with the new
+  placement. Their best figures, from the RTL before the multiplier change,
+  are these. The ingest (64 macros, 50 %, 10 um halo) had 8,136 violations
+  after three passes and the aligner (32 register files and 20 SRAMs, 50 %,
   10 um) 3,059 after two, and both were stopped for time.
 
 Design limits

@@ -133,10 +133,9 @@ slot 0), the variant that its bench holds first.
 The last runs gave these figures, from `make pnr UNIT=name` on a shared
 machine with 4 cores for the router. Slacks are in ps at the WC and BC
 corners, and times are wall seconds of synthesis, layout, equivalence and
-gate level. All rows but the model engine, the ingest and the aligner were
-run on the current RTL. Those three were run before the change of the lane
-and tail multipliers and of the synthesis aim, and before the current macro
-placement.
+gate level. All rows but the ingest and the aligner were run on the current
+RTL. Those two were run before the change of the lane and tail multipliers
+and of the synthesis aim, and before the current macro placement.
 
 | Unit | Cells | Area um2 | Util. | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Unrouted | Equivalence | Gate level | Times s |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|
@@ -145,7 +144,7 @@ placement.
 | ngp_ctrl | 37,921 | 4,517 | 0.38 | +582 | +53 | +834 | +20 | 0 | 0 | proved | pass | 7, 180, 13, 138 |
 | ngp_branch_filter | 47,798 | 6,358 | 0.57 | +573 | +45 | +1,264 | +12 | 0 | 0 | proved | pass | 9, 210, 27, 34 |
 | ngp_beam_lane | 46,983 | 5,718 | 0.28 | +575 | +41 | +1,287 | +9 | 0 | 0 | proved | no bench | 8, 246, 73, - |
-| ngp_model_engine | | | | | | | | 264 | | not run | not run | |
+| ngp_model_engine | 51,054 | 16,860 | 0.37 | +448 | +24 | +850 | +7 | 8 | 0 | proved | reset check fails, test stopped | 9, 253, 23, - |
 | ngp_tail | 58,770 | 9,396 | 0.57 | +512 | +38 | +1,312 | +10 | 0 | 0 | proved | reset check fails | 10, 244, 28, 75 |
 | ngp_ingest | | | | | | | | 8,136 (stopped) | | not run | not run | |
 | ngp_aligner | | | | | | | | 3,059 (stopped) | | not run | not run | |
@@ -159,8 +158,9 @@ along one edge. The tail and the receiver route clean with it, but their
 gate-level reset check fails on unknown values that the known issues
 explain, while their bit-exact test passes. The transmitter's last run left
 448 violations along one column of macros, and the known issues give its
-clean run with an earlier version of the script. The model engine, the
-ingest and the aligner have not been laid out with it, and the known issues
-give their best figures. Cells count the standard cells with taps and
+clean run with an earlier version of the script. The model engine left 8
+violations between macros placed back to back. The ingest and the aligner
+have not been laid out with it, and the known issues give their best
+figures. Cells count the standard cells with taps and
 buffers, without fillers (for the units that do not route, after global
 routing), and the area holds the macros.
