@@ -258,7 +258,9 @@ coverage-points:
 # Each proof NAME is dv/formal/NAME/NAME.sby with its harness, and runs in
 # $(BUILD)/formal/NAME. Anything but a pass fails, a time-out included.
 FORMAL_PROOFS := $(sort $(wildcard dv/formal/*/*.sby))
-FORMAL_SECONDS ?= 600
+# A PDR run can take minutes longer than the run before it on the same model,
+# so each proof gets 20 minutes
+FORMAL_SECONDS ?= 1200
 
 formal:
 	$(PYTHON) dv/formal/run.py --jobs $(JOBS) --seconds $(FORMAL_SECONDS) --build $(BUILD)/formal $(FORMAL_PROOFS)

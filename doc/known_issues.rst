@@ -1,146 +1,124 @@
 Known issues
 ############
 
-This list holds every feature not built yet, every failing test and every
-missed or unmeasured target, a line and a reason each. Tests listed here are
-also named in ``dv/known_failures.txt``, so they run in CI and are reported
-without failing it.
-
-Features not built yet
-======================
-
-* The aligner's property that every local frame leaves once and in order
-  whatever the upstream side does is not proved. A proof needs the skew
-  buffer's row RAM in front of the aligner and two copies of the aligner
-  with independent upstream inputs, and did not fit the time of ``make
-  formal``. Its twins in ``dv/sva`` check it in every aligner in simulation.
-* The receiver's relock bound (aligned again within 400 link cycles of the
-  last fault on a clean link) is not proved, as it needs a model of four
-  skewed lanes in front of the search. The CRC half of the rule that only a
-  frame whose CRC and header checks pass is committed is not proved either,
-  because the deframer's proof replaces the CRC unit with free outputs. Both
-  are checked in the receiver's bench only.
-* ``make formal`` proves the synchronous FIFO (flops only) and the packet
-  FIFO. The RAM form of ``ngp_fifo`` is not proved, because its threshold of
-  4,096 bits is fixed in the module. The AXI4 table slave is checked to a
-  depth of 14 cycles only, because PDR did not finish on it in five minutes
-  and a deeper bounded run does not fit the time of CI. That proof does not show
-  that every request is answered in the end, only that none is answered
-  twice or out of turn.
-* The crossing FIFO's proof is bounded at 40 steps and checks order, loss,
-  duplicates and flushes only. Its restart bound (both sides running within
-  32 cycles of each clock after the last reset) is written in the harness but
-  not run, because a bounded run cannot reach 64 steps in the time of CI and
-  PDR had not finished on it after five minutes. The restart is checked by the
-  wrappers bench alone.
-* The place-and-route target is not built, and no routed netlist has been
-  checked for equivalence or simulated from an unknown start.
-* ``make pnr`` does not pass. Of the eleven units, seven route clean, meet
-  timing at both corners and are proved equal to their RTL, but the two of
-  these with register-file macros fail their gate-level reset check. The
-  transmitter and the model engine did not route clean in their last runs,
-  and the ingest and the aligner were not laid out with the current macro
-  placement (see Layout below).
+This list holds every missed or unmeasured target, every failing test and
+every check that is not done, a line and a reason each. Tests listed here are
+also named in ``dv/known_failures.txt`` and coverage misses in
+``dv/coverage/known_misses.txt``, so they run in CI and are reported without
+failing it. Every feature of the first release is built, and no known fault
+corrupts data or hangs the chip.
 
 Targets
 =======
 
-* The core clock of 360 MHz must keep a tenth of its period (278 ps) to spare
-  at the slow corner by the synthesis estimate of the layout, and it keeps
-  147 ps (``make synth``). The latest path runs in the ingest write stage, from
-  the stamp register to the high part of the input lead
-  (``s1_stamp_r`` to ``s2_lead_high_r``). A run of the same RTL that left
-  synthesis a tenth of the link period instead of 11% kept 53 ps, on the
-  aligner's upstream gearbox into the add. In the estimate of each unit of
-  the full run the aligner, the model engine, the branch filter, the beam
-  lanes, the ingest write stage, the control unit and the tail all have paths
-  within 278 ps. Before buffering, the worst core path is the control unit's
-  epoch compare (-179 ps), then the beam lanes' Horner products. Both runs were
-  made before the output FIFO was changed to hold a slot until its last beat
-  is accepted, and no run was made after it.
+* The core clock must keep a tenth of its period (278 ps) to spare at the
+  slow corner by the synthesis estimate of the layout, and it keeps 147 ps
+  (``make synth``). The latest path runs in the ingest write stage, from the
+  stamp register to the high part of the input lead (``s1_stamp_r`` to
+  ``s2_lead_high_r``). The first of the two runs, with synthesis left a tenth
+  of the link period instead of 11% of it, kept 53 ps on the aligner's
+  upstream gearbox into the add. In the estimate of each unit the aligner, the
+  model engine, the branch filter, the beam lanes, the ingest write stage, the
+  control unit and the tail all have paths within 278 ps, so closing the
+  margin needs pipeline stages in several units. Before buffering, the worst
+  core path is the control unit's epoch compare (-179 ps), then the beam
+  lanes' Horner products. Both runs were made before the output FIFO was
+  changed to hold a slot until its last beat is accepted.
 * The lane's complex weight multiply and the tail's scale multiply are each
-  split over two stages, which put one more cycle into the lane. Built alone
-  with synthesis left the same share of the period, the lane gained 21 ps by
-  the estimate from the split (313 ps against 292 ps) and the tail lost 5 ps
-  (283 ps against 288 ps). The split costs about 900 cells in each lane and
-  1,800 in the tail.
-* ``make ci`` took 1,795 s on 8 cores, at its aim of half an hour, mostly for
-  the chain bench in the simulator and the mutants. It has not been run on a
-  2-core machine. From the work it does it would take well over an hour there,
-  which is not far inside the CI limit.
+  split over two stages, which put one more cycle into the lane
+  (``OUT_LATENCY`` is now 111). Built alone with the same share of the period
+  left to layout, the lane gained 21 ps by the estimate (313 ps against
+  292 ps) and the tail lost 5 ps (283 ps against 288 ps), at about 900 cells
+  more in each lane and 1,800 in the tail. Writing the multiplies at their
+  operand widths changed no figure of the netlist, because synthesis had
+  already dropped the sign extension.
+* ``make pnr`` does not pass. Of the eleven units, seven route clean, meet
+  setup and hold at both corners and are proved equal to their RTL, but the
+  two of these with register-file macros (the tail and the receiver) fail
+  their gate-level reset check. The transmitter and the model engine did not
+  route clean in their last runs, and the ingest and the aligner were not laid
+  out with the current macro placement (see Layout below). This is after two
+  attempts at each unit with register-file macros.
+* ``make ci`` has not been run to the end on two cores, so the target of 75
+  minutes there is not met as far as is known. The run of ``.ci/run`` on 8
+  cores took 2,416 s and used about 11,600 s of CPU by its own report (the
+  tests 9,200 s, the mutants about 1,700 s and the proofs 550 s), measured
+  while a layout run held four of the cores for about half of it, which
+  inflates the CPU times. On two busy cores that is about 95 minutes, inside
+  the CI limit of 120 minutes but not far inside it. The largest parts are
+  the chain's and the top bench's Verilator builds (1,475 s and 1,721 s), the
+  chain's Verilator runs (2,421 s), the top-level and chain benches in the
+  simulator (1,189 s and 971 s) and the mutants. An earlier attempt at a
+  two-core run was stopped after 45 minutes, when only the chain's build and
+  its simulator parts were done.
+* The proof of the link transmitter (``link_tx``, PDR) took from 20 s to
+  more than 330 s on the same model from run to run, because the PDR engine
+  does not take the same path every time. Three PDR runs now race on it and
+  the first answer counts, and each proof's time limit is 20 minutes.
 * The flop count is 661,968, about twice the plan's figure for the whole
-* The core clock of 360 MHz is met at the slow corner by the synthesis
-  estimate of the layout with only 2 ps to spare, on the tail's scaling
-  product. Two earlier runs missed it by 68 ps (the schedule tick increment,
-  since split into halves) and by 13 ps (the input lead of the ingest checks,
-  since moved to the last check stage). Before buffering, the worst path is a
-  beam lane's weight product (-417 ps), which the estimate expects layout to
-  repair. Each multiply already has its own stage, so shortening it would
-  change the lane latency. That run was made before the last fix to the tail's
-  output FIFO (a slot counter), and no full run was made after it.
-* ``make ci`` has not been run to the end since the chain joined Verilator,
-  so it has no measured time on two cores or on eight, and the target of 75
-  minutes on two cores is not shown to be met. We estimate its CPU time at
-  about 9,300 s, which is 77 minutes on two fully used cores before the
-  coverage and formal targets. The chain on Verilator (1,807 s to build and
-  2,308 s to run), the chain's short tests in the simulator (745 s), the unit
-  benches in both simulators (1,025 s) and the mutants (238 s) were measured
-  on a loaded machine (see the test plan). The top-level Verilator build with
-  coverage (about 1,400 s), its Verilator runs (about 200 s) and its bench in
-  the simulator without the long runs (about 1,500 s) are estimates from older
-  figures. Before this change ``make ci`` took 229 CPU minutes (13,740 s) and
-  1,795 s on 8 cores, and the chain's Verilator model was not built.
-* The flop count is 637,905, about twice the plan's figure for the whole
   design, because of pipeline registers in the filters and lanes.
 
 Tests and checks
 ================
 
-* The chain bench runs in the simulator only. Its Verilator build takes about
-  5,500 CPU seconds, which does not fit in CI next to everything else.
-  ``make test BENCH=chain ALL_SIMS=1`` adds it, and it has not been run with
-  the link units in Verilator.
-* ``make coverage`` needs the Verilator data of every bench, and the chain
-  runs in the simulator only, so the target fails on the eight missing files
-  of the chain and is not part of ``make ci``. Over the other benches it
-  gives 100.0% of the lines and 99.7% of the branches of the shipped RTL with
-  the exclusions (96.1% and 98.6% without), and every file is over 90%.
+* ``test_link_upstream_burst_before_readout`` fails in both simulators. It
+  sends a tail at position 4 ten upstream frames stamped ``T_START`` to
+  ``T_START + 576`` in one burst, about 1,000 cycles before the first readout
+  of the run. The model takes ``T_START`` as the next readout's frame, keeps
+  six frames and counts four in ``CNT_UP_FULL``. The design discards all ten
+  (``CNT_UP_STALE`` 10), as a far-future discard against a readout frame that
+  runs on with the schedule before ``T_START`` would. The specification does
+  not say which frame the buffer compares with before the first readout of a
+  run. From an upstream chip of the same chain the first frame arrives within
+  a hop of its readout, where both readings keep it, so this shows only with
+  a source that runs far ahead.
+* The long runs of the top-level and chain benches (seven top-level tests and
+  eighteen of the chain's) run in CI on Verilator only, because the
+  simulator takes about ten times as long over them. The test plan lists
+  them. ``make test ALL_SIMS=1`` runs them in the simulator too, and that has
+  not been done in this release.
+* The chain's Verilator model is built without line and branch coverage. It
+  is built as one hierarchical block for its three chips, and such a model
+  crashed (signal 11) while writing its coverage data at the end of a run in
+  which every test had passed. The top-level bench, built flat, gives the
+  chip's coverage, so ``make coverage`` reads every bench but the chain.
 * Verilator 5.052 never counts an arm that ends in a ``return`` inside a
   function, although it runs. Such arms of the phasor, the beam lane and the
   reset Farrow coefficients are excluded, each with the test that reaches it.
-  For the beam lane's saturations this was seen by measuring a copy whose
-  functions set a result instead of returning early.
-* The chain's Verilator model is built without line and branch coverage. It is
-  built as one hierarchical block for its three chips, and such a model
-  crashed (signal 11) while writing its coverage data at the end of a run in
-  which all 24 tests had passed. The top-level bench, built flat, gives the
-  chip's coverage, so the chain adds none of its own.
-* The long runs of the top-level and chain benches (seven top-level tests and
-  eighteen of the chain's 24) run in CI on Verilator only, because the
-  simulator takes about ten times as long over them. The test plan lists them.
-  ``make test ALL_SIMS=1`` runs them in the simulator too, and that has not
-  been done since the split.
+* ``rtl/ngp_ram_1r1w.sv`` has no coverage point, because it now holds only its
+  instance of the two-clock wrapper. It is a listed coverage miss.
 * The specification gives no cycle for the start of a readout in the aligner
   or for the commit deadline of an upstream frame relative to ``f + H``. The
   chain's ``test_skew_window_edge`` therefore finds the edge of the skew
-  window by stepping the link delay and checks that no later frame is added
-  while an earlier one was refused, to within one core cycle.
+  window by stepping the link delay, and checks that no later frame is added
+  while an earlier one was refused, to within one core cycle for the phase of
+  the crossing into the core and one link cycle for the receiver's own clock
+  (1.92 ticks). Once the lane gained its cycle and the transmit valid was
+  registered, the closest pair straddled the edge by 1.79 ticks, more than
+  the one core cycle that the test allowed before.
+* ``test_wrong_position`` compares ``CNT_RX_CRC`` with the lane-level
+  receiver model's count of a frame period before the read, because the
+  design's verdict crosses into the core after the model has seen the
+  trailer.
 * ``CNT_TX_DROP`` around a transmit reset depends on the length of the
   crossing FIFO's restart handshake, which the specification does not give as
   a number. ``test_link_tx_reset`` checks it between bounds.
 * The specification gives no cycle at which the engine starts on a block.
-  ``test_stop_with_switch_pending`` therefore accepts the end of a switch
-  that lands while the chip is stopped anywhere from the arm deadline of its
-  block ``B`` (``B - 64*N' - 64``) to ``B``, and compares ``SWITCH_PENDING``
-  and ``ACTIVE_BANK`` with the model only outside that window. STATUS reads
-  showed the switch pending up to 140 ticks before ``B`` and landed from 139
-  ticks before it (mode 1), where the model ends it at 128.
-* The end of an epoch is checked only between bounds, because the
-  specification gives no cycle for the tail scaling stage.
-  ``test_stop_with_epoch_pending`` accepts an end from the cycle in which the
-  row tagged ``E`` reaches the aligner to a frame after the model's end. The
-  design ended it about 45 cycles after the timebase passed ``E`` (mode 1 to 2,
-  stopped), and the model, which counts the whole tail latency, about 109.
+  ``test_stop_with_switch_pending`` therefore compares ``SWITCH_PENDING`` and
+  ``ACTIVE_BANK`` with the model only outside a window from the arm deadline
+  of the switch block ``B`` (``B - 64*N' - 64``) to ``B``. STATUS reads
+  showed the switch landed from 139 ticks before ``B`` (mode 1), where the
+  model ends it at 128.
+* The specification gives no cycle for the tail scaling stage, so
+  ``test_stop_with_epoch_pending`` accepts the end of an epoch from the cycle
+  in which the row tagged ``E`` reaches the aligner to a frame after the
+  model's end. The design ended it about 45 cycles after the timebase passed
+  ``E`` (mode 1 to 2, stopped), and the model about 109.
+* The model counts the clamped offsets of a stopped datapath up to the ticks
+  whose rows reach the aligner, while the design counts them up to the ticks
+  whose offsets reach the lanes, about 12 ticks later. No test reads
+  ``CNT_CLAMP`` across a stop. ``test_delay_probe`` checks it while running,
+  between the model's counts of the ticks that rows can have reached.
 * The model does not carry the upstream buffer across a start. The chain's
   ``test_head_then_middle_stop_and_start`` therefore stops the middle before
   the tail at its end, checks the middle's upstream counters only 60 cycles
@@ -149,59 +127,77 @@ Tests and checks
   the top level by ``test_link_upstream_discards_while_stopped``, which does
   not start the chip again.
 * The model keeps the end of an epoch that is pending at a timebase load at
-  the tick the old timebase gives it. The specification gives no rule for
-  this case, and no test covers it.
-* The model continues the coarse delay buffer index across a timebase load
-  as it does across a start in the same timebase. The specification gives
-  the index rule for epochs only. No test reads a beat written before a
-  timebase load.
-* ``test_link_upstream_full`` fills the upstream buffer through the link once,
+  the tick the old timebase gives it, and continues the coarse delay buffer
+  index across a timebase load. The specification gives no rule for either,
+  and no test covers them.
+* ``test_link_upstream_full`` is the name of two tests, one in
+  ``dv/top/test_limits.py`` and one in ``dv/top/test_stop_restart.py``, which
+  fill the upstream buffer through the link in two ways. Each fills it once,
   with a margin of more than 100 cycles on the slot timing. The purge and slot
   timing at the cycle are checked at the aligner's unit interface and in the
   model's own tests.
-* No test reads the power integration across a stop, stops the chip while an
-  epoch or table switch is pending, or stops a head or middle chip. Nor does
-  the specification say whether a start empties the coarse delay buffers of
-  samples stamped after the next start tick.
+* The functional cover point of the skew window is sampled only in
+  ``test_skew_window_edge``, and the inactive-bank table write only from 512
+  ticks after an accepted switch.
+* Removing the completeness check from the aligner's frame output is not
+  caught by any aligner test, because the bench never makes a frame whose
+  early rows lack the run flag while its last row has it. The twin
+  ``a_frame_whole`` checks the rule in simulation.
+* The twins ``a_write_whole`` and ``a_idle_in_reset`` of the control unit's
+  AXI4-Lite slave cannot fail in the control bench, because its master
+  presents the address and data together and no response is pending at a
+  reset. The proof ``ctrl_axil`` covers them.
+* ``o_in_tready`` is the core reset input itself, and the AXI4-Lite slave's
+  readies pass the reset through logic to the port. The output valids of the
+  tail and the link now come from registers.
 * Two deliberate faults in the reset handshake of the clock-crossing FIFO
   survive every test and carry waivers in ``dv/mutants/cdc_reset.csv``. One
   zeroes the write pointer a cycle after the stop flag rises, the other gives
   the write side's view of the read pointer two synchronizer stages instead of
   three. Neither should change what the ports show, because the pointer
-  synchronizers have one stage more than the flag synchronizers, but the
-  equivalence checker gave no answer with two clocks, so this is argued and
-  not proved. Five more faults of the same kind, tried on one seed and not in
-  the table, also survived. That table is run by hand and not in CI.
-* All seven faults of that table were run, each on a copy, against the
-  crossing FIFO's proof at depth 40. Six pass it and one (the read side's
-  view of the write pointer given two stages) ran past 240 s, so the
-  bounded proof neither catches any of them nor shows any of them harmless,
-  and the waivers stay argued. A proof of the restart bound, or a miter of
-  each faulty copy against the original, is still needed for that.
+  synchronizers have one stage more than the flag synchronizers, but this is
+  argued and not proved. All seven faults of that table were run against the
+  crossing FIFO's proof at depth 40. Six pass it and one ran past 240 s, so
+  the bounded proof neither catches any of them nor shows any of them
+  harmless. That table is run by hand and not in CI.
 * A forged ALIGN word, in which both the sequence number and its inverted copy
   are wrong in a consistent way, costs the receiver two or three frames. The
   search model does not cover it.
 * The relock bound of 400 link cycles is checked in the receiver's bench. The
   RTL assertion bounds only a run of search cycles on ALIGN heads.
 
-* The cover point ``ngp.counter_step`` misses ``CNT_CLAMP``. No test reads the
-  counter while offsets are clamped. ``test_delay_probe`` clamps the offsets
-  of beams 12 to 15 and checks the probe's clamped bit against the model, but
-  the counter counts every lane pair and cycle, so an exact check needs the
-  model run to the cycle of the read, or a stop before it as
-  ``test_stop_and_restart`` makes. That extension has not been written.
-* ``test_link_upstream_burst_before_readout`` fails in the simulator. It sends
-  a tail at position 4 ten upstream frames stamped ``T_START`` to
-  ``T_START + 576`` in one burst, about 1,000 cycles before the first readout
-  of the run. The model takes ``T_START`` as the next readout's frame, keeps
-  six frames and counts four in ``CNT_UP_FULL``. The design discards all ten
-  (``CNT_UP_STALE`` 10, ``CNT_UP_FULL`` 0), as a far-future discard against a
-  readout frame that runs on before ``T_START`` would. The specification does
-  not say which frame the purge compares with before the first readout of a
-  run. From an upstream chip of the same chain the first frame arrives within
-  a hop of its readout, where both readings keep it, so this shows only with a
-  source that runs ahead. The Verilator run of this test was not made, and it
-  is listed as a known failure there too because it runs the same RTL.
+Proofs
+======
+
+* The aligner's property that every local frame leaves once and in order
+  whatever the upstream side does is not proved. A proof needs the skew
+  buffer's row RAM in front of the aligner and two copies of the aligner with
+  independent upstream inputs, and did not fit the time of ``make formal``.
+  Its twins in ``dv/sva`` check it in every aligner in simulation.
+* The aligner's stamp proof stops at the match decision in the upstream
+  buffer. That each added row carries its frame's tick at the adder, two
+  cycles later in ``ngp_aligner``, is checked by its twins in simulation only.
+* The receiver's relock bound (aligned again within 400 link cycles of the
+  last fault on a clean link) is not proved, as it needs a model of four
+  skewed lanes in front of the search. The CRC half of the rule that only a
+  frame whose CRC and header checks pass is committed is not proved either,
+  because the deframer's proof replaces the CRC unit with free outputs. Both
+  are checked in the receiver's bench only.
+* The RAM form of ``ngp_fifo`` is not proved, because its threshold of 4,096
+  bits is fixed in the module. The AXI4 table slave is proved to a depth of
+  14 cycles only, because PDR did not finish on it in five minutes. That
+  proof does not show that every request is answered in the end, only that
+  none is answered twice, out of turn or without a request.
+* The crossing FIFO's proof is bounded at 40 steps and checks order, loss,
+  duplicates and flushes. Its restart bound (both sides running within 32
+  cycles of each clock after the last reset) is written in the harness but
+  not run, because a bounded run cannot reach 64 steps in the time of CI and
+  PDR had not finished on it after five minutes. The restart is checked by
+  the wrappers bench alone.
+* The proof of the AXI4-Lite slave asks for a response in the cycle after
+  each handshake, which is stricter than AXI requires and ties it to the
+  present RTL.
+
 Layout
 ======
 

@@ -483,7 +483,7 @@ one line per proof with its result, its depth (a bounded proof) or its engine
 unchanged through ``read_slang`` with ``SYNTHESIS`` defined, so the RTL's own
 concurrent assertions are left out and the harness states every property as
 an immediate assertion. A failed or undecided proof, an error, a missing tool
-or a run past ``FORMAL_SECONDS`` (600 s by default) fails the target. A proof
+or a run past ``FORMAL_SECONDS`` (1,200 s by default) fails the target. A proof
 listed in ``dv/known_failures.txt`` as ``formal sby NAME`` is reported and not
 counted.
 

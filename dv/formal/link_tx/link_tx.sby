@@ -2,6 +2,10 @@
 mode prove
 
 [engines]
+# PDR takes from 20 s to over 5 minutes on this proof from run to run, so
+# three runs race and the first answer counts
+abc pdr
+abc pdr
 abc pdr
 
 [script]

@@ -7,6 +7,10 @@ passes the sums on over a four-lane backplane link, so that a chain of up to
 16 chips beams a 256-antenna station. The core runs at 360 MHz and the link at
 390.625 MHz on ASAP7.
 
+This is release 1.0. Every feature of the first release is built and tested,
+and the targets that are still missed are listed with their best figures in
+[doc/known_issues.rst](doc/known_issues.rst).
+
 ```
                  i_regs (AXI4-Lite)      i_tbl (AXI4)
                         |                     |
@@ -39,16 +43,15 @@ The specification of everything seen at the ports and registers is
 make ci
 ```
 
-runs `make lint`, `make elab`, `make test` and the mutants of `make mutants`.
-After `make test`, `python3 dv/lib/check_cover.py build` merges the functional
-cover points of every top-level and chain run and lists any bin that no run
-hit (see the test plan).
+runs `make lint`, `make elab`, `make test`, `make coverage`, the mutants of
+`make mutants` for every unit (`make mutants-ci`) and `make formal`.
 `.ci/run` installs what these need and calls it. The tools behind each step
-and their versions are listed in [tools/README.rst](tools/README.rst).
+and their versions are listed in [tools/README.rst](tools/README.rst), and the
+test plan is [doc/test_plan.rst](doc/test_plan.rst). Outside CI, `make model`
+checks the Murphi models of the aligner and receiver protocols, `make synth`
+synthesizes the whole chip and `make pnr` lays it out unit by unit.
 
 ## Features
-
-These work and are tested in both simulators:
 
 - The 512-bit input stream with its timestamp, antenna flags and framing, the
   input checks (late, early, bad timestamp, epoch straddle) and their counters,
@@ -56,55 +59,64 @@ These work and are tested in both simulators:
 - Coarse delays of 0 to 255 samples in SRAM macros, with missing samples
   flagged and counted.
 - The branch filters with a programmable Farrow coefficient set (the cubic set
-  of the reference thesis at reset) and the 32-entry history windows.
+  of the reference thesis, Minimum Symbol Error Rate Timing Recovery System,
+  at reset) and the 32-entry history windows.
 - 128 beam lanes with the modulo-1 counter, Horner in mu and complex weights,
   and the adder trees with per-frame contributor count sums.
 - The model engine with double-buffered tables behind an AXI4 slave, table
   switches at block edges, exact forward differences, and the CORDIC phasor.
-- All four modes, staged settings and mode changes at epochs.
+- All four modes (360, 180, 90 and 45 Msps with 4, 8, 16 and 32 beams per
+  polarization), staged settings and mode changes at epochs, and stopping and
+  starting the datapath under traffic.
 - The reduction aligner with its hold per chain position, skew buffer,
-  six-frame upstream buffer and matching rules.
+  six-frame upstream buffer and matching rules, in the single, head, middle
+  and tail roles.
 - The four-lane link: the transmitter's gearbox, store-and-forward framing
   with CRC-32, IDLE fill and ALIGN columns, and the receiver's lane FIFOs,
-  alignment search (model-checked in Murphi), deskew of up to 32 link cycles,
-  frame checks and commit by verdict.
-- Chains of three chips in every mode at positions 0 to 2 and 13 to 15,
-  through a lane channel model with skew, jitter, clock offsets and faults.
+  alignment search, deskew of up to 32 link cycles, frame checks and commit
+  by verdict.
 - The tail with per-beam scaling, saturation counters, beam packets and a
   four-packet output FIFO that drops whole packets when the MAC is too slow.
-- The register map of the specification, interrupts and the delay probe.
+- The register map of the specification, interrupts and the delay probe, with
+  the software view in [sw/ngp_regs.h](sw/ngp_regs.h).
+- A reset of each clock domain alone, with the other domains running on.
 
-The long runs of the top-level and chain benches run on Verilator only, as the
-test plan lists. See
-[doc/known_issues.rst](doc/known_issues.rst) for every failing test, missed
-target and feature not built yet. The design review and its covering tests are
-in [doc/design_review.rst](doc/design_review.rst).
+The design review and the tests that cover each of its cases are in
+[doc/design_review.rst](doc/design_review.rst).
 
 ## Measured results
 
-Each figure names the make target that measured it.
+Each figure names the make target that measured it. The CI figures come from
+one run of `.ci/run` on a clean clone with an empty home folder, on the
+8-core machine while a layout run used four of its cores.
 
 | Result | Figure | Target | Measured by |
 |---|---|---|---|
-| Tests, every bench, in the last whole run, made while the chain ran in the simulator only | 366 passed, 0 failed | all pass | `make test` |
-| Throughput and exactness, chain of three in modes 0 to 3, positions 0 to 2, 20,000 cycles | every frame summed and bit-exact, input ready never low on any chip | bit-exact, nothing lost | `make test`, chain `test_full_rate_mode0` to `test_full_rate_mode3` |
+| Tests, every bench in both simulators (long runs on Verilator only) | 393 passed, 0 failed, and one known failure in each simulator (`test_link_upstream_burst_before_readout`) | all pass | `make test` |
+| Throughput and exactness, single role, modes 0 to 3, 20,000 cycles | every frame bit-exact, input ready never low | bit-exact, nothing lost | `make test`, top-level `test_full_rate_bitexact` and `test_full_rate_mode1` to `test_full_rate_mode3` |
+| Throughput and exactness, chain of three (head, middle, tail) in modes 0 to 3 at positions 0 to 2, 20,000 cycles, random lane skew and jitter | every frame summed and bit-exact, input ready never low on any chip | bit-exact, nothing lost | `make test`, chain `test_full_rate_mode0` to `test_full_rate_mode3` |
 | The same at positions 13 to 15 | modes 0 and 3, every frame bit-exact | bit-exact, nothing lost | `make test`, chain `test_full_rate_far_mode0`, `test_full_rate_far_mode3` |
-| Throughput and exactness, single role, modes 0 to 3 | every frame bit-exact, input ready never low | bit-exact, nothing lost | `make test`, top-level `test_full_rate_bitexact` and `test_full_rate_mode1` to `test_full_rate_mode3` |
-| Robustness, a CRC error, a slipped word and a lane losing alignment mid-frame | only the frame hit loses its upstream part | only that frame | `make test`, chain `test_crc_error`, `test_slipped_word`, `test_lane_alignment_loss` |
+| Robustness, a CRC error, a slipped word and a lane losing alignment mid-frame | only the frame hit loses its upstream part, no local sample lost | only that frame | `make test`, chain `test_crc_error`, `test_slipped_word`, `test_lane_alignment_loss` |
 | Fractional-delay error over 0.9 of Nyquist, SciPy-designed cubic set | chip -24.05 dB, float64 -24.14 dB (the same through the chain) | within 1 dB | `make test`, top-level `test_fractional_delay_accuracy`, chain `test_chain_fractional_delay_accuracy` |
 | Beam SNR of a noise-like point source, one chip | chip 12.388 dB, float64 12.418 dB | within 0.1 dB | `make test`, top-level `test_beam_snr` |
 | Beam SNR through the chain of three | chips 17.445 dB, float64 17.477 dB | within 0.1 dB | `make test`, chain `test_chain_beam_snr` |
-| Line and branch coverage of the shipped RTL, every bench but the chain | lines 100.0% (2,542), branches 99.7% (773 of 775) with the exclusions (96.1% and 98.6% without), every file over 90% | 90% of lines and of branches, in every file | `make coverage` after `make test SIM=verilator` |
-| Deliberate test bugs (mutants) killed | 38 of 38, none waived | every mutant killed or waived | `make mutants` |
-| Murphi states: aligner messages, aligner readout, receiver search | 1,877, 698,121 and 942,274, each under 130 s | under five minutes | `make model` |
-| Core clock at the slow corner, layout estimate | meets 2,778 ps with 147 ps to spare | 278 ps to spare | `make synth` |
+| Line coverage of the shipped RTL, every bench but the chain | 100.0% of 2,555 lines with the exclusions, 96.1% of 2,829 without | 90% in every file | `make coverage` |
+| Branch coverage of the shipped RTL, every bench but the chain | 99.9% of 779 branches with the exclusions, 98.7% of 850 without | 90% in every file | `make coverage` |
+| Functional cover points of the test plan | 127 of 127 bins hit | every bin hit | `make coverage` |
+| Proofs | 12 of 12 proved, 10 unbounded and 2 bounded (14 and 40 steps), 238 s of CPU | every property of the test plan | `make formal` |
+| Deliberate test bugs (mutants) killed | 38 of 38 killed, none waived | every mutant killed or waived | `make mutants-ci` |
+| Murphi states: aligner messages, aligner readout, receiver search | 1,877, 698,121 and 942,274, each under 130 s (last run before this release, the models are unchanged) | under five minutes | `make model` |
+| Core clock at the slow corner, layout estimate of the whole chip | meets 2,778 ps with 147 ps to spare | 278 ps to spare | `make synth` |
 | Link clocks at the slow corner, netlist before buffering | receive +756 ps, transmit +838 ps against 2,560 ps | met | `make synth` |
-| Cells, flops, area | 3,342,601 cells, 661,968 flops, 624,052 um2 with 208 macros | | `make synth` |
+| Cells, flops, area of the whole chip | 3,342,601 cells, 661,968 flops, 624,052 um2 with 208 macros | | `make synth` |
+| Layout by unit | 7 of 11 units routed with no violation, no negative slack at WC and BC, and proved equal to their RTL; 3 of them pass gate level; the transmitter (448 violations in its last run, clean in an earlier one) and the model engine (8) do not route clean, and the ingest and aligner are not laid out with the current macro placement (see Layout) | every unit routed, no DRC, no negative slack at WC and BC | `make pnr` |
+| `make ci` on 8 cores | 2,416 s, with a layout run on four of the cores for about half of it | about half an hour | `.ci/run` |
+| `make ci` on 2 cores | not measured to the end. The 8-core run used about 11,600 s of CPU (tests 9,200, mutants about 1,700, proofs 550), so about 95 minutes with both cores busy (see the known issues) | 75 minutes | `.ci/run`, CPU times from its report |
 
-`make ci` took 1,795 s on 8 cores before the chain bench joined Verilator. It
-has not been run to the end since (see the known issues). The synthesis figures are by
-unit in the output of `make synth`, from a run made before the last fix to the
-tail's output FIFO, which changed a slot counter and no datapath.
+The synthesis figures are by unit in the output of `make synth`, and the
+excerpts of the last full run are kept with the tools. That run was made
+before the output FIFO was changed to hold a slot until its last beat is
+accepted, which changed a slot counter and no datapath.
 
 ## Layout
 
