@@ -103,7 +103,7 @@ one run of `.ci/run` on a clean clone with an empty home folder, on the
 | Line coverage of the shipped RTL, every bench but the chain | 100.0% of 2,555 lines with the exclusions, 96.1% of 2,829 without | 90% in every file | `make coverage` |
 | Branch coverage of the shipped RTL, every bench but the chain | 99.9% of 779 branches with the exclusions, 98.7% of 850 without | 90% in every file | `make coverage` |
 | Functional cover points of the test plan | 127 of 127 bins hit | every bin hit | `make coverage` |
-| Proofs | 12 of 12 proved, 10 unbounded and 2 bounded (14 and 40 steps), 238 s of CPU | every property of the test plan | `make formal` |
+| Proofs | 12 of 12 proved, 10 unbounded and 2 bounded (14 and 40 steps), 221 s of CPU (550 s in the CI run, where a PDR run of the transmitter took 328 s) | every property of the test plan | `make formal` |
 | Deliberate test bugs (mutants) killed | 38 of 38 killed, none waived | every mutant killed or waived | `make mutants-ci` |
 | Murphi states: aligner messages, aligner readout, receiver search | 1,877, 698,121 and 942,274, each under 130 s (last run before this release, the models are unchanged) | under five minutes | `make model` |
 | Core clock at the slow corner, layout estimate of the whole chip | meets 2,778 ps with 147 ps to spare | 278 ps to spare | `make synth` |
