@@ -91,40 +91,59 @@ pnr:
 PNR_CELL_MODELS = $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v))
 PNR_GATE_SECONDS ?= 3600
 pnr_gate_bench = $($1.gate_bench)
-pnr_gate_run = $(call pnr_dir,$1)/gate/poppy/$(call pnr_gate_bench,$1).$2
+pnr_gate_run = $(call pnr_dir,$1)/$3/poppy/$(call pnr_gate_bench,$1).$2
 
-# Unit, run (reset or test), test filter, further options
+# Unit, run (reset or test), test filter, further options, folder
 define pnr_gate_call
 NGP_GATE_UNIT=$1 NGP_GATE_INSTANCE=$($1.gate_instance) COCOTB_TEST_FILTER='^($(subst .,\.,$3))$$' \
 timeout -k 30 $(PNR_GATE_SECONDS) $(PYTHON) tools/cocotb_bench.py run --sim poppy \
-  --dir $(call pnr_gate_run,$1,$2) --gate-level $4 --extra-tests dv/gate --dut $1 \
+  --dir $(call pnr_gate_run,$1,$2,$5) --gate-level $4 --extra-tests dv/gate --dut $1 \
   --toplevel $($(call pnr_gate_bench,$1).top) --tests $($(call pnr_gate_bench,$1).tests) --seed $(SEED) \
-  --files $(call pnr_dir,$1)/gate/rtl.f $(MACRO_FILES) $(abspath $(PNR_CELL_MODELS)) \
-    $(abspath $(call pnr_dir,$1))/gate/net.v $($(call pnr_gate_bench,$1).files) \
+  --files $(call pnr_dir,$1)/$5/rtl.f $(MACRO_FILES) $(abspath $(PNR_CELL_MODELS)) \
+    $(abspath $(call pnr_dir,$1))/$5/net.v $($(call pnr_gate_bench,$1).files) \
   --options="$(filter-out --ports-only,$($(call pnr_gate_bench,$1).options))" \
-  > $(call pnr_gate_run,$1,$2)/run.log 2>&1 && code=0 || code=$$?; \
-echo "$$code $$(( $$(date +%s) - start ))" > $(call pnr_gate_run,$1,$2)/exit
+  > $(call pnr_gate_run,$1,$2,$5)/run.log 2>&1 && code=0 || code=$$?; \
+echo "$$code $$(( $$(date +%s) - start ))" > $(call pnr_gate_run,$1,$2,$5)/exit
+endef
+
+# Unit, folder, netlist
+define pnr_gate_steps
+@rm -rf $(call pnr_dir,$1)/$2 && mkdir -p $(call pnr_dir,$1)/$2
+@test -n "$(call pnr_gate_bench,$1)" || { echo "not run: $1 has no gate-level bench" \
+  > $(call pnr_dir,$1)/$2/result.txt; echo "$1: no gate-level bench"; exit 1; }
+@mkdir -p $(call pnr_gate_run,$1,reset,$2) $(call pnr_gate_run,$1,test,$2)
+@grep -v -x "rtl/$1.sv" $(TOP_FILES) > $(call pnr_dir,$1)/$2/rtl.f
+@cp $3 $(call pnr_dir,$1)/$2/net.v
+@echo "$1: gate level in bench $(call pnr_gate_bench,$1), logs in $(call pnr_dir,$1)/$2/poppy"
+@begin=$$(date +%s); \
+start=$$(date +%s); $(call pnr_gate_call,$1,reset,test_gate_reset.test_reset_from_x,--from-x,$2); \
+start=$$(date +%s); $(call pnr_gate_call,$1,test,$($1.gate_test),,$2); \
+echo $$(( $$(date +%s) - begin )) > $(call pnr_dir,$1)/$2.seconds
+@$(PYTHON) tools/cocotb_bench.py report $(call pnr_gate_run,$1,reset,$2)/exit $(call pnr_gate_run,$1,test,$2)/exit \
+  > $(call pnr_dir,$1)/$2/report.txt \
+  && grep -q -x "2 passed, 0 failed" $(call pnr_dir,$1)/$2/report.txt \
+  && echo "pass, reset from X and $($1.gate_test)" > $(call pnr_dir,$1)/$2/result.txt \
+  || { echo "FAIL, $$(grep -m 1 -o -E 'FAILED: .{0,100}' $(call pnr_dir,$1)/$2/report.txt)" \
+       > $(call pnr_dir,$1)/$2/result.txt; cat $(call pnr_dir,$1)/$2/report.txt; exit 1; }
 endef
 
 $(BUILD)/pnr/%/gate.done: $(BUILD)/pnr/%/flow.done
-	@rm -rf $(call pnr_dir,$*)/gate $@ && mkdir -p $(call pnr_dir,$*)/gate
-	@test -n "$(call pnr_gate_bench,$*)" || { echo "not run: $* has no gate-level bench" \
-	  > $(call pnr_dir,$*)/gate/result.txt; echo "$*: no gate-level bench"; exit 1; }
-	@mkdir -p $(call pnr_gate_run,$*,reset) $(call pnr_gate_run,$*,test)
-	@grep -v -x "rtl/$*.sv" $(TOP_FILES) > $(call pnr_dir,$*)/gate/rtl.f
-	@cp $(call pnr_results,$*)/6_final.v $(call pnr_dir,$*)/gate/net.v
-	@echo "$*: gate level in bench $(call pnr_gate_bench,$*), logs in $(call pnr_dir,$*)/gate/poppy"
-	@begin=$$(date +%s); \
-	start=$$(date +%s); $(call pnr_gate_call,$*,reset,test_gate_reset.test_reset_from_x,--from-x); \
-	start=$$(date +%s); $(call pnr_gate_call,$*,test,$($*.gate_test)); \
-	echo $$(( $$(date +%s) - begin )) > $(call pnr_dir,$*)/gate.seconds
-	@$(PYTHON) tools/cocotb_bench.py report $(call pnr_gate_run,$*,reset)/exit $(call pnr_gate_run,$*,test)/exit \
-	  > $(call pnr_dir,$*)/gate/report.txt \
-	  && grep -q -x "2 passed, 0 failed" $(call pnr_dir,$*)/gate/report.txt \
-	  && echo "pass, reset from X and $($*.gate_test)" > $(call pnr_dir,$*)/gate/result.txt \
-	  || { echo "FAIL, $$(grep -m 1 -o -E 'FAILED: .{0,100}' $(call pnr_dir,$*)/gate/report.txt)" \
-	       > $(call pnr_dir,$*)/gate/result.txt; cat $(call pnr_dir,$*)/gate/report.txt; exit 1; }
+	@rm -f $@
+	$(call pnr_gate_steps,$*,gate,$(call pnr_results,$*)/6_final.v)
 	@touch $@
+
+# The same runs on the synthesized netlist, which needs no layout
+# (make pnr-gate-synth UNIT=...). Results go to build/pnr/UNIT/gate-synth.
+$(BUILD)/pnr/%/gate-synth.done: $(BUILD)/pnr/%/synth/netlist.v FORCE
+	@rm -f $@
+	$(call pnr_gate_steps,$*,gate-synth,$<)
+	@touch $@
+
+.PHONY: pnr-gate-synth
+pnr-gate-synth:
+	@for unit in $(UNIT); do $(MAKE) --no-print-directory -k $(BUILD)/pnr/$$unit/gate-synth.done || true; done
+	@for unit in $(UNIT); do echo "$$unit: $$(cat $(call pnr_dir,$$unit)/gate-synth/result.txt 2>/dev/null \
+	  || echo FAIL, no result), $$(cat $(call pnr_dir,$$unit)/gate-synth.seconds 2>/dev/null || echo -) s"; done
 
 pnr-gate:
 	@for unit in $(UNIT); do $(MAKE) --no-print-directory -k $(BUILD)/pnr/$$unit/gate.done || true; done
