@@ -87,7 +87,10 @@ pnr:
 # with the netlist started from random values as in the RTL benches, because
 # four states make a product of an unknown history and a zero coefficient
 # unknown where the silicon gives zero. The bound checkers of dv/sva/ are left
-# out, as they look inside the RTL.
+# out, as they look inside the RTL. Synthesis has fixed the unit's parameters,
+# so the bench's -G options are dropped, and UNIT.gate_options adds options
+# of the unit's own, such as a define that leaves out variants the netlist
+# does not hold.
 PNR_CELL_MODELS = $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v))
 PNR_GATE_SECONDS ?= 3600
 pnr_gate_bench = $($1.gate_bench)
@@ -101,7 +104,7 @@ timeout -k 30 $(PNR_GATE_SECONDS) $(PYTHON) tools/cocotb_bench.py run --sim popp
   --toplevel $($(call pnr_gate_bench,$1).top) --tests $($(call pnr_gate_bench,$1).tests) --seed $(SEED) \
   --files $(call pnr_dir,$1)/$5/rtl.f $(MACRO_FILES) $(abspath $(PNR_CELL_MODELS)) \
     $(abspath $(call pnr_dir,$1))/$5/net.v $($(call pnr_gate_bench,$1).files) \
-  --options="$(filter-out --ports-only,$($(call pnr_gate_bench,$1).options))" \
+  --options="$(filter-out --ports-only -G%,$($(call pnr_gate_bench,$1).options)) $($1.gate_options)" \
   > $(call pnr_gate_run,$1,$2,$5)/run.log 2>&1 && code=0 || code=$$?; \
 echo "$$code $$(( $$(date +%s) - start ))" > $(call pnr_gate_run,$1,$2,$5)/exit
 endef
