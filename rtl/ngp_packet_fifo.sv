@@ -59,6 +59,7 @@ module ngp_packet_fifo
   logic  [       WIDTH-1:0] ram_rdata;
   logic                     skid_ready;
   logic  [SKID_COUNT_W-1:0] skid_count;
+  logic                     skid_last;
 
   // Slot accounting
   assign allocate = i_open && o_room;
@@ -137,9 +138,12 @@ module ngp_packet_fifo
       .i_wr_data ({in_flight_last_r, ram_rdata}),
       .o_rd_valid(o_out_tvalid),
       .i_rd_ready(i_out_tready),
-      .o_rd_data ({o_out_tlast, o_out_tdata}),
+      .o_rd_data ({skid_last, o_out_tdata}),
       .o_count   (skid_count)
   );
+
+  // Last flag masked by the valid, because the skid array is not reset
+  assign o_out_tlast = o_out_tvalid && skid_last;
 
   // Assertions
 `ifndef SYNTHESIS
