@@ -174,7 +174,10 @@ module ngp_engine_eval
     s4_source_r      <= i_source;
   end
 
-  assign s4_read = s4_issue_r && s4_table_valid_r;
+  // Reads and writes of the tables and the state RAM are held low in reset,
+  // because the pipeline behind them is known only from the first edge that
+  // samples the reset
+  assign s4_read = i_rst_n && s4_issue_r && s4_table_valid_r;
   assign s4_pair = pair_index(s4_order_r);
 
   assign o_read = s4_read;
@@ -185,7 +188,7 @@ module ngp_engine_eval
       .WIDTH(STATE_W)
   ) u_state_ram (
       .i_clk  (i_clk),
-      .i_we   (s9_issue_r && s9_table_valid_r),
+      .i_we   (i_rst_n && s9_issue_r && s9_table_valid_r),
       .i_waddr(s9_pair),
       .i_wdata(s9_next_r),
       .i_re   (s4_read),
@@ -372,18 +375,23 @@ module ngp_engine_eval
   assign {out_tick, out_ctx, out_antenna, out_slot, out_table_valid, out_offset, out_residue,
           out_step} = phasor_side;
 
+  // Fields are sent as zero between pairs, because the pipeline behind them
+  // is not reset
   always_comb begin
+    o_load = '0;
     o_load.valid = phasor_valid;
-    o_load.tick = out_tick;
-    o_load.ctx = out_ctx;
-    o_load.antenna = out_antenna;
-    o_load.slot = out_slot;
-    o_load.table_valid = out_table_valid;
-    o_load.offset = out_offset;
-    o_load.residue = out_residue;
-    o_load.step = out_step;
-    o_load.weight_x = out_table_valid ? phasor_weight_x : '0;
-    o_load.weight_y = out_table_valid ? phasor_weight_y : '0;
+    if (phasor_valid) begin
+      o_load.tick = out_tick;
+      o_load.ctx = out_ctx;
+      o_load.antenna = out_antenna;
+      o_load.slot = out_slot;
+      o_load.table_valid = out_table_valid;
+      o_load.offset = out_offset;
+      o_load.residue = out_residue;
+      o_load.step = out_step;
+      o_load.weight_x = out_table_valid ? phasor_weight_x : '0;
+      o_load.weight_y = out_table_valid ? phasor_weight_y : '0;
+    end
   end
 
   // Assertions

@@ -258,7 +258,7 @@ module ngp_table_axi
   // Read beats, issued while the response queue has room for their data
   assign rd_last = rd_left_r == '0;
   assign rd_room = 32'(r_count) + 32'(rd_pend_r) < R_DEPTH;
-  assign rd_beat = owner_r == OWNER_READ && rd_room;
+  assign rd_beat = i_rst_n && owner_r == OWNER_READ && rd_room;
 
   assign rd_decerr = rd_addr_r >= MAP_END;
   assign rd_slverr = rd_size_r != SIZE_WORD || !(rd_burst_r == BURST_FIXED ||
@@ -336,8 +336,11 @@ module ngp_table_axi
   );
 
   assign o_tbl_bvalid = b_valid && i_rst_n;
-  assign o_tbl_bid = b_head[B_W-1-:TBL_ID_W];
-  assign o_tbl_bresp = b_head[1:0];
+
+  // Response fields but the read data are masked by their valid, because the
+  // queues' arrays are not reset
+  assign o_tbl_bid = o_tbl_bvalid ? b_head[B_W-1-:TBL_ID_W] : '0;
+  assign o_tbl_bresp = o_tbl_bvalid ? b_head[1:0] : '0;
 
   // Read responses
   assign r_data = rd_pend_resp_r == RESP_OKAY ? i_acc_rdata : '0;
@@ -360,10 +363,10 @@ module ngp_table_axi
   );
 
   assign o_tbl_rvalid = r_valid && i_rst_n;
-  assign o_tbl_rid = r_head[R_W-1-:TBL_ID_W];
+  assign o_tbl_rid = o_tbl_rvalid ? r_head[R_W-1-:TBL_ID_W] : '0;
   assign o_tbl_rdata = r_head[3+:TBL_DATA_W];
-  assign o_tbl_rresp = r_head[2:1];
-  assign o_tbl_rlast = r_head[0];
+  assign o_tbl_rresp = o_tbl_rvalid ? r_head[2:1] : '0;
+  assign o_tbl_rlast = o_tbl_rvalid && r_head[0];
 
   // Assertions
 `ifndef SYNTHESIS
