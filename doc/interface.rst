@@ -794,8 +794,14 @@ Committed frames form a queue in commit order, and only its head is examined.
 In every cycle other than a readout start, a head stamped earlier than the next
 readout's frame, or later than it by more than 384 ticks, is discarded and
 counted, one per cycle, so the discards of the table above are made ahead of
-the readout. A matched frame's slot is freed at the end of the last cycle of
-its readout. A slot freed by a discard, a failed verdict or the end of a
+the readout. Upstream frames of a run that arrive before its first readout
+belong to the run, so until the first readout of a run the next readout's
+frame is the run's first frame ``T_START``. For example, a tail at position 4
+that is sent ten frames stamped ``T_START`` to ``T_START + 576`` in one burst,
+about 1,000 cycles before its first readout, keeps the first six, counts the
+other four in ``CNT_UP_FULL`` and adds the one stamped ``T_START`` at that
+readout. A matched frame's slot is freed at the end of the last cycle of its
+readout. A slot freed by a discard, a failed verdict or the end of a
 readout can be taken by a first column from the next cycle. A slot
 is allocated at a frame's first column, and a frame that finds no free slot is
 dropped whole (``CNT_UP_FULL``) and its verdict ignored. A verdict commits only

@@ -142,6 +142,45 @@ module ngp_aligner
   assign readout = up_role && tag_r[READOUT_STAGE].valid && tag_r[READOUT_STAGE].run &&
       tag_r[READOUT_STAGE].tick[5:0] == 6'd0;
 
+  // First frame of the run. Frames of the run can be committed long before
+  // its first readout, while the schedule's frame at the skew output is still
+  // far behind T_START, so until then the buffer's window starts at the tick
+  // of the run's first row. A row with run set at the skew output switches
+  // back to the schedule, which keeps every readout on its own frame. The
+  // select and both ticks come from registers, so this adds one mux ahead of
+  // the buffer's window adders and no compare.
+  logic              in_run_r;
+  logic              run_begins;
+  logic              first_pending_r;
+  logic [TICK_W-1:0] first_tick_r;
+  logic [TICK_W-1:0] base_tick;
+
+  assign run_begins = i_row_tag.valid && i_row_tag.run && !in_run_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      in_run_r <= 1'b0;
+      first_pending_r <= 1'b0;
+    end else begin
+      in_run_r <= i_row_tag.valid && i_row_tag.run;
+      if (!i_running) begin
+        first_pending_r <= 1'b0;
+      end else if (run_begins) begin
+        first_pending_r <= 1'b1;
+      end else if (readout) begin
+        first_pending_r <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (run_begins) begin
+      first_tick_r <= i_row_tag.tick;
+    end
+  end
+
+  assign base_tick = first_pending_r && !skew_tag.run ? first_tick_r : skew_tag.tick;
+
   ngp_upstream_buffer u_upstream (
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
@@ -150,7 +189,7 @@ module ngp_aligner
       .i_up_flush        (i_up_flush),
       .o_up_ready        (o_up_ready),
       .i_base_valid      (skew_tag.valid),
-      .i_base_tick       (skew_tag.tick),
+      .i_base_tick       (base_tick),
       .i_readout         (readout),
       .i_readout_mode    (tag_r[READOUT_STAGE].mode),
       .o_match           (up_match),
