@@ -244,7 +244,14 @@ module ngp_beamformer
     o_frame.count_sum = count_sum_r;
   end
 
-  // Clamp events, counted in two stages
+  // Clamp events, counted in two stages after the lane's own register
+  localparam int LANE_CLAMP_LAG = 1;
+  localparam int CLAMP_COUNT_STAGES = 2;
+
+  if (CLAMP_LAG != LANE_CLAMP_LAG + CLAMP_COUNT_STAGES) begin : g_clamp_lag_check
+    $error("CLAMP_LAG must equal the clamp event's pipeline depth");
+  end
+
   logic [CLAMP_GROUP_W-1:0] clamp_group_nxt[NUM_CLAMP_GROUP];
   logic [CLAMP_GROUP_W-1:0] clamp_group_r[NUM_CLAMP_GROUP];
   logic [CLAMP_W-1:0] clamp_nxt;
@@ -337,6 +344,24 @@ module ngp_beamformer
                       o_frame.count_sum[beam] <= COUNT_SUM_W'(samples_per_frame * NUM_ANT)))
     else $error("count sum of beam %0d out of range", beam);
   end
+
+  // The clamp count leaves exactly CLAMP_LAG cycles after the lanes' offset
+  // checks, so the top's running history lines up with it
+  logic [NUM_LANE_PAIR-1:0] clamp_checked;
+
+  for (genvar antenna = 0; antenna < NUM_ANT; antenna++) begin : g_clamp_antenna
+    for (genvar slot = 0; slot < NUM_SLOT; slot++) begin : g_clamp_slot
+      assign clamp_checked[NUM_SLOT*antenna+slot] = g_antenna[antenna].g_slot[slot].u_lane.clamp_nxt;
+    end
+  end
+
+  a_clamp_lag :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n, CLAMP_LAG
+  ) |-> 32'(o_clamp) == $countones(
+      $past(clamp_checked, CLAMP_LAG)
+  ))
+  else $error("clamp count out of step with CLAMP_LAG");
 
   a_probe_single :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(probe_done))

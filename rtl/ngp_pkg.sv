@@ -310,6 +310,8 @@ package ngp_pkg;
   localparam int ENGINE_LAT = 28;
   localparam int ALIGN_LAT = 10;
   localparam int TAIL_LAT = 73;
+  // From a lane's offset check to the beamformer's clamp count
+  localparam int CLAMP_LAG = 3;
   localparam int OUT_LATENCY = INGEST_READ_LAG + INGEST_LAT + BF_LAT + LANE_LAT + TREE_LAT + 1 +
       ALIGN_LAT + TAIL_LAT;
 

@@ -97,10 +97,9 @@ module ngp_top
   localparam int INGEST_TAG_DELAY = SCHED_LEAD + INGEST_READ_LAG;
   localparam int ENGINE_TAG_DELAY = SCHED_LEAD + LANE_LAG - ENGINE_LAT;
 
-  // Cycles from the buffer read to its underrun event, and from the lane's
-  // offset check to its clamp event
+  // Cycles from the buffer read to its underrun event. The clamp event's lag
+  // is CLAMP_LAG of the package, which the beamformer checks.
   localparam int UNDERRUN_LAG = INGEST_LAT;
-  localparam int CLAMP_LAG = 3;
   localparam int RUNNING_HISTORY = UNDERRUN_LAG > CLAMP_LAG ? UNDERRUN_LAG : CLAMP_LAG;
 
   // Control
