@@ -52,7 +52,7 @@ async def test_link_lane_skew_steps(bench):
 
 
 @bench_test(cycles=20000)
-async def test_link_upstream_full(bench):
+async def test_link_upstream_burst_at_window_edge(bench):
     """Seven upstream frames in one burst while the buffer is empty. The first is stamped 384 ticks after
     the frame just read out, so it stays at the head of the queue and holds every frame behind it until
     its own readout. Six frames take the slots and the seventh finds the buffer full."""

@@ -517,7 +517,9 @@ def buffer_outcome(spans, position, locals_, crossing):
 
 
 @bench_test(cycles=12000)
-async def test_link_upstream_full(bench):
+async def test_link_upstream_full_after_stall(bench):
+    """Four frames on time, a stalled link, then a stale frame and seven frames back to back ahead of
+    their readouts. The stale one is discarded and the seventh finds every slot held."""
     rng = bench.rng
     position = 1
     mode = 1
