@@ -157,6 +157,7 @@ class AlignerBench:
         self.run_from = 0
         self.mode = 0
         self.tick = 0
+        self.run_pattern = None
         self.running = 1
         self.inputs = {}
         self.rows = {}
@@ -287,8 +288,13 @@ class AlignerBench:
             self.inputs[self.cycle] = None
             return
         tick = self.tick
-        run = int(self.run and tick >= self.run_from)
-        restart = int(tick == self.run_from and run)
+        if self.run_pattern is not None:
+            # A run of the pattern restarts wherever its flag rises
+            run = int(self.run_pattern(tick))
+            restart = int(run and not self.run_pattern(tick - 1))
+        else:
+            run = int(self.run and tick >= self.run_from)
+            restart = int(tick == self.run_from and run)
         dut.i_row_tag.value = pack_tag(1, run, tick, self.mode, restart)
         row = self.np_rng.integers(-(1 << 23), 1 << 23, size=(8, 2))
         dut.i_row.value = pack_row(row)

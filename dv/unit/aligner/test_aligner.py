@@ -1,6 +1,7 @@
 """Unit tests of the reduction aligner: hold, upstream matching, resets."""
 
 import cocotb
+import numpy as np
 from cocotb.triggers import FallingEdge
 
 from aligner_bench import (
@@ -13,6 +14,7 @@ from aligner_bench import (
     AlignerBench,
     read,
     start_clock,
+    unpack_row,
 )
 
 TIMEOUT_US = 4000
@@ -628,3 +630,125 @@ async def test_case_purge_slot_not_yet_free(dut):
     frames, counters = await purge_case(dut, 35, 1)
     assert counters["CNT_UP_FULL"] == 1 and counters["CNT_UP_STALE"] == 1
     assert [matched(frame) for frame in frames] == [0] * 4 + [1] * 5 + [0] * 3
+
+
+# Whole frames only
+
+# Rows of each frame without the run flag, by frame index from the start tick. An empty
+# set is a whole frame. Partial frames lose the flag at the start, at the end, or in the
+# middle with the last row still run. Frame 11 gets a random stretch.
+PARTIAL_PATTERN = [
+    {0},
+    set(),
+    set(),
+    set(range(41, 64)),
+    set(range(0, 63)),
+    set(range(10, 21)),
+    set(),
+    {63},
+    set(),
+    {0},
+    set(),
+    None,
+    set(),
+]
+
+# Whole frames that get no upstream frame in the middle and tail roles. Frame 8 goes
+# out local-only, because a partial frame right after a matched one is a case of its own.
+LOCAL_ONLY = {8}
+
+# Role, position and mode code of each pass, so that every role and mode code is seen
+PARTIAL_CASES = [(ROLE_SINGLE, 0, 0), (ROLE_HEAD, 0, 1), (ROLE_MIDDLE, 2, 2), (ROLE_TAIL, 1, 3)]
+
+
+def partial_pattern(bench):
+    pattern = []
+    for off in PARTIAL_PATTERN:
+        if off is None:
+            first = bench.rng.randint(1, 61)
+            off = set(range(first, bench.rng.randint(first + 1, 62)))
+        pattern.append(off)
+    return pattern
+
+
+def follow_pattern(bench, start, pattern):
+    """Run flags of the local stream from the pattern, and no run outside it."""
+    def run_at(tick):
+        index, row = divmod(tick - start, 64)
+        return 0 <= index < len(pattern) and row not in pattern[index]
+
+    bench.run_pattern = run_at
+
+
+def expect_frames(bench, whole):
+    """o_frame_out at the last row of each whole frame and at no other cycle."""
+    delay = bench.hold + ALIGN_LAT
+    want = {bench.cycle_of(tick + 63) + delay: tick for tick in whole}
+    got = bench.event_cycles["o_frame_out"]
+    extra = [cycle for cycle in got if cycle not in want]
+    missing = [want[cycle] for cycle in sorted(want) if cycle not in got]
+    assert not extra and not missing, (
+        f"frame_out at cycles {extra} of no whole frame, none for frames {missing}")
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_partial_run_frames(dut):
+    """Frames whose run flag rises, falls, or drops and comes back partway never leave,
+    and the next whole frame does, in every role and mode code. The whole frames of the
+    middle and tail roles are matched or go out local-only as the model says."""
+    for role, position, mode in PARTIAL_CASES:
+        bench = await started(dut, role, position, seed=40 + role, clock=role == ROLE_SINGLE)
+        start = begin(bench, mode=mode)
+        pattern = partial_pattern(bench)
+        follow_pattern(bench, start, pattern)
+        frames = [start + 64 * index for index in range(len(pattern))]
+        whole = [tick for tick, off in zip(frames, pattern) if not off]
+        summed = role in (ROLE_MIDDLE, ROLE_TAIL)
+        sent = [tick for tick in whole if summed and frames.index(tick) not in LOCAL_ONLY]
+        for tick in sent:
+            bench.send(bench.make_frame(tick, mode=mode), bench.readout_cycle(tick) - 70)
+        await run_frames(bench, start, len(pattern))
+
+        expect_frames(bench, whole)
+        expected, counters = check_all(bench)
+        assert [frame.tick for frame in expected] == whole
+        assert [matched(frame) for frame in expected] == [int(tick in sent) for tick in whole]
+        assert bench.count("o_up_missing") == (len(whole) - len(sent) if summed else 0)
+        # Rows of frames that never leave have no value in the specification. The add
+        # stage runs on into the rows after a matched frame when they lack the run flag.
+        bench.check_hold(rows=False)
+        dut._log.info("role %d mode %d: frames %s out of %d", role, mode,
+                      [(tick - start) // 64 for tick in whole], len(frames))
+
+
+def log_changed(bench, tick):
+    """Logs how many rows of a frame that never left differ from the input rows."""
+    delay = bench.hold + ALIGN_LAT
+    changed = 0
+    for row in range(64):
+        cycle = bench.cycle_of(tick + row)
+        got = unpack_row(bench.output_at(cycle + delay).row)
+        changed += int(not np.array_equal(got, bench.rows[(cycle, tick + row)]))
+    bench.dut._log.info("frame %#x never left, %d of its rows changed on the way", tick, changed)
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_partial_frame_after_match(dut):
+    """A frame whose run flag rises on row 1 right after a matched frame never leaves, and
+    the frames around it are matched, in the middle and tail roles. The add stage's
+    assertions must hold on the rows of the frame that never leaves."""
+    for role, position, mode in [(ROLE_MIDDLE, 1, 0), (ROLE_TAIL, 3, 2)]:
+        bench = await started(dut, role, position, seed=60 + role, clock=role == ROLE_MIDDLE)
+        start = begin(bench, mode=mode)
+        pattern = [set(), set(), {0}, set(), set()]
+        follow_pattern(bench, start, pattern)
+        whole = [start + 64 * index for index in (0, 1, 3, 4)]
+        for tick in whole:
+            bench.send(bench.make_frame(tick, mode=mode), bench.readout_cycle(tick) - 70)
+        await run_frames(bench, start, len(pattern))
+
+        expect_frames(bench, whole)
+        expected, counters = check_all(bench)
+        assert [matched(frame) for frame in expected] == [1] * len(whole)
+        bench.check_hold(rows=False)
+        log_changed(bench, start + 128)
