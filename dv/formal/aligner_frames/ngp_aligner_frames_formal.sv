@@ -1,6 +1,6 @@
 // Proof harness of the aligner's frame output. The upstream words, the
-// running flag and the rows of the skew buffer's RAM are free, and the local
-// ticks rise.
+// running flag and the rows of the skew buffer's RAM are free, the local
+// ticks rise, and role and position change only while stopped.
 
 module ngp_aligner_frames_formal
   import ngp_pkg::*;
@@ -72,7 +72,7 @@ module ngp_aligner_frames_formal
     end
   end
 
-  // Role and position are set before the reset and kept
+  // Role and position change only while the datapath is stopped
   role_e       role_r;
   logic  [3:0] position_r;
 
@@ -82,7 +82,7 @@ module ngp_aligner_frames_formal
   end
 
   always_comb begin
-    if (started_r) begin
+    if (started_r && i_running) begin
       assume (i_role == role_r && i_position == position_r);
     end
   end
@@ -113,18 +113,19 @@ module ngp_aligner_frames_formal
   tag_t [STAGES-1:0] stage_tag;
   tag_t              add_tag;
   logic              complete;
-  logic [TICK_W-1:0] hold;
 
   assign skew_tag = u_dut.skew_tag;
   assign stage_tag = u_dut.tag_r;
   assign add_tag = u_dut.add_tag;
   assign complete = u_dut.complete_r;
-  assign hold = TICK_W'(u_dut.hold);
 
-  // Rows out of the skew buffer: the last valid tick, and the streak of rows
-  // with valid, run and running, whose ticks follow on
+  // Rows out of the skew buffer: the last valid tick and the input tick it
+  // was rebuilt from, and the streak of rows with valid, run and running,
+  // whose ticks follow on
   logic              skew_seen_r;
   logic [TICK_W-1:0] skew_tick_r;
+  logic [TICK_W-1:0] skew_in_r;
+  logic [TICK_W-1:0] skew_hold_r;
   logic              skew_good;
   logic              skew_follows;
   logic [ROWS_W-1:0] skew_rows_r;
@@ -141,6 +142,7 @@ module ngp_aligner_frames_formal
       if (skew_tag.valid) begin
         skew_seen_r <= 1'b1;
         skew_tick_r <= skew_tag.tick;
+        skew_in_r <= u_dut.u_skew.prev_tick_next_r - 1'b1;
       end
       if (!skew_good) begin
         skew_rows_r <= '0;
@@ -151,6 +153,7 @@ module ngp_aligner_frames_formal
       end
     end
     good_tick_r <= skew_tag.tick;
+    skew_hold_r <= TICK_W'(u_dut.u_skew.hold_r);
   end
 
   // A frame whose 64 rows leave the skew buffer one after another with run,
@@ -233,23 +236,28 @@ module ngp_aligner_frames_formal
 
   // Helpers for the induction. The skew buffer's tick is the input tick
   // less the hold and its latency, its valid ticks rise, and the rows in
-  // the stages are rows it gave out.
-  logic [TICK_W+1:0] in_bound;
+  // the stages are rows it gave out. The last valid row either came from
+  // the present run of the input with the present hold, or from an input
+  // tick before that run.
+  logic [TICK_W-1:0] run_start;
 
-  assign in_bound = {2'b00, in_tick_r};
+  assign run_start = u_dut.u_skew.prev_tick_next_r - TICK_W'(u_dut.u_skew.run_len_r);
 
   always_comb begin
     if (i_rst_n && started_r) begin
-      h_hold : assert (TICK_W'(u_dut.u_skew.hold_r) == hold ||
-          (u_dut.u_skew.run_len_r == '0 && !skew_tag.valid));
       h_prev_tick : assert (!u_dut.u_skew.prev_valid_r ||
           (in_seen_r && u_dut.u_skew.prev_tick_next_r == in_tick_r + 1'b1));
       h_run_length : assert (u_dut.u_skew.run_len_r == '0 || (u_dut.u_skew.prev_valid_r &&
           u_dut.u_skew.prev_tick_next_r >= TICK_W'(u_dut.u_skew.run_len_r)));
-      h_skew_tick : assert (!skew_tag.valid || (skew_tag.tick == u_dut.u_skew.prev_tick_next_r - hold - TICK_W'(5)));
+      h_skew_tick : assert (!skew_tag.valid ||
+          skew_tag.tick == u_dut.u_skew.prev_tick_next_r - skew_hold_r - TICK_W'(5));
       h_skew_rise : assert (!(skew_tag.valid && skew_seen_r) || skew_tag.tick > skew_tick_r);
-      h_skew_bound : assert (!skew_seen_r ||
-          (in_seen_r && {2'b00, skew_tick_r} + {2'b00, hold} + (TICK_W + 2)'(4) <= in_bound));
+      h_skew_bound : assert (!skew_seen_r || (in_seen_r && skew_in_r <= in_tick_r &&
+          {1'b0, skew_tick_r} + (TICK_W + 1)'(4) <= {1'b0, skew_in_r}));
+      h_skew_source : assert (!skew_seen_r || u_dut.u_skew.run_len_r == '0 ||
+          skew_in_r < run_start ||
+          {1'b0, skew_in_r} == {1'b0, skew_tick_r} + (TICK_W + 1)'(u_dut.u_skew.hold_r) +
+          (TICK_W + 1)'(4));
 
       for (int stage = 0; stage < STAGES; stage++) begin
         assert (!stage_tag[stage].valid || (skew_seen_r && stage_tag[stage].tick <= skew_tick_r));
