@@ -168,6 +168,8 @@ module ngp_aligner_sva
     input logic                        add_match,
     input tag_t                        add_tag,
     input logic                        i_readout,
+    input logic                        i_running,
+    input tag_t                        skew_tag,
     input tag_t                        o_row_tag,
     input logic                        o_frame_out
 );
@@ -246,6 +248,37 @@ module ngp_aligner_sva
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_frame_out && emitted_r |-> o_row_tag.tick[TICK_W-1:6] > emitted_frame_r);
 
+  // A frame whose 64 rows leave the skew buffer one after another with run,
+  // while the aligner runs until its last row is added, goes out five cycles
+  // after that row
+  logic [6:0]        skew_rows_r;
+  logic [TICK_W-1:0] skew_tick_r;
+  logic              skew_good;
+  logic              skew_follows;
+  logic              frame_due;
+
+  assign skew_good = skew_tag.valid && skew_tag.run && i_running;
+  assign skew_follows = skew_rows_r != '0 && skew_tag.tick == skew_tick_r + 1'b1;
+  assign frame_due = skew_good && skew_follows && skew_tag.tick[5:0] == 6'd63 &&
+      skew_rows_r >= 7'd63;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      skew_rows_r <= '0;
+    end else if (!skew_good) begin
+      skew_rows_r <= '0;
+    end else if (!skew_follows) begin
+      skew_rows_r <= 7'd1;
+    end else if (skew_rows_r != '1) begin
+      skew_rows_r <= skew_rows_r + 1'b1;
+    end
+    skew_tick_r <= skew_tag.tick;
+  end
+
+  a_frame_due :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      frame_due ##1 i_running [* 4] |=> o_frame_out && o_row_tag.tick == $past(skew_tag.tick, 5));
+
   a_readouts_apart :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_readout |=> !i_readout [* (FRAME_TICKS - 1)]);
@@ -263,6 +296,8 @@ bind ngp_aligner ngp_aligner_sva u_aligner_sva (
     .add_match  (add_match),
     .add_tag    (add_tag),
     .i_readout  (readout),
+    .i_running  (i_running),
+    .skew_tag   (skew_tag),
     .o_row_tag  (o_row_tag),
     .o_frame_out(o_frame_out)
 );
