@@ -1,5 +1,5 @@
-// Concurrent twins of the receiver's search and deframer proofs, bound into
-// every search and deframer
+// Concurrent twins of the receiver's search, deframer and CRC proofs, bound
+// into every search, deframer and CRC unit
 
 module ngp_link_rx_sva
   import ngp_pkg::*;
@@ -160,6 +160,9 @@ module ngp_link_rx_frame_sva
     input logic                i_column_trailer,
     input logic [         7:0] i_column_seq,
     input logic [COLUMN_W-1:0] i_column_data,
+    input logic                i_crc_valid,
+    input logic                i_crc_first,
+    input logic [COLUMN_W-1:0] i_crc_data,
     input logic                o_valid,
     input up_word_t            o_word
 );
@@ -178,12 +181,34 @@ module ngp_link_rx_frame_sva
   assign header_good = i_column_data[COLUMN_W-1:77] == '0 && chips >= 5'd1 && chips <= 5'd15 &&
       5'(sender) + 5'd1 == 5'(i_position);
 
-  // Expected number and header verdict of each frame
+  // CRC of the frame so far, one bit at a time from the specification
+  localparam logic [CRC_W-1:0] CRC_POLY = 32'hEDB8_8320;
+  localparam int CRC_LSB = COLUMN_W - CRC_W;
+
+  function automatic logic [CRC_W-1:0] crc_bits(logic [CRC_W-1:0] state, logic [COLUMN_W-1:0] data, int bits);
+    logic [CRC_W-1:0] result;
+    result = state;
+    for (int index = 0; index < bits; index++) begin
+      result = (result >> 1) ^ ((result[0] ^ data[index]) ? CRC_POLY : '0);
+    end
+    return result;
+  endfunction
+
+  logic [CRC_W-1:0] crc_r;
+
+  always_ff @(posedge i_clk) begin
+    if (data_column) begin
+      crc_r <= crc_bits(i_column_header ? '1 : crc_r, i_column_data, COLUMN_W);
+    end
+  end
+
+  // Expected number, header verdict and CRC verdict of each frame
   logic [7:0] align_seq_r;
   logic [7:0] frame_seq_r;
   logic       frame_good_r;
   logic [7:0] verdict_seq_r;
   logic       verdict_good_r;
+  logic       verdict_crc_good_r;
 
   always_ff @(posedge i_clk) begin
     if (i_column_valid && i_column_align) begin
@@ -194,8 +219,9 @@ module ngp_link_rx_frame_sva
       frame_good_r <= header_good;
     end
     if (data_column && i_column_trailer) begin
-      verdict_seq_r  <= frame_seq_r;
-      verdict_good_r <= frame_good_r;
+      verdict_seq_r      <= frame_seq_r;
+      verdict_good_r     <= frame_good_r;
+      verdict_crc_good_r <= i_column_data[COLUMN_W-1:CRC_LSB] == ~crc_bits(crc_r, i_column_data, CRC_LSB);
     end
   end
 
@@ -266,6 +292,17 @@ module ngp_link_rx_frame_sva
   assert property (@(posedge i_clk) disable iff (!checks_on_r)
       past_rst_n_r && verdict && o_word.commit |-> o_word.seq == verdict_seq_r);
 
+  a_commit_crc :
+  assert property (@(posedge i_clk) disable iff (!checks_on_r)
+      past_rst_n_r && verdict && o_word.commit |-> verdict_crc_good_r);
+
+  // The CRC unit gets the frame's data columns, the trailer with its CRC
+  // field zero
+  a_crc_columns :
+  assert property (@(posedge i_clk) disable iff (!checks_on_r)
+      past_rst_n_r |-> i_crc_valid == data_column && (!data_column || (i_crc_first == i_column_header &&
+      i_crc_data == (i_column_trailer ? {{CRC_W{1'b0}}, i_column_data[CRC_LSB-1:0]} : i_column_data))));
+
 endmodule
 
 bind ngp_link_rx_frame ngp_link_rx_frame_sva u_link_rx_frame_sva (
@@ -278,6 +315,104 @@ bind ngp_link_rx_frame ngp_link_rx_frame_sva u_link_rx_frame_sva (
     .i_column_trailer(i_column_trailer),
     .i_column_seq    (i_column_seq),
     .i_column_data   (i_column_data),
+    .i_crc_valid     (data_column),
+    .i_crc_first     (i_column_header),
+    .i_crc_data      (crc_data),
     .o_valid         (o_valid),
     .o_word          (o_word)
+);
+
+// Concurrent twin of the CRC unit's proof, with short columns as well
+
+module ngp_crc32_sva
+  import ngp_pkg::*;
+#(
+    parameter int SHORT_BYTES = CRC_SHORT_BYTES
+) (
+    input logic                i_clk,
+    input logic                i_rst_n,
+    input logic                i_valid,
+    input logic                i_first,
+    input logic                i_short,
+    input logic [COLUMN_W-1:0] i_data,
+    input logic                o_valid,
+    input logic [   CRC_W-1:0] o_crc
+);
+
+  localparam logic [CRC_W-1:0] CRC_POLY = 32'hEDB8_8320;
+
+  function automatic logic [CRC_W-1:0] crc_bits(logic [CRC_W-1:0] state, logic [COLUMN_W-1:0] data, int bits);
+    logic [CRC_W-1:0] result;
+    result = state;
+    for (int index = 0; index < bits; index++) begin
+      result = (result >> 1) ^ ((result[0] ^ data[index]) ? CRC_POLY : '0);
+    end
+    return result;
+  endfunction
+
+  // Reference register, two cycles behind the accepted columns as the unit is
+  logic                accept;
+  logic                accept1_r;
+  logic                accept2_r;
+  logic                first1_r;
+  logic                short1_r;
+  logic [COLUMN_W-1:0] data1_r;
+  logic                known_r;
+  logic [   CRC_W-1:0] state_r;
+  logic [   CRC_W-1:0] start;
+
+  assign accept = i_valid && i_rst_n;
+  assign start  = first1_r ? '1 : state_r;
+
+  always_ff @(posedge i_clk) begin
+    accept1_r <= accept;
+    accept2_r <= accept1_r && i_rst_n;
+    if (accept) begin
+      first1_r <= i_first;
+      short1_r <= i_short;
+      data1_r  <= i_data;
+    end
+    if (accept1_r) begin
+      state_r <= crc_bits(start, data1_r, short1_r ? 8 * SHORT_BYTES : COLUMN_W);
+    end
+  end
+
+  bit checks_on_r;
+  bit past_rst_n_r;
+
+  initial checks_on_r = 1'b0;
+  initial past_rst_n_r = 1'b0;
+  initial known_r = 1'b0;
+
+  always @(posedge i_clk) begin
+    past_rst_n_r <= i_rst_n;
+    if (!i_rst_n) begin
+      checks_on_r <= 1'b1;
+    end
+    if (accept1_r && first1_r) begin
+      known_r <= 1'b1;
+    end
+  end
+
+  // Assertions
+  a_crc_valid :
+  assert property (@(posedge i_clk) disable iff (!checks_on_r) past_rst_n_r |-> o_valid == accept2_r);
+
+  a_crc_value :
+  assert property (@(posedge i_clk) disable iff (!checks_on_r)
+      past_rst_n_r && o_valid && known_r |-> o_crc == ~state_r);
+
+endmodule
+
+bind ngp_crc32 ngp_crc32_sva #(
+    .SHORT_BYTES(SHORT_BYTES)
+) u_crc32_sva (
+    .i_clk  (i_clk),
+    .i_rst_n(i_rst_n),
+    .i_valid(i_valid),
+    .i_first(i_first),
+    .i_short(i_short),
+    .i_data (i_data),
+    .o_valid(o_valid),
+    .o_crc  (o_crc)
 );

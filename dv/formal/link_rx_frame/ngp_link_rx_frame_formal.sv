@@ -1,5 +1,6 @@
-// Proof harness of the deframer's framing and header verdict. The CRC is a
-// free stand-in here, so the CRC half of the verdict is not covered.
+// Proof harness of the deframer's framing and verdict, with a free stand-in
+// for the CRC unit. With CRC_HALF defined only the CRC half of the verdict is
+// proved.
 
 module ngp_link_rx_frame_formal
   import ngp_pkg::*;
@@ -117,7 +118,6 @@ module ngp_link_rx_frame_formal
   logic       frame_good_r;
   logic [7:0] verdict_seq_r;
   logic       verdict_good_r;
-  logic [1:0] verdicts_due_r;
 
   always_ff @(posedge i_clk) begin
     if (i_column_valid && i_column_align) begin
@@ -159,6 +159,7 @@ module ngp_link_rx_frame_formal
   end
 
   // Properties
+`ifndef CRC_HALF
   always_comb begin
     if (started_r && past_rst_n_r) begin
       p_header_opens : assert (!(word_valid && word.kind == UP_HEADER) || !out_open_r);
@@ -173,10 +174,48 @@ module ngp_link_rx_frame_formal
       p_commit_own_number : assert (!(verdict && word.commit) || word.seq == verdict_seq_r);
     end
   end
+`else
+  // CRC half. The unit must get the frame's data columns from the header on,
+  // the trailer with its CRC field zero, and a commit must leave three cycles
+  // after the trailer, when the unit's output of the cycle before equals the
+  // trailer's CRC field stepped over 32 zero bits. The unit's own proof
+  // (crc32) makes that output valid and the CRC of the header, the payload
+  // and the first 60 bytes of the trailer, stepped the same way, and the
+  // step is invertible.
+  logic                crc_valid;
+  logic                crc_first;
+  logic [COLUMN_W-1:0] crc_data;
+  logic [COLUMN_W-1:0] frame_crc_data;
+  logic [        31:0] field_stepped_r;
+  logic [         2:0] trailer_age_r;
+  logic [        31:0] out_crc_r;
+
+  assign crc_valid = u_dut.u_crc.i_valid;
+  assign crc_first = u_dut.u_crc.i_first;
+  assign crc_data = u_dut.u_crc.i_data;
+  assign frame_crc_data = column_trailer ? {{CRC_W{1'b0}}, i_column_data[COLUMN_W-CRC_W-1:0]} : i_column_data;
+
+  always_ff @(posedge i_clk) begin
+    trailer_age_r <= {trailer_age_r[1:0], column_trailer};
+    out_crc_r     <= u_dut.u_crc.o_crc;
+    if (column_trailer) begin
+      field_stepped_r <= ngp_crc32_reference_pkg::crc_bits(~i_column_data[COLUMN_W-1-:CRC_W], '0, CRC_W);
+    end
+  end
+
+  always_comb begin
+    if (started_r && past_rst_n_r) begin
+      p_crc_columns : assert (crc_valid == data_column && (!data_column ||
+          (crc_first == column_header && crc_data == frame_crc_data)));
+      p_commit_crc : assert (!(verdict && word.commit) ||
+          (trailer_age_r[2] && ~out_crc_r == field_stepped_r));
+    end
+  end
+`endif
 
 endmodule
 
-// Stand-in for the CRC unit: free values in every cycle
+// Stand-in for the CRC unit: free outputs in every cycle
 module ngp_crc32
   import ngp_pkg::*;
 (
@@ -190,8 +229,14 @@ module ngp_crc32
     output logic [   CRC_W-1:0] o_crc
 );
 
-  logic unused;
+  // Free values, made free before the proof script optimizes, so each is
+  // one signal
+  logic             free_valid;
+  logic [CRC_W-1:0] free_crc;
+  logic             unused;
 
-  assign unused = ^{i_clk, i_rst_n, i_valid, i_first, i_short, i_data};
+  assign o_valid = free_valid;
+  assign o_crc   = free_crc;
+  assign unused  = ^{i_clk, i_rst_n, i_valid, i_first, i_short, i_data};
 
 endmodule
