@@ -86,12 +86,19 @@ chain.shards := 4
 chain.$(SIMULATOR).shards := 2
 
 # Gate-level runs of the laid-out units (make pnr): the bench, the unit's
-# instance in its toplevel, and one bit-exact test. The phasor's bench widens
-# its side channel by a parameter and the beam lane's holds two variants, so
-# their netlists have no bench.
+# instance in its toplevel, one bit-exact test and any options of the unit's
+# own. The phasor's netlist keeps its one-bit side channel, which its test
+# reads from the port. The beam lane is laid out as lane 0, and its bench then
+# holds that lane alone.
 ngp_adder_tree.gate_bench := beam_lane
 ngp_adder_tree.gate_instance := u_tree
 ngp_adder_tree.gate_test := test_beam_lane.test_adder_tree
+ngp_phasor.gate_bench := phasor
+ngp_phasor.gate_test := test_phasor.test_random
+ngp_beam_lane.gate_bench := beam_lane
+ngp_beam_lane.gate_instance := u_first
+ngp_beam_lane.gate_test := test_beam_lane.test_random_full_rate
+ngp_beam_lane.gate_options := -DNGP_GATE_FIRST_LANE
 ngp_ctrl.gate_bench := ctrl
 ngp_ctrl.gate_instance := dut
 ngp_ctrl.gate_test := test_ctrl.test_register_map

@@ -48,6 +48,31 @@ module ngp_tb_beam_lane
   probe_capture_t first_capture;
   probe_capture_t last_capture;
 
+  // A gate-level run holds the netlist of lane 0 alone, whose parameters
+  // synthesis has fixed
+`ifdef NGP_GATE_FIRST_LANE
+  ngp_beam_lane u_first (
+      .i_clk     (clk),
+      .i_rst_n   (rst_n),
+      .i_tag_next(tag_next),
+      .i_tag     (tag_r),
+      .i_window_x(window_x),
+      .i_window_y(window_y),
+      .i_load    (load),
+      .i_probe   (probe),
+      .o_out_x   (first_out_x),
+      .o_out_y   (first_out_y),
+      .o_contrib (first_contrib),
+      .o_clamp   (first_clamp),
+      .o_probe   (first_capture)
+  );
+
+  assign last_out_x = '0;
+  assign last_out_y = '0;
+  assign last_contrib = 1'b0;
+  assign last_clamp = 1'b0;
+  assign last_capture = '0;
+`else
   ngp_beam_lane #(
       .ANTENNA(FIRST_ANTENNA),
       .SLOT   (FIRST_SLOT)
@@ -85,6 +110,7 @@ module ngp_tb_beam_lane
       .o_clamp   (last_clamp),
       .o_probe   (last_capture)
   );
+`endif
 
   assign first_out = {first_out_y, first_out_x};
   assign last_out = {last_out_y, last_out_x};

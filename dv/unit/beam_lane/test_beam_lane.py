@@ -1,5 +1,6 @@
 """Unit tests of the beam lane and the adder tree against the lane model."""
 
+import os
 import random
 from collections import deque
 
@@ -371,6 +372,9 @@ async def run_lanes(dut, rng, schedule, engine, windows, probe_rate=0.0, probes=
     lane_lat = read(dut.lane_lat)
     tags = schedule.tags() + [INVALID_TAG] * (lane_lat + 2)
     lanes = {"first": LaneReference(FIRST_PAIR), "last": LaneReference(LAST_PAIR)}
+    # The netlist of a gate-level run is lane 0 alone
+    if os.environ.get("NGP_GATE_UNIT") == "ngp_beam_lane":
+        del lanes["last"]
     control = ProbeControl(rng, probe_rate)
     expected = {name: deque() for name in lanes}
     stats = {"contrib": 0, "clamp": 0, "capture": 0, "idle": 0}

@@ -11,7 +11,6 @@ from ngp_model import phasor
 
 CORE_PERIOD_PS = 2780
 TIMEOUT_US = 2000
-SIDE_MASK = 0xFFFF
 PHASE_MASK = (1 << 24) - 1
 GAIN_EXTREMES = [-32768, -32767, -16384, -1, 0, 1, 16384, 32767]
 
@@ -56,6 +55,8 @@ async def start(dut):
 
 async def run_vectors(dut, vectors, rng, idle_rate=0.1):
     """Drive (theta, gain_x, gain_y) vectors with random gaps and check every output in order."""
+    # The bench widens the side bus, and a netlist keeps the default width
+    side_width = len(dut.i_side)
     pending = deque()
     checked = 0
     index = 0
@@ -68,31 +69,31 @@ async def run_vectors(dut, vectors, rng, idle_rate=0.1):
 
         if read(dut.o_valid):
             assert pending, "output without an input"
-            side, want_x, want_y = pending.popleft()
+            number, side, want_x, want_y = pending.popleft()
             got_side = read(dut.o_side)
             got_x = unpack_weight(read(dut.o_weight_x))
             got_y = unpack_weight(read(dut.o_weight_y))
             assert got_side == side, f"side {got_side:#x}, expected {side:#x}"
             assert (got_x, got_y) == (want_x, want_y), (
-                f"vector {side}: WX {got_x} WY {got_y}, expected WX {want_x} WY {want_y}")
+                f"vector {number}: WX {got_x} WY {got_y}, expected WX {want_x} WY {want_y}")
             checked += 1
 
         if index < len(vectors) and rng.random() >= idle_rate:
             theta, gain_x, gain_y = vectors[index]
-            side = index & SIDE_MASK
+            side = index & ((1 << side_width) - 1)
             dut.i_valid.value = 1
             dut.i_theta.value = theta
             dut.i_gain_x.value = pack_gain(*gain_x)
             dut.i_gain_y.value = pack_gain(*gain_y)
             dut.i_side.value = side
-            pending.append((side, *expected(theta, gain_x, gain_y)))
+            pending.append((index, side, *expected(theta, gain_x, gain_y)))
             index += 1
         else:
             dut.i_valid.value = 0
             dut.i_theta.value = rng.getrandbits(24)
             dut.i_gain_x.value = rng.getrandbits(32)
             dut.i_gain_y.value = rng.getrandbits(32)
-            dut.i_side.value = rng.getrandbits(16)
+            dut.i_side.value = rng.getrandbits(side_width)
     for _ in range(30):
         await FallingEdge(dut.i_clk)
         assert read(dut.o_valid) == 0, "output without an input"
