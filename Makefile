@@ -89,7 +89,8 @@ chain.$(SIMULATOR).shards := 2
 # instance in its toplevel, one bit-exact test and any options of the unit's
 # own. The phasor's netlist keeps its one-bit side channel, which its test
 # reads from the port. The beam lane is laid out as lane 0, and its bench then
-# holds that lane alone.
+# holds that lane alone. The model engine's test writes the pairs of context 0
+# alone, because writing a whole table took minutes on the netlist.
 ngp_adder_tree.gate_bench := beam_lane
 ngp_adder_tree.gate_instance := u_tree
 ngp_adder_tree.gate_test := test_beam_lane.test_adder_tree
@@ -104,7 +105,7 @@ ngp_ctrl.gate_instance := dut
 ngp_ctrl.gate_test := test_ctrl.test_register_map
 ngp_model_engine.gate_bench := model_engine
 ngp_model_engine.gate_instance := dut
-ngp_model_engine.gate_test := test_model_engine.test_random_mode0
+ngp_model_engine.gate_test := test_model_engine.test_context0_table
 ngp_aligner.gate_bench := aligner
 ngp_aligner.gate_test := test_aligner.test_match
 ngp_ingest.gate_bench := ingest

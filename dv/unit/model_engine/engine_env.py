@@ -474,22 +474,33 @@ class EngineBench:
 
     # Tables over AXI4
 
-    async def write_table(self, pairs, gains, bank=None):
-        """Write all pair words and gains into the inactive bank, with random reserved fields."""
+    async def write_table(self, pairs, gains, bank=None, indices=None):
+        """Write pair words and all gains into the inactive bank, with random reserved fields.
+
+        indices limits the pairs written, and each run of consecutive pairs is one write.
+        """
         assert not self.ref.arms, "table write while the reference has a switch pending"
         if bank is None:
             bank = self.ref.active ^ 1
-        data = bytearray()
-        for c0, c1, c2, p0, p1 in pairs:
-            words = [c0 | c1 << 32, c2 | p0 << 32, p1 | self.rng.getrandbits(32) << 32,
-                     self.rng.getrandbits(64)]
-            for word in words:
-                data += word.to_bytes(8, "little")
-        result = await self.axi.write(0, bytes(data))
-        assert result.resp == RESP_OKAY, f"table write answered {result.resp}"
-        for index in range(len(data) // 8):
-            self.banks.write(bank, 8 * index, int.from_bytes(data[8 * index:8 * index + 8],
-                                                             "little"))
+        runs = []
+        for index in (range(len(pairs)) if indices is None else indices):
+            if runs and runs[-1][-1] == index - 1:
+                runs[-1].append(index)
+            else:
+                runs.append([index])
+        for run in runs:
+            data = bytearray()
+            for c0, c1, c2, p0, p1 in (pairs[index] for index in run):
+                words = [c0 | c1 << 32, c2 | p0 << 32, p1 | self.rng.getrandbits(32) << 32,
+                         self.rng.getrandbits(64)]
+                for word in words:
+                    data += word.to_bytes(8, "little")
+            base = 32 * run[0]
+            result = await self.axi.write(base, bytes(data))
+            assert result.resp == RESP_OKAY, f"table write answered {result.resp}"
+            for index in range(len(data) // 8):
+                self.banks.write(bank, base + 8 * index,
+                                 int.from_bytes(data[8 * index:8 * index + 8], "little"))
         data = bytearray()
         for gain in gains:
             data += (gain | self.rng.getrandbits(32) << 32).to_bytes(8, "little")

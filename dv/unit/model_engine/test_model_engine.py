@@ -337,6 +337,26 @@ async def test_random_mode0(dut):
 
 
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_context0_table(dut):
+    """Mode 0 from a table of context 0 alone, through the closed forms and the state RAM."""
+    bench = await new_bench(dut, 56, base_mode=0)
+    rng = bench.rng
+    bench.start_tag(rng.getrandbits(52) << 9 | rng.randrange(512))
+    pairs, gains = random_table(rng, "wild")
+
+    # Mode 0 reads only the pairs of context 0, 32a + s
+    context0 = [32 * antenna + slot for antenna in range(16) for slot in range(4)]
+    await bench.write_table(pairs, gains, indices=context0)
+    now = bench.current_tick()
+    bench.arm_switch(now + 8, now + 64)
+    await settle(bench)
+    await run_blocks(bench, 6, 64)
+    bench.finish()
+    assert bench.ref.block.k >= 4, f"only reached k = {bench.ref.block.k}"
+    assert bench.checked_valid >= 6 * 64, f"{bench.checked_valid} loads checked"
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def test_random_mode1(dut):
     """Mode 1, random tables and switch times."""
     bench = await random_run(dut, 51, 1, 3, "wild")
