@@ -16,9 +16,18 @@ module ngp_asap7_sram_model #(
   logic [WIDTH-1:0] rdata_r;
 
   // The output is unknown after a write or an idle cycle, so a wrapper that
-  // expects the macro to hold its read data shows up in simulation.
+  // expects the macro to hold its read data shows up in simulation. An
+  // unknown enable may have written, so it leaves the addressed word unknown
+  // unless the write input is known low.
   always_ff @(posedge i_clk) begin
-    if (i_enable) begin
+    if ($isunknown(i_enable)) begin
+      if (i_write !== 1'b0 && $isunknown(i_addr)) begin
+        mem_r <= '{default: 'x};
+      end else if (i_write !== 1'b0) begin
+        mem_r[i_addr] <= 'x;
+      end
+      rdata_r <= 'x;
+    end else if (i_enable) begin
       if ($isunknown({i_write, i_addr})) begin
         mem_r   <= '{default: 'x};
         rdata_r <= 'x;
