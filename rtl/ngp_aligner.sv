@@ -59,6 +59,7 @@ module ngp_aligner
 
   // Upstream buffer
   logic                                        readout;
+  logic                                        readout_r;
   logic                                        up_match;
   row_t                                        up_row;
   logic        [         4:0]                  up_chips;
@@ -129,12 +130,18 @@ module ngp_aligner
   end
 
   // The match decision comes out of the upstream buffer one cycle after the
-  // first row was in the readout stage and holds for the whole frame
+  // first row was in the readout stage. We take it for every frame at its
+  // first row, and a frame without a readout takes no match, because the
+  // buffer holds its decision until the next readout.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      readout_r <= 1'b0;
       add_match_r <= 1'b0;
     end else begin
-      add_match_r <= up_match;
+      readout_r <= readout;
+      if (tag_r[ADD_STAGE-1].tick[5:0] == 6'd0) begin
+        add_match_r <= readout_r && up_match;
+      end
     end
   end
 
@@ -146,23 +153,25 @@ module ngp_aligner
   // its first readout, while the schedule's frame at the skew output is still
   // far behind T_START, so until then the buffer's window starts at the tick
   // of the run's first row. A row with run set at the skew output switches
-  // back to the schedule, which keeps every readout on its own frame. The
+  // back to the schedule, which keeps every readout on its own frame. Only
+  // the first row with run after a start, a reset or a break in the row
+  // stream counts, so a gap in the run flag does not move the window. The
   // select and both ticks come from registers, so this adds one mux ahead of
   // the buffer's window adders and no compare.
-  logic              in_run_r;
+  logic              run_seen_r;
   logic              run_begins;
   logic              first_pending_r;
   logic [TICK_W-1:0] first_tick_r;
   logic [TICK_W-1:0] base_tick;
 
-  assign run_begins = i_row_tag.valid && i_row_tag.run && !in_run_r;
+  assign run_begins = i_running && i_row_tag.valid && i_row_tag.run && !run_seen_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      in_run_r <= 1'b0;
+      run_seen_r <= 1'b0;
       first_pending_r <= 1'b0;
     end else begin
-      in_run_r <= i_row_tag.valid && i_row_tag.run;
+      run_seen_r <= i_running && i_row_tag.valid && (run_seen_r || run_begins);
       if (!i_running) begin
         first_pending_r <= 1'b0;
       end else if (run_begins) begin
