@@ -252,3 +252,41 @@ These faults were found in the RTL by the benches, the models and the proofs.
      - Top-level ``test_stop_counts_no_later_underrun``, a stop while every
        sample read is missing. No test checks ``CNT_CLAMP`` exactly across a
        stop (see the known issues).
+   * - V8
+     - Before the first readout of a run, the upstream buffer compared its
+       head with the frame the schedule would read next, which at a tail at
+       position 4 is about 1,000 ticks behind ``T_START``. Frames of the run
+       that arrived early were discarded as far-future and counted in
+       ``CNT_UP_STALE``.
+     - low
+     - The aligner takes the tick of the run's first row as it comes in and
+       gives it to the upstream buffer as the base of its window until a row
+       of the run reaches the skew output. Only the first row with run after
+       a start, a reset or a break in the rows counts, so a gap in the run
+       flag does not move the window.
+     - Top-level ``test_link_upstream_burst_before_readout``, aligner
+       ``test_partial_run_frames`` and ``test_core_reset``.
+   * - V9
+     - The upstream buffer holds its match decision from one readout to the
+       next. A frame whose first row reached the readout stage without run,
+       right after a matched frame, got that frame's upstream rows added to
+       its later rows. The frame never left, so nothing showed at the ports,
+       but ``a_add_same_frame`` failed.
+     - low
+     - The aligner takes the match decision at every frame's first row, and a
+       frame without a readout takes none.
+     - Aligner ``test_partial_frame_after_match``, with the twin
+       ``a_add_same_frame``.
+   * - V10
+     - From X at gate level, the enables of the FIFO and table RAMs came from
+       pipeline state that is not reset, so the macros could be written or
+       read with unknown enables during the first cycles of a reset. The
+       tail's ``o_out_tlast``, the engine's ``o_load`` fields and the table
+       slave's response IDs and codes came from arrays that are not reset and
+       were unknown after reset.
+     - low
+     - Every RAM enable of the FIFOs, the crossing FIFO, the engine and the
+       table slave is held low while its side is in reset, and those outputs
+       are masked by their valid.
+     - The gate-level reset check of each unit (``make pnr-gate-synth``), and
+       the unit benches in both simulators.

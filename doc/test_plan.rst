@@ -135,6 +135,11 @@ header, and a cycle watchdog in every test.
    * - ``test_core_reset_mid_traffic``
      - a core reset under traffic, an access in the first cycle after it and
        bit-exact output after the restart
+   * - ``test_core_reset_holds_every_port``
+     - a core reset under traffic with every input channel of the core held
+       valid: no ready or response valid high during it, ``o_out_tvalid`` low
+       from the first edge, and each transfer taken after it as in an idle
+       cycle
    * - ``test_delay_probe``
      - offset, mu and weights of random pairs and ticks equal to the model
    * - ``test_table_switch_under_traffic``
@@ -193,10 +198,45 @@ builds, with tail packets bit-exact. ``test_link_bad_frames`` puts sixteen
 kinds of lane fault on received frames, and each costs only its frame's
 upstream part. ``test_link_lane_dark``, ``test_link_rx_reset`` and
 ``test_link_tx_reset`` cover a dark lane and a reset of each link domain alone
-under traffic.
+under traffic. ``test_link_rx_reset_spans_frame`` holds the receive reset
+over a whole upstream frame, which goes out local-only, and
+``test_link_tx_reset_pulses`` checks ``o_tx_valid`` in every link cycle
+around transmit resets of 1, 2 and 7 link cycles.
+
+The table below gives the tests of each reset input of the top. The AXI4-Lite
+and table slaves have no reset of their own and go with the core reset, and
+one receive reset serves all four lanes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 28 28 28
+
+   * - Reset
+     - Alone under traffic
+     - No transfer taken in reset
+     - Access in the first cycle after
+   * - ``i_rst_n``
+     - ``test_core_reset_mid_traffic``, ``test_core_reset_holds_every_port``
+     - ``test_core_reset_holds_every_port``, every handshake signal in every
+       cycle
+     - ``test_core_reset_mid_traffic`` (an ID read and an input beat),
+       ``test_core_reset_holds_every_port`` (a register write and read, a
+       table write and read, an input beat)
+   * - ``i_rx_rst_n``
+     - ``test_link_rx_reset`` (column 25 of a frame)
+     - ``test_link_rx_reset_spans_frame`` (the lanes have no ready)
+     - ``test_link_rx_reset``, ``test_link_rx_reset_spans_frame``
+   * - ``i_tx_rst_n``
+     - ``test_link_tx_reset``, ``test_link_tx_reset_pulses``
+     - ``test_link_tx_reset_pulses`` and the twin ``a_no_valid_in_reset``
+     - both, IDLE from the first cycle and ALIGN with sequence number 0
+       within five
+
+The chain's ``test_middle_core_reset``, ``test_middle_rx_reset`` and
+``test_middle_tx_reset`` reset one chip of three under traffic.
 
 Two tests of ``dv/top/test_stop_restart.py`` load the upstream buffer of a
-tail at position 1. Its ``test_link_upstream_full`` sends four frames on
+tail at position 1. Its ``test_link_upstream_full_after_stall`` sends four frames on
 time, stalls the link, and then sends a stale frame and seven frames from
 frame 12 on back to back, ahead of their readouts. The stale frame is
 discarded and the seventh frame finds all six slots held. We record when the
@@ -224,14 +264,15 @@ while running and random MAC stalls with the model.
 ``dv/top/test_limits.py`` holds four short tests. ``test_link_lane_skew_steps``
 steps the skew of each lane through seven settings between frames, so that
 every lane sits in every skew bin of the cover points below while frames are
-summed bit-exact. Its own ``test_link_upstream_full`` sends seven upstream
+summed bit-exact. ``test_link_upstream_burst_at_window_edge`` sends seven upstream
 frames in one burst while the upstream buffer is empty, the first stamped 384
 ticks after the frame being read out, so it stays at the head of the queue and
 holds the six behind it. The seventh finds the buffer full, and
 ``CNT_UP_FULL`` and the packets equal the model's.
 ``test_link_upstream_burst_before_readout`` sends ten frames stamped from
-``T_START`` on before the first readout of the run. It fails in the
-simulator and is listed in the known issues. ``test_table_end_decerr`` reads
+``T_START`` on before the first readout of the run. The buffer keeps six of
+them, counts four in ``CNT_UP_FULL`` and adds the one stamped ``T_START`` at
+the first readout, as the model does. ``test_table_end_decerr`` reads
 and writes at and above the end of the table space.
 
 Chain
@@ -320,7 +361,11 @@ directed cases: the buffer limits and epochs of the ingest, mu wrapping and
 rate reversal in the lanes, bursts, errors and switch edges of the table
 slave, epochs that raise and lower the mode in the engine, every case that the
 Murphi models of the aligner produced, and the crossing FIFO's resets of
-either or both sides at seventeen clock ratios and phases.
+either or both sides at seventeen clock ratios and phases. The aligner bench
+also sends frames whose run flag rises, falls, or drops and returns partway,
+in every role, and checks that only whole frames leave
+(``test_partial_run_frames``), and a partial frame right after a matched one
+(``test_partial_frame_after_match``).
 
 The control unit's bench drives ``ngp_ctrl`` alone and checks every counter,
 interrupt and register read against an event model in every cycle, with the
@@ -562,6 +607,20 @@ Proofs
      - unbounded (PDR)
      - columns come as the search passes them on; the position stays
        unchanged
+   * - ``link_rx_frame_crc``
+     - the ``link_rx_frame`` harness with ``CRC_HALF``, free CRC
+     - unbounded (induction, depth 5)
+     - as ``link_rx_frame``
+   * - ``crc32``
+     - ``ngp_crc32``, whole columns, against a bitwise reference
+     - unbounded (PDR)
+     - none besides the reset at the start
+   * - ``link_rx_relock``
+     - four ``ngp_link_rx_lane`` and ``ngp_link_rx_search``, frame of an
+       ALIGN column and 2 data columns, lane FIFOs of 8 words
+     - bounded, 25 steps
+     - a transmitter model, a fixed skew of up to one cycle, the crossing
+       never full, a clean link from the first cycle after reset
    * - ``aligner_slots``
      - ``ngp_upstream_buffer``, full size, free RAM and head classes
      - unbounded (induction, depth 3)
@@ -571,6 +630,13 @@ Proofs
      - unbounded (induction, depth 3)
      - as ``aligner_slots``; a readout start two cycles after a valid base
        tick whose low six bits are zero
+   * - ``aligner_frames``
+     - ``ngp_aligner`` whole, full size, free rows out of the skew buffer's
+       RAM, free upstream RAM
+     - unbounded (induction, depth 8)
+     - local ticks rise from one valid row to the next within a reset and
+       never reach the top of the range; role and position change only
+       while the datapath is stopped
 
 Buffers and bus slaves
 ----------------------
@@ -630,11 +696,31 @@ header and the trailer and never with a data column, and an ALIGN column
 there only with a release. The position stays unchanged, as it only changes
 while the chip is stopped. The column data is free, and the harness checks
 each header against the field layout on its own. The CRC unit is a stand-in
-with free outputs, so the proof covers the header half of the verdict and
-the framing, and not the CRC half, which only the receiver's bench checks.
+with free outputs, so this proof covers the header half of the verdict and
+the framing.
 
-The proof of the receiver's relock bound is not written yet (see the known
-issues).
+The CRC half of the verdict is proved in two parts. ``crc32`` proves the CRC
+unit against our own reference, the bitwise loop of the standard polynomial.
+The solvers could not settle the loop itself against 512 free bits, so the
+reference's column step is the XOR of the images of the set bits, each found
+by running the loop on that bit alone while the harness is elaborated. This
+is exact, because the loop is linear. ``link_rx_frame_crc`` keeps the free
+stand-in and proves that the unit gets the frame's data columns with the
+trailer's CRC field zeroed, and that a commit sees the unit's output equal to
+that field stepped over 32 zero bits. Since that step is invertible, a
+committed frame carries the CRC of its header, its payload and the first 60
+bytes of its trailer. The transmitter's short column is checked by the twin
+of the CRC unit only.
+
+The relock proof compiles four lanes and the search against a small package
+in its own folder, because the sizes are package constants: a frame of an
+ALIGN column and two data columns, and lane FIFOs of eight words. A
+transmitter model sends frames at will and an idle ALIGN column three cycles
+after the last one, with a fixed skew of up to one cycle. The 400 link cycles
+of the specification are scaled by the sum they were derived from, to 23
+cycles. The proof covers a link that is clean from the first cycle after a
+receive reset. Runs that put faulty words on the lanes first did not finish
+in the time of ``make formal`` (see the known issues).
 
 Aligner
 -------
@@ -668,10 +754,20 @@ added at the frame's own ticks is in the aligner, two cycles after the
 readout start, and only its twin checks it there.
 
 The third property, that every local frame leaves once and in order whatever
-the upstream side does, has no proof yet (see the known issues). Its twins
-``a_frame_whole`` and ``a_frame_in_order`` check in every aligner that a
-frame is emitted only after its 64 rows left with run set and consecutive
-ticks, and that each emitted frame is later than the one before.
+the upstream side does, is proved on the whole aligner by ``aligner_frames``.
+The skew buffer's row RAM is a stand-in with free read data, so its rows
+carry any valid and run flags, while the skew buffer rebuilds their ticks from
+the input ticks as in the product. Upstream words, flushes, the running flag
+and the reset are free, so upstream frames may be missing, corrupt, late,
+early or repeated. The frames out are checked against the local rows alone,
+so one aligner is enough. A frame goes out only with its 64th row after 63
+rows with run and following ticks (``a_frame_whole``), each frame out is later
+than the one before (``a_frame_in_order``), and a frame whose 64 rows left
+the skew buffer with run while the aligner ran until its last row was added
+goes out five cycles after that row (``a_frame_due``). The helper assertions
+tie the skew buffer's output tick to the input tick, its hold and its run
+length, and the completeness flag to both row counts. Yices returned a false
+trace on this harness, so it runs on bitwuzla.
 
 Properties
 ----------
@@ -863,6 +959,30 @@ Properties
      - ``ngp_upstream_buffer``
      - ``aligner_stamp``
      - ``a_add_first_row``, ``a_add_same_frame``
+   * - a frame goes out only after its 64 rows left the skew buffer with run
+       and following ticks, frames go out in rising order, and a frame whose
+       64 rows left with run while the aligner ran goes out five cycles after
+       its last row
+     - ``ngp_aligner``
+     - ``aligner_frames``
+     - ``a_frame_whole``, ``a_frame_in_order``, ``a_frame_due``
+   * - the CRC unit's output, two cycles after each column, is the CRC-32 of
+       the columns since the last first one
+     - ``ngp_crc32``
+     - ``crc32``
+     - the checker of ``ngp_crc32`` in every instance
+   * - a commit sees the CRC unit's output equal to the trailer's CRC field
+       stepped over 32 zero bits, and the unit gets the frame's columns with
+       that field zeroed
+     - ``ngp_link_rx_frame``
+     - ``link_rx_frame_crc``
+     - ``a_commit_crc``, ``a_crc_columns``
+   * - on a clean link the lanes are aligned within the relock bound (23
+       cycles at the proof's sizes)
+     - ``ngp_link_rx_lane``, ``ngp_link_rx_search``
+     - ``link_rx_relock``
+     - none, as a clean link is a property of the stimulus; the receiver
+       bench's relock test checks the 400 link cycles
 
 Mutants
 =======
@@ -897,7 +1017,12 @@ Gate-level runs
 simulator. ``test_reset_from_x`` (``dv/gate``) starts the netlist from X and
 requires every output but the data buses to be known after reset, and one
 bit-exact test of the bench, named per unit in the Makefile, then runs with
-the netlist started from random values. The phasor and the beam lane have no
-gate-level bench. ``make pnr-gate-top`` runs the whole synthesized chip in the
+the netlist started from random values. The phasor's test takes the side
+channel's width from the port, and the beam lane's bench holds lane 0 alone
+when ``NGP_GATE_FIRST_LANE`` is defined. The model engine's gate test is
+``test_context0_table``, which writes the context-0 pairs and the gains only,
+because writing a whole table took minutes on the netlist.
+``make pnr-gate-synth`` makes the same runs on the synthesized netlist,
+without a layout. ``make pnr-gate-top`` runs the whole synthesized chip in the
 top-level bench for a limited time. The results are in the layout section of
 the README and in the known issues.
