@@ -5,7 +5,8 @@
 
 module ngp_cdc_fifo_sva #(
     parameter int WIDTH = 64,
-    parameter int DEPTH_LOG2 = 4
+    parameter int DEPTH_LOG2 = 4,
+    parameter int RESTART_CYCLES = 32
 ) (
     input logic             i_wr_clk,
     input logic             i_wr_rst_n,
@@ -17,7 +18,9 @@ module ngp_cdc_fifo_sva #(
     input logic             o_rd_valid,
     input logic             i_rd_ready,
     input logic [WIDTH-1:0] o_rd_data,
-    input logic             o_rd_flush
+    input logic             o_rd_flush,
+    input logic             wr_run,
+    input logic             rd_run
 );
 
   typedef struct {
@@ -91,9 +94,49 @@ module ngp_cdc_fifo_sva #(
     end
   end
 
+  // Restart record
+  // Edges of each clock since either reset was last seen low, and whether
+  // each side has run since
+  int restart_wr_edges = 0;
+  int restart_rd_edges = 0;
+  bit wr_ran = 1'b0;
+  bit rd_ran = 1'b0;
+
+  always @(posedge i_wr_clk) begin
+    if (!i_wr_rst_n || !i_rd_rst_n) begin
+      restart_wr_edges = 0;
+      restart_rd_edges = 0;
+      wr_ran           = 1'b0;
+      rd_ran           = 1'b0;
+    end else begin
+      if (restart_wr_edges < RESTART_CYCLES) begin
+        restart_wr_edges++;
+      end
+      wr_ran |= wr_run;
+    end
+  end
+
+  always @(posedge i_rd_clk) begin
+    if (!i_wr_rst_n || !i_rd_rst_n) begin
+      restart_wr_edges = 0;
+      restart_rd_edges = 0;
+      wr_ran           = 1'b0;
+      rd_ran           = 1'b0;
+    end else begin
+      if (restart_rd_edges < RESTART_CYCLES) begin
+        restart_rd_edges++;
+      end
+      rd_ran |= rd_run;
+    end
+  end
+
   logic checks_off;
+  logic restart_checks_off;
+  logic restart_due;
 
   assign checks_off = !i_rd_rst_n || !rd_checks_on || !wr_checks_on;
+  assign restart_checks_off = !rd_checks_on || !wr_checks_on;
+  assign restart_due = restart_wr_edges == RESTART_CYCLES && restart_rd_edges == RESTART_CYCLES;
 
   // Assertions
   // A word shown was written, after the last one taken and after every flush
@@ -104,6 +147,10 @@ module ngp_cdc_fifo_sva #(
   a_shown_none_lost :
   assert property (@(posedge i_rd_clk) disable iff (checks_off)
                    o_rd_valid && !gap_allowed |-> shown_next);
+
+  // Both sides run again within RESTART_CYCLES cycles of each clock after the last reset
+  a_both_sides_restart :
+  assert property (@(posedge i_rd_clk) disable iff (restart_checks_off) restart_due |-> wr_ran && rd_ran);
 
 endmodule
 
@@ -121,5 +168,7 @@ bind ngp_cdc_fifo ngp_cdc_fifo_sva #(
     .o_rd_valid(o_rd_valid),
     .i_rd_ready(i_rd_ready),
     .o_rd_data (o_rd_data),
-    .o_rd_flush(o_rd_flush)
+    .o_rd_flush(o_rd_flush),
+    .wr_run    (wr_run),
+    .rd_run    (rd_run)
 );

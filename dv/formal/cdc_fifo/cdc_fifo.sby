@@ -13,6 +13,9 @@ proc
 formalff -clk2ff ngp_cdc_fifo_formal/w:global_clk %co:+[CLK]
 setattr -unset replaced_by_gclk w:*
 prep -top ngp_cdc_fifo_formal
+# Map the synchronizer arrays here, or the witness of a failure cannot be read back
+memory_map
+opt -fast
 
 [files]
 ../../../rtl/ngp_regfile_pkg.sv

@@ -18,8 +18,6 @@ module ngp_cdc_fifo_formal #(
     input logic i_rd_ready
 );
 
-  localparam int EDGE_WIDTH = $clog2(RESTART_EDGES + 1);
-
   typedef logic [TAG_WIDTH-1:0] tag_t;
 
   logic wr_ready;
@@ -152,11 +150,11 @@ module ngp_cdc_fifo_formal #(
   // Edges of each clock since the last step with either reset low, and
   // whether each side has run since. Running is the unit's own wr_run and
   // rd_run, which the ports show only once a word is there to move.
-  logic                  any_reset;
-  logic [EDGE_WIDTH-1:0] wr_edges_r = '0;
-  logic [EDGE_WIDTH-1:0] rd_edges_r = '0;
-  logic                  wr_ran_r = 1'b0;
-  logic                  rd_ran_r = 1'b0;
+  logic                     any_reset;
+  logic [RESTART_EDGES-1:0] wr_edges_r = '0;
+  logic [RESTART_EDGES-1:0] rd_edges_r = '0;
+  logic                     wr_ran_r = 1'b0;
+  logic                     rd_ran_r = 1'b0;
 
   assign any_reset = !i_wr_rst_n || !i_rd_rst_n;
 
@@ -167,11 +165,11 @@ module ngp_cdc_fifo_formal #(
       wr_ran_r   <= 1'b0;
       rd_ran_r   <= 1'b0;
     end else begin
-      if (wr_edge && 32'(wr_edges_r) < RESTART_EDGES) begin
-        wr_edges_r <= wr_edges_r + 1'b1;
+      if (wr_edge) begin
+        wr_edges_r <= {wr_edges_r[RESTART_EDGES-2:0], 1'b1};
       end
-      if (rd_edge && 32'(rd_edges_r) < RESTART_EDGES) begin
-        rd_edges_r <= rd_edges_r + 1'b1;
+      if (rd_edge) begin
+        rd_edges_r <= {rd_edges_r[RESTART_EDGES-2:0], 1'b1};
       end
       if (u_dut.wr_run) begin
         wr_ran_r <= 1'b1;
@@ -192,7 +190,7 @@ module ngp_cdc_fifo_formal #(
     end
     if (CHECK_RESTART && started) begin
       p_both_sides_restart :
-      assert (!(32'(wr_edges_r) == RESTART_EDGES && 32'(rd_edges_r) == RESTART_EDGES) || (wr_ran_r && rd_ran_r));
+      assert (!(wr_edges_r[RESTART_EDGES-1] && rd_edges_r[RESTART_EDGES-1]) || (wr_ran_r && rd_ran_r));
     end
   end
 
