@@ -45,7 +45,9 @@ def read_table(path):
 def known_benches():
     result = subprocess.run(["make", "-s", "-C", str(ROOT), "--eval", "benches: ; @echo $(BENCHES)", "benches"],
                             capture_output=True, text=True, env=ENVIRONMENT)
-    return set(result.stdout.split())
+    proofs = {"formal:" + path.stem for path in [*ROOT.glob("dv/formal/*/*.sby"), *ROOT.glob("dv/formal/*/*.py")]
+              if path.stem == path.parent.name}
+    return set(result.stdout.split()) | proofs
 
 
 def prepare(row, work):
@@ -125,8 +127,45 @@ def first_failure(log):
         return None
 
 
+def is_miter(bench):
+    name = bench.split(":", 1)[-1]
+    return bench.startswith("formal:") and (ROOT / "dv" / "formal" / name / f"{name}.py").exists()
+
+
+def run_proof(row, proof, work, timeout):
+    """Run a proof of dv/formal on a copy. A failed proof kills the mutant. A
+    miter is written for the row first, and passes when the faulted copy shows
+    the same at every port as the product."""
+    start = time.monotonic()
+    if not prepare(row, work):
+        return "line gone", 0
+    sby = Path("dv/formal") / proof / f"{proof}.sby"
+    outcomes = {"FAIL": "killed", "PASS": "survived"}
+    if is_miter(f"formal:{proof}"):
+        sby = Path("build/formal/miters") / proof / f"{proof}.sby"
+        subprocess.run([sys.executable, f"dv/formal/{proof}/{proof}.py", "--rtl", str(ROOT / "rtl"),
+                        "--faulted", str(work / "rtl"), "--out", str(sby.parent)], cwd=work)
+        outcomes = {"FAIL": "differs", "PASS": "equal"}
+    command = [sys.executable, "dv/formal/run.py", "--jobs", "1", "--seconds", str(timeout),
+               "--build", "build/formal", str(sby)]
+    output = subprocess.run(command, cwd=work, capture_output=True, text=True, env=ENVIRONMENT).stdout
+    (work / "make.log").write_text(output)
+    match = re.search(rf"^{re.escape(proof)}\s+(\S+)", output, re.M)
+    outcomes["TIMEOUT"] = "time-out"
+    return outcomes.get(match and match.group(1), "error"), round(time.monotonic() - start)
+
+
+def accepted(row, result):
+    """A row run on a miter must be waived and proved equal, any other killed or waived."""
+    if is_miter(row["bench"]):
+        return result == "equal" and bool(row["waiver"].strip())
+    return result == "killed" or bool(row["waiver"].strip())
+
+
 def run_bench(row, bench, work, timeout):
     """Run a bench on a copy. A mutant stops at the first test that fails."""
+    if bench.startswith("formal:"):
+        return run_proof(row, bench.split(":", 1)[1], work, timeout)
     start = time.monotonic()
     if not prepare(row, work):
         return "line gone", 0
@@ -199,12 +238,12 @@ def main():
     for bench in sorted(reused):
         print(f"bench {bench} on the product: passed in {args.passed_in / 'verilator' / bench}")
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        jobs = {bench: pool.submit(run_bench, None, bench, BUILD / f"product-{bench}", args.timeout)
+        jobs = {bench: pool.submit(run_bench, None, bench, BUILD / f"product-{bench.replace(':', '-')}", args.timeout)
                 for bench in needed if bench not in reused}
         for bench in jobs:
             result, seconds = jobs[bench].result()
-            print(f"bench {bench} on the product: {'passed' if result == 'survived' else result}, {seconds} s")
-            if result == "survived":
+            print(f"bench {bench} on the product: {'passed' if result in ('survived', 'equal') else result}, {seconds} s")
+            if result in ("survived", "equal"):
                 good.add(bench)
 
     results = {row["id"]: ("no bench", 0) for row in rows if row["bench"] not in known}
@@ -236,7 +275,7 @@ def main():
         counts[result] = counts.get(result, 0) + 1
     summary = [f"{counts.pop(name, 0)} {name}" for name in ("killed", "survived", "no build")]
     print(", ".join(summary + [f"{count} {name}" for name, count in sorted(counts.items())]))
-    failures = [row["id"] for row in rows if results[row["id"]][0] != "killed" and not row["waiver"].strip()]
+    failures = [row["id"] for row in rows if not accepted(row, results[row["id"]][0])]
     return 1 if failures else 0
 
 
