@@ -1441,9 +1441,10 @@ A reset of the link transmit domain alone drops every frame in the transmit
 crossing FIFO without counting those that were already whole. Frames that
 arrive from the aligner while the transmitter is in reset are dropped whole and
 counted in ``CNT_TX_DROP``. After a reset of either side the crossing FIFO
-restarts only after a handshake of a few tens of cycles, so a frame whose first
-row comes earlier (in the first cycle after a core reset, say) is dropped and
-counted too. ``STATUS.TX_IN_RESET`` is high while the reset is seen in the core
+restarts only after a handshake between its two sides, which ends within 32
+cycles of each of its two clocks after the last reset of either side, so a
+frame whose first row comes earlier (in the first cycle after a core reset,
+say) is dropped and counted too. ``STATUS.TX_IN_RESET`` is high while the reset is seen in the core
 domain.
 
 After a core reset the receiver drops whole every frame whose header arrives
