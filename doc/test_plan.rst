@@ -580,6 +580,10 @@ Proofs
        ratio from 1:2 to 2:1 and any phase; both resets are held at power-up
        until each side has taken a reset edge; the writer writes its count of
        accepted words
+   * - ``cdc_restart``
+     - the ``cdc_fifo`` harness with the restart check alone
+     - bounded, 72 steps
+     - as ``cdc_fifo``
    * - ``table_axi``
      - ``ngp_table_axi``, as in the product
      - bounded, 14 cycles
@@ -652,6 +656,14 @@ data is its count of accepted words, so each word shown carries its place in
 the write order, and the FIFO never looks at its data. A word counts as
 written before a flush if it was accepted before a reset of the read side, or
 before the last write reset that the read side's flush answers.
+
+In ``cdc_restart`` both sides must run again once each clock has had 32
+edges since the last step with either reset low. 72 steps hold that many
+edges only when both clocks run close to the fastest rate of the harness and
+the last reset comes early, so the proof covers ratios near 1:1, as between
+the link and core clocks, and not the whole range. The twin
+``a_both_sides_restart`` checks the same bound in every bench. Both proofs
+take every synchronizer as exact.
 
 The table slave's master is free, so bursts of any length, size and type
 come at any time with any write strobes, and the slave counts the beats of a
@@ -840,6 +852,11 @@ Properties
      - ``ngp_cdc_fifo``
      - ``cdc_fifo``
      - ``a_shown_none_lost``
+   * - both sides run again within 32 cycles of each clock after the last
+       reset of either side
+     - ``ngp_cdc_fifo``
+     - ``cdc_restart``
+     - ``a_both_sides_restart``
    * - each write burst gets one response, only after all its beats, with its
        own id, in order of the address handshake
      - ``ngp_table_axi``
@@ -992,10 +1009,16 @@ to its own copy of the RTL and runs the unit's bench on it. A mutant is killed
 when a test fails or an assertion fires. One that survives must carry a
 written waiver in its row, and at most two rows may. ``make mutants-ci``,
 which ``make ci`` runs, does the same for the units whose own tests pass and
-takes the product's pass from the ``make test`` that has just run. The
-mutants of the crossing FIFO's reset handshake are in a table of their own,
-``dv/mutants/cdc_reset.csv``, which is run by hand and not in CI (see the
-known issues).
+takes the product's pass from the ``make test`` that has just run.
+
+The faults of the crossing FIFO's reset handshake are in a table of their
+own, ``dv/mutants/cdc_reset.csv``, run by hand with
+``dv/mutants/run.py --table`` and not in CI. A row whose bench is
+``formal:NAME`` runs that proof on the faulted copy. For ``formal:cdc_miter``
+the runner writes a miter into the build folder, the product and the renamed
+faulted module on the same clocks and inputs, with every output compared at
+every step once both sides have been reset. Such a row must be waived and
+passes only when the miter proves the two equal.
 
 Murphi models
 =============
