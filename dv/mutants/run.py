@@ -162,13 +162,28 @@ def accepted(row, result):
     return result == "killed" or bool(row["waiver"].strip())
 
 
+def known_failing(bench):
+    """Whether dv/known_failures.txt lists a Verilator test of this bench."""
+    listed = ROOT / "dv" / "known_failures.txt"
+    if not listed.exists():
+        return False
+    for line in listed.read_text().splitlines():
+        fields = line.partition("#")[0].split()
+        if len(fields) == 3 and fields[0].split(".")[0] == bench and fields[1] == "verilator":
+            return True
+    return False
+
+
 def run_bench(row, bench, work, timeout):
-    """Run a bench on a copy. A mutant stops at the first test that fails."""
+    """Run a bench on a copy. A mutant stops at the first test that fails, unless the
+    bench has a known failure, which would stop it too. It then runs to the end and is
+    judged by the report, which leaves known failures out."""
     if bench.startswith("formal:"):
         return run_proof(row, bench.split(":", 1)[1], work, timeout)
     start = time.monotonic()
     if not prepare(row, work):
         return "line gone", 0
+    stop_early = row is not None and not known_failing(bench)
 
     command = ["make", "-C", str(work), "--no-print-directory", "test", f"BENCH={bench}", "SIM=verilator",
                "LINE_COVERAGE=0"]
@@ -184,7 +199,7 @@ def run_bench(row, bench, work, timeout):
             if seconds > timeout:
                 stop(process)
                 return "time-out", seconds
-            if row is not None and first_failure(log):
+            if stop_early and first_failure(log):
                 stop(process)
                 (work / "make.log").write_text(f"stopped at the first failure in {log}\n")
                 return "killed", seconds
