@@ -61,17 +61,12 @@ Targets
 Tests and checks
 ================
 
-* ``test_link_upstream_burst_before_readout`` fails in both simulators. It
-  sends a tail at position 4 ten upstream frames stamped ``T_START`` to
-  ``T_START + 576`` in one burst, about 1,000 cycles before the first readout
-  of the run. The model takes ``T_START`` as the next readout's frame, keeps
-  six frames and counts four in ``CNT_UP_FULL``. The design discards all ten
-  (``CNT_UP_STALE`` 10), as a far-future discard against a readout frame that
-  runs on with the schedule before ``T_START`` would. The specification does
-  not say which frame the buffer compares with before the first readout of a
-  run. From an upstream chip of the same chain the first frame arrives within
-  a hop of its readout, where both readings keep it, so this shows only with
-  a source that runs far ahead.
+* From a start until the run's first row reaches the aligner, about 30
+  cycles after the timebase passes ``T_START``, the upstream buffer still
+  compares its head with the schedule's frame, because the aligner takes
+  ``T_START`` from that row. A frame of the run can arrive that early only
+  from a source whose timebase runs ahead of the chip's, so no chain sees it,
+  and no test covers it.
 * The long runs of the top-level and chain benches (seven top-level tests and
   eighteen of the chain's) run in CI on Verilator only, because the
   simulator takes about ten times as long over them. The test plan lists
@@ -130,19 +125,9 @@ Tests and checks
   the tick the old timebase gives it, and continues the coarse delay buffer
   index across a timebase load. The specification gives no rule for either,
   and no test covers them.
-* ``test_link_upstream_full`` is the name of two tests, one in
-  ``dv/top/test_limits.py`` and one in ``dv/top/test_stop_restart.py``, which
-  fill the upstream buffer through the link in two ways. Each fills it once,
-  with a margin of more than 100 cycles on the slot timing. The purge and slot
-  timing at the cycle are checked at the aligner's unit interface and in the
-  model's own tests.
 * The functional cover point of the skew window is sampled only in
   ``test_skew_window_edge``, and the inactive-bank table write only from 512
   ticks after an accepted switch.
-* Removing the completeness check from the aligner's frame output is not
-  caught by any aligner test, because the bench never makes a frame whose
-  early rows lack the run flag while its last row has it. The twin
-  ``a_frame_whole`` checks the rule in simulation.
 * The twins ``a_write_whole`` and ``a_idle_in_reset`` of the control unit's
   AXI4-Lite slave cannot fail in the control bench, because its master
   presents the address and data together and no response is pending at a
@@ -169,31 +154,37 @@ Tests and checks
 Proofs
 ======
 
-* The aligner's property that every local frame leaves once and in order
-  whatever the upstream side does is not proved. A proof needs the skew
-  buffer's row RAM in front of the aligner and two copies of the aligner with
-  independent upstream inputs, and did not fit the time of ``make formal``.
-  Its twins in ``dv/sva`` check it in every aligner in simulation.
+* The aligner's frame proof (``aligner_frames``) takes the rows out of the
+  skew buffer's RAM as free, so it does not cover the delay line itself, that
+  a row comes out with the flags it went in with the hold plus five cycles
+  later. The skew buffer's assertions and the benches check that part.
+* Yices returned a false trace for ``aligner_frames``, in which a register
+  differs from the value it took in the cycle before, so that proof runs on
+  bitwuzla, where it passes, as it does on boolector. The other proofs that
+  run on yices have not all been checked on a second solver.
 * The aligner's stamp proof stops at the match decision in the upstream
   buffer. That each added row carries its frame's tick at the adder, two
   cycles later in ``ngp_aligner``, is checked by its twins in simulation only.
-* The receiver's relock bound (aligned again within 400 link cycles of the
-  last fault on a clean link) is not proved, as it needs a model of four
-  skewed lanes in front of the search. The CRC half of the rule that only a
-  frame whose CRC and header checks pass is committed is not proved either,
-  because the deframer's proof replaces the CRC unit with free outputs. Both
-  are checked in the receiver's bench only.
+* The receiver's relock bound is proved at small sizes only for a link that
+  is clean from the first cycle after a receive reset (``link_rx_relock``,
+  25 steps). Runs with faulty words first did not finish in five minutes, so
+  the bound after a fault is checked by the receiver's bench alone. The CRC
+  unit's short column, which only the transmitter uses, is checked by its
+  twin only.
 * The RAM form of ``ngp_fifo`` is not proved, because its threshold of 4,096
   bits is fixed in the module. The AXI4 table slave is proved to a depth of
-  14 cycles only, because PDR did not finish on it in five minutes. That
+  14 cycles only, because PDR did not finish on it in five minutes, nor in
+  eight at a data width of four bits in a second attempt. That
   proof does not show that every request is answered in the end, only that
   none is answered twice, out of turn or without a request.
-* The crossing FIFO's proof is bounded at 40 steps and checks order, loss,
-  duplicates and flushes. Its restart bound (both sides running within 32
-  cycles of each clock after the last reset) is written in the harness but
-  not run, because a bounded run cannot reach 64 steps in the time of CI and
-  PDR had not finished on it after five minutes. The restart is checked by
-  the wrappers bench alone.
+* The crossing FIFO's proofs are bounded. ``cdc_fifo`` checks order, loss,
+  duplicates and flushes to 40 steps, and ``cdc_restart`` checks the restart
+  bound of 32 cycles of each clock to 72 steps, which reaches that bound only
+  at clock ratios near 1:1. PDR with five counter encodings, interpolation
+  and BDD reachability did not finish the restart bound unbounded, and plain
+  induction fails on unreachable start states. Both proofs take every
+  synchronizer as exact, while simulation also lets the first stage take its
+  input a cycle late.
 * The proof of the AXI4-Lite slave asks for a response in the cycle after
   each handshake, which is stricter than AXI requires and ties it to the
   present RTL.
