@@ -24,6 +24,11 @@ export GDS_ALLOW_EMPTY = fake.*
 export MACRO_PLACEMENT_TCL = $(project_dir)/syn/macro_place.tcl
 export MACRO_PLACE_HALO = 10 10
 
+# Units whose pin edges are guarded (syn/macro_place.tcl)
+pin_guard_ngp_aligner = 1
+pin_guard_ngp_ingest = 1
+export MACRO_PIN_GUARD = $(or $(pin_guard_$(DESIGN_NAME)),0)
+
 # Vias onto the macros' M4 pins stay inside the pins. Their enclosure
 # otherwise reached past the pin towards the macro's M4 obstruction, and
 # every accessed pin broke the spacing to it.
@@ -53,3 +58,9 @@ export CORE_UTILIZATION = $(or $(utilization_$(DESIGN_NAME)),50)
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.65
+
+# The aligner's clock tree spans 500 um and skews by about 400 ps, so its
+# hold repair ends within a picosecond of zero. A margin keeps it positive
+# through detailed routing.
+hold_margin_ngp_aligner = 10
+export HOLD_SLACK_MARGIN = $(or $(hold_margin_$(DESIGN_NAME)),0)

@@ -27,6 +27,21 @@ set stack_gap [expr {min($stack_gap, 2.0)}]
 set track_offset [expr {round(0.012 * $dbu)}]
 set track_pitch [expr {round(0.048 * $dbu)}]
 
+# A unit can guard its pin edges (MACRO_PIN_GUARD = 1). The power pins of a
+# 128-word register file end 0.048 um inside the pin edge and count as wide
+# metal, which wants 0.072 um. On a pin in a power pin's rows, a via inside
+# the pin, one on the nearest M5 track outside it, or one dropped into the
+# 0.076 um gap behind the pin broke that spacing, one per pin along a whole
+# column. With the guard, right-facing edges take the same phase as
+# left-facing ones, and M5 is blocked from 0.036 um outside each pin edge
+# to the macro's M4 obstruction, so every pin leaves on M4 to the second
+# track out. The blockage counts as minimum width, so that track stays free.
+set pin_guard [expr {[info exists ::env(MACRO_PIN_GUARD)] && $::env(MACRO_PIN_GUARD) eq "1"}]
+set right_phase [expr {$pin_guard ? 0.024 : 0.036}]
+set guard_out [expr {round(0.036 * $dbu)}]
+set guard_in [expr {round(0.1 * $dbu)}]
+set m5 [[ord::get_db_tech] findLayer M5]
+
 # Nearest place at or below x (dbu) with this phase to the M5 tracks
 proc snap_down { x phase } {
   global track_offset track_pitch
@@ -92,8 +107,9 @@ if { [llength $macros] > 0 } {
       lassign $item inst y
       set macro_width [[$inst getMaster] getWidth]
       if { $orientation eq "MY" } {
-        # Pin edge 0.036 um past a track, the nearest 0.012 um short of the next
-        set edge [snap_down [expr {round($x * $dbu) + $macro_width + $track_pitch}] [expr {round(0.036 * $dbu)}]]
+        # Pin edge 0.036 um past a track, the nearest 0.012 um short of the
+        # next, or with the guard 0.024 um past it, mirroring the left-facing
+        set edge [snap_down [expr {round($x * $dbu) + $macro_width + $track_pitch}] [expr {round($right_phase * $dbu)}]]
         set macro_x [expr {($edge - $macro_width) / double($dbu)}]
       } else {
         # Pin edge 0.024 um past a track, the next one at the pin's inner end
@@ -102,6 +118,19 @@ if { [llength $macros] > 0 } {
       }
       place_macro -macro_name [$inst getName] -location [list $macro_x $y] -orientation $orientation
       $inst setPlacementStatus FIRM
+
+      if { $pin_guard } {
+        set box [$inst getBBox]
+        if { $orientation eq "MY" } {
+          set guard_left [expr {[$box xMax] - $guard_in}]
+          set guard_right [expr {[$box xMax] + $guard_out}]
+        } else {
+          set guard_left [expr {[$box xMin] - $guard_out}]
+          set guard_right [expr {[$box xMin] + $guard_in}]
+        }
+        set guard [odb::dbObstruction_create $block $m5 $guard_left [$box yMin] $guard_right [$box yMax]]
+        $guard setEffectiveWidth [$m5 getWidth]
+      }
     }
     set x [expr {$x + $width}]
     if { $index % 2 == 0 } {
