@@ -59,8 +59,9 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.65
 
-# The aligner's clock tree spans 500 um and skews by about 400 ps, so its
-# hold repair ends within a picosecond of zero. A margin keeps it positive
-# through detailed routing.
+# The hold repair of the aligner and the ingest ended within a picosecond
+# of zero, and the ingest's fell below it at BC after detailed routing. A
+# margin keeps it positive. The aligner's clock tree skews by about 400 ps.
 hold_margin_ngp_aligner = 10
+hold_margin_ngp_ingest = 10
 export HOLD_SLACK_MARGIN = $(or $(hold_margin_$(DESIGN_NAME)),0)
