@@ -28,6 +28,8 @@ export MACRO_PLACE_HALO = 10 10
 pin_guard_ngp_aligner = 1
 pin_guard_ngp_ingest = 1
 export MACRO_PIN_GUARD = $(or $(pin_guard_$(DESIGN_NAME)),0)
+back_gap_ngp_aligner = 0.1
+export MACRO_BACK_GAP = $(back_gap_$(DESIGN_NAME))
 
 # Vias onto the macros' M4 pins stay inside the pins. Their enclosure
 # otherwise reached past the pin towards the macro's M4 obstruction, and
@@ -62,6 +64,6 @@ export PLACE_DENSITY ?= 0.65
 # The hold repair of the aligner and the ingest ended within a picosecond
 # of zero, and the ingest's fell below it at BC after detailed routing. A
 # margin keeps it positive. The aligner's clock tree skews by about 400 ps.
-hold_margin_ngp_aligner = 10
+hold_margin_ngp_aligner = 50
 hold_margin_ngp_ingest = 10
 export HOLD_SLACK_MARGIN = $(or $(hold_margin_$(DESIGN_NAME)),0)

@@ -42,6 +42,14 @@ set guard_out [expr {round(0.036 * $dbu)}]
 set guard_in [expr {round(0.1 * $dbu)}]
 set m5 [[ord::get_db_tech] findLayer M5]
 
+# A unit can also set a gap between columns placed back to back
+# (MACRO_BACK_GAP, um). The RAMs' M4 obstruction reaches their edges and
+# counts as wide metal, so two of them need 0.072 um between them.
+set back_gap 0.0
+if { [info exists ::env(MACRO_BACK_GAP)] && $::env(MACRO_BACK_GAP) ne "" } {
+  set back_gap $::env(MACRO_BACK_GAP)
+}
+
 # Nearest place at or below x (dbu) with this phase to the M5 tracks
 proc snap_down { x phase } {
   global track_offset track_pitch
@@ -85,6 +93,7 @@ if { [llength $macros] > 0 } {
     set total_width [expr {$total_width + $width}]
   }
   set channels [expr {max(1, ([llength $columns] + 1) / 2)}]
+  set total_width [expr {$total_width + ([llength $columns] - 1) / 2 * $back_gap}]
   set channel [expr {floor(($core_right - $core_left - $total_width) / $channels * 10) / 10.0}]
   if { $channel < $min_channel } {
     error "macro_place.tcl: [llength $columns] columns of macros leave channels of $channel um"
@@ -97,6 +106,9 @@ if { [llength $macros] > 0 } {
   foreach column $columns width $widths {
     if { $index % 2 == 0 } {
       set orientation MY
+      if { $index > 0 } {
+        set x [expr {$x + $back_gap}]
+      }
     } else {
       set orientation R0
     }
