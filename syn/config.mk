@@ -27,8 +27,11 @@ export MACRO_PLACE_HALO = 10 10
 # Units whose pin edges are guarded (syn/macro_place.tcl)
 pin_guard_ngp_aligner = 1
 pin_guard_ngp_ingest = 1
+pin_guard_ngp_link_tx = 1
+pin_guard_ngp_model_engine = 1
 export MACRO_PIN_GUARD = $(or $(pin_guard_$(DESIGN_NAME)),0)
 back_gap_ngp_aligner = 0.1
+back_gap_ngp_model_engine = 0.1
 export MACRO_BACK_GAP = $(back_gap_$(DESIGN_NAME))
 
 # Vias onto the macros' M4 pins stay inside the pins. Their enclosure
