@@ -1073,3 +1073,87 @@ async def test_cdc_stale_acknowledge(dut):
                       pop=rd_rst_n and rd_valid and rd_ready)
     dut._log.info(f"{written} written, {taken} taken")
     assert written > 16 and taken == written, f"{written} written and {taken} taken after the drain"
+
+
+# Acknowledge cut short by a write reset
+#
+# Steps as above, from a trace of the miter proof. After the power-up resets
+# the write side is reset again, and the read side is reset while its first
+# request is out. The write side's acknowledge of that old request reaches the
+# read side just after its new request, and a write reset drops it again, so
+# the read side sees it high for one read cycle and finds it low at once in
+# its release. Both sides must still run again within the restart bound with
+# no further reset.
+CDC_RELEASE_STEPS = (
+    "000000 110000 100101 011001 000101 111101 000101 011101 101001 011001 "
+    "101111 011101 101111 010111 101111 011111 101111 011011 101111 011111 "
+    "111101"
+)
+CDC_RESTART_EDGES = 32
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_cdc_write_reset_in_read_release(dut):
+    """An acknowledge seen for one cycle: both sides run again within the restart bound."""
+    idle_inputs(dut)
+    port = Ports(dut, "cdc_small")
+    dut.i_wr_clk.value = 0
+    dut.i_rd_clk.value = 0
+    port.i_wr_rst_n.value = 0
+    port.i_rd_rst_n.value = 0
+    for name in CDC_SYNCHRONIZERS:
+        getattr(dut.u_cdc_small, name).jitter_enable.value = 0
+
+    # Three cycles of both clocks in reset, the trace, traffic with the read
+    # clock at half the write clock, and a drain
+    steps = ["000000", "110000"] * 3 + CDC_RELEASE_STEPS.split()
+    steps += [f"{index % 2}{index // 2 % 2}1111" for index in range(4 * 4 * CDC_RESTART_EDGES)]
+    steps += [f"{index % 2}{index // 2 % 2}1101" for index in range(160)]
+    written = taken = 0
+    wr_edges = rd_edges = 0
+    restarted = False
+    before = None
+    for step in steps:
+        wr_clk, rd_clk, wr_rst_n, rd_rst_n, wr_valid, rd_ready = (int(bit) for bit in step)
+
+        # Edges of this step take what the ports showed in the step before.
+        # Each edge counts towards the restart bound, and a reset edge
+        # starts the count again.
+        if before is not None:
+            wr_edge = wr_clk and not before["wr_clk"]
+            rd_edge = rd_clk and not before["rd_clk"]
+            if wr_edge and before["push"]:
+                written += 1
+                restarted = True
+            if rd_edge and before["pop"]:
+                taken += 1
+            if (wr_edge and not before["wr_rst_n"]) or (rd_edge and not before["rd_rst_n"]):
+                wr_edges = rd_edges = 0
+                restarted = False
+            else:
+                wr_edges += wr_edge
+                rd_edges += rd_edge
+        assert restarted or min(wr_edges, rd_edges) < CDC_RESTART_EDGES, (
+            f"no word taken in {wr_edges} write and {rd_edges} read cycles after the last reset"
+        )
+        dut.i_wr_clk.value = wr_clk
+        dut.i_rd_clk.value = rd_clk
+        await Timer(10, unit="ps")
+
+        port.i_wr_rst_n.value = wr_rst_n
+        port.i_rd_rst_n.value = rd_rst_n
+        port.i_wr_valid.value = wr_valid
+        port.i_wr_data.value = written
+        port.i_rd_ready.value = rd_ready
+        await Timer(990, unit="ps")
+
+        wr_ready = read(port.o_wr_ready)
+        rd_valid = read(port.o_rd_valid)
+        if rd_rst_n and rd_valid:
+            data = read(port.o_rd_data)
+            assert taken < written, f"read side offers a word with {written} written and {taken} taken"
+            assert data == taken, f"read side offers word {data}, expected {taken}"
+        before = dict(wr_clk=wr_clk, rd_clk=rd_clk, wr_rst_n=wr_rst_n, rd_rst_n=rd_rst_n,
+                      push=wr_rst_n and wr_valid and wr_ready, pop=rd_rst_n and rd_valid and rd_ready)
+    dut._log.info(f"{written} written, {taken} taken")
+    assert written > 16 and taken == written, f"{written} written and {taken} taken after the drain"
