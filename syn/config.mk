@@ -64,9 +64,11 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.65
 
-# The hold repair of the aligner and the ingest ended within a picosecond
-# of zero, and the ingest's fell below it at BC after detailed routing. A
-# margin keeps it positive. The aligner's clock tree skews by about 400 ps.
+# The hold repair of the aligner, the ingest and the model engine ended
+# within a few picoseconds of zero, and fell below it after detailed routing
+# (the ingest at BC, the engine at WC). A margin keeps it positive. The
+# aligner's clock tree skews by about 400 ps.
 hold_margin_ngp_aligner = 50
 hold_margin_ngp_ingest = 10
+hold_margin_ngp_model_engine = 10
 export HOLD_SLACK_MARGIN = $(or $(hold_margin_$(DESIGN_NAME)),0)
