@@ -135,16 +135,30 @@ Tests and checks
 * ``o_in_tready`` is the core reset input itself, and the AXI4-Lite slave's
   readies pass the reset through logic to the port. The output valids of the
   tail and the link now come from registers.
-* Two deliberate faults in the reset handshake of the clock-crossing FIFO
-  survive every test and carry waivers in ``dv/mutants/cdc_reset.csv``. One
-  zeroes the write pointer a cycle after the stop flag rises, the other gives
-  the write side's view of the read pointer two synchronizer stages instead of
-  three. Neither should change what the ports show, because the pointer
-  synchronizers have one stage more than the flag synchronizers, but this is
-  argued and not proved. All seven faults of that table were run against the
-  crossing FIFO's proof at depth 40. Six pass it and one ran past 240 s, so
-  the bounded proof neither catches any of them nor shows any of them
-  harmless. That table is run by hand and not in CI.
+* Of the seven deliberate faults in the reset handshake of the crossing FIFO
+  (``dv/mutants/cdc_reset.csv``, run by hand), the wrappers bench kills four
+  and neither proof catches any. A miter proves the late zeroing of the write
+  pointer equal to the product at every port, and that proof is its waiver.
+  The write side's two-stage view of the read pointer lets ``o_wr_ready``
+  rise a write cycle earlier. It is waived on an argument, because the
+  specification gives no cycle for it and the shorter synchronizer is a
+  matter of metastability, which no RTL simulation or proof sees.
+* One fault of that table survives with no test and no waiver, so the table
+  run fails. It lowers the read side's stop flag when the read side enters
+  its release rather than when it runs, so after a read reset the write side
+  can take words a few cycles sooner. The words, their order and the flushes
+  stay those of the product, and both sides still restart within the bound.
+  The specification gives no earliest restart, so no test can tell the two
+  apart, both waivers of the table are used, and a proof on the faulted copy
+  did not finish in 14 minutes of CPU.
+* The fault that lets the read side leave its release on a high acknowledge
+  stops both sides for good when a write reset cuts an acknowledge short.
+  Only ``test_cdc_write_reset_in_read_release`` catches it, by replaying the
+  miter's trace. The random reset tests never reached that case, and the
+  restart proof's 72 steps are too few for it. The same trace shows that the
+  product takes an acknowledge still crossing from before a read reset as the
+  answer to its new request. It is harmless there, because the write side has
+  stopped and zeroed its pointer, and it is not shown to be harmful anywhere.
 * A forged ALIGN word, in which both the sequence number and its inverted copy
   are wrong in a consistent way, costs the receiver two or three frames. The
   search model does not cover it.

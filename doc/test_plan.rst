@@ -361,7 +361,10 @@ directed cases: the buffer limits and epochs of the ingest, mu wrapping and
 rate reversal in the lanes, bursts, errors and switch edges of the table
 slave, epochs that raise and lower the mode in the engine, every case that the
 Murphi models of the aligner produced, and the crossing FIFO's resets of
-either or both sides at seventeen clock ratios and phases. The aligner bench
+either or both sides at seventeen clock ratios and phases. Two traces of the
+crossing FIFO's proofs are replayed step by step, a stale acknowledge after a
+reset and an acknowledge cut short by a write reset, after which both sides
+must run again within 32 cycles of each clock. The aligner bench
 also sends frames whose run flag rises, falls, or drops and returns partway,
 in every role, and checks that only whole frames leave
 (``test_partial_run_frames``), and a partial frame right after a matched one
