@@ -248,6 +248,7 @@ module ngp_aligner
     if (!i_rst_n) begin
       complete_r <= 1'b0;
       out_tag_r <= '0;
+      out_frame_r <= '0;
       frame_out_r <= 1'b0;
       up_missing_r <= 1'b0;
     end else begin
@@ -258,6 +259,9 @@ module ngp_aligner
       end
       out_tag_r <= add_tag;
       out_tag_r.run <= add_tag.run && i_running;
+      if (add_last) begin
+        out_frame_r <= frame;
+      end
       frame_out_r <= emit;
       up_missing_r <= emit && up_role && !add_match;
     end
@@ -265,9 +269,6 @@ module ngp_aligner
 
   always_ff @(posedge i_clk) begin
     out_row_r <= sum;
-    if (add_last) begin
-      out_frame_r <= frame;
-    end
   end
 
   assign o_row_tag = out_tag_r;

@@ -158,12 +158,14 @@ module ngp_skew_buffer
       end
     end
 
+    // Held off in reset, because the address and phase are known only from
+    // the first edge that samples the reset
     ngp_ram_1rw #(
         .DEPTH(SKEW_ROWS / 2),
         .WIDTH(2 * SLICE_W)
     ) u_rows (
         .i_clk  (i_clk),
-        .i_en   (1'b1),
+        .i_en   (i_rst_n),
         .i_we   (write_r),
         .i_addr (addr_r),
         .i_wdata({in_r[group*SLICE_W+:SLICE_W], even_slice_r}),
@@ -242,7 +244,15 @@ module ngp_skew_buffer
     row_r <= out_entry.row;
   end
 
-  assign o_tag = tag_r;
+  // The side fields of an invalid row can come from a word never written,
+  // so they are cleared
+  always_comb begin
+    o_tag = tag_r;
+    o_tag.restart = tag_r.valid && tag_r.restart;
+    o_tag.staged = tag_r.valid && tag_r.staged;
+    o_tag.mode = tag_r.valid ? tag_r.mode : '0;
+  end
+
   assign o_row = row_r;
 
   // Frame fields, written with the last row of a frame and read as that row
