@@ -90,7 +90,10 @@ chain.$(SIMULATOR).shards := 2
 # own. The phasor's netlist keeps its one-bit side channel, which its test
 # reads from the port. The beam lane is laid out as lane 0, and its bench then
 # holds that lane alone. The model engine's test writes the pairs of context 0
-# alone, because writing a whole table took minutes on the netlist.
+# alone, because writing a whole table took minutes on the netlist. The
+# aligner's bench leaves out its readout check at gate level, as it looks
+# inside the upstream buffer, and its test still compares every emitted frame
+# with the model at the ports.
 ngp_adder_tree.gate_bench := beam_lane
 ngp_adder_tree.gate_instance := u_tree
 ngp_adder_tree.gate_test := test_beam_lane.test_adder_tree

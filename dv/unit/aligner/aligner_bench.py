@@ -1,5 +1,6 @@
 """Drivers, monitor and checks for the reduction aligner bench."""
 
+import os
 import random
 import re
 from collections import Counter, deque
@@ -26,6 +27,10 @@ READOUT_LAG = 7
 
 TICK_MASK = (1 << 64) - 1
 COUNT_SUM_BITS = 15
+
+# A netlist keeps its ports only, so at gate level the bench leaves out the
+# readout record and the protocol switch, which look inside the upstream buffer
+GATE_LEVEL = os.environ.get("NGP_GATE_UNIT") == "ngp_aligner"
 
 
 def package_constant(name):
@@ -211,6 +216,7 @@ class AlignerBench:
     def expect_protocol(self, on):
         """Turn the assertion on unexpected upstream words on or off. With it off, the
         bench records the cycles of such words instead."""
+        assert not GATE_LEVEL, "the protocol switch is inside the upstream buffer"
         self.dut.u_upstream.expect_protocol.value = int(on)
         self.record_unexpected = not on
 
@@ -339,7 +345,7 @@ class AlignerBench:
                 self.events[name] += 1
                 self.event_cycles[name].append(self.cycle)
         self.stale_status.append(read(dut.o_up_stale_status))
-        if read(dut.u_upstream.i_readout):
+        if not GATE_LEVEL and read(dut.u_upstream.i_readout):
             self.readouts.append(self.cycle)
         ready = read(dut.o_up_ready)
         assert ready == int(not self.in_reset), f"o_up_ready {ready} at cycle {self.cycle}"
@@ -459,6 +465,10 @@ class AlignerBench:
         if self.role in (ROLE_MIDDLE, ROLE_TAIL):
             for rows in self.emitted_frames().values():
                 expected.append(rows[0].cycle - (ALIGN_LAT - READOUT_LAG))
+        if GATE_LEVEL:
+            self.dut._log.warning("readout starts not checked, %d expected: no internal "
+                                  "signals in a netlist", len(expected))
+            return expected
         missing = sorted(set(expected) - set(self.readouts))
         assert not missing, f"no readout start at cycles {missing[:8]}"
         return expected
