@@ -68,7 +68,7 @@ export PLACE_DENSITY ?= 0.65
 # within a few picoseconds of zero, and fell below it after detailed routing
 # (the ingest at BC, the engine at WC). A margin keeps it positive. The
 # aligner's clock tree skews by about 400 ps.
-hold_margin_ngp_aligner = 50
+hold_margin_ngp_aligner = 10
 hold_margin_ngp_ingest = 10
 hold_margin_ngp_model_engine = 10
 export HOLD_SLACK_MARGIN = $(or $(hold_margin_$(DESIGN_NAME)),0)
