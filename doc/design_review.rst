@@ -285,8 +285,11 @@ These faults were found in the RTL by the benches, the models and the proofs.
        slave's response IDs and codes came from arrays that are not reset and
        were unknown after reset.
      - low
-     - Every RAM enable of the FIFOs, the crossing FIFO, the engine and the
-       table slave is held low while its side is in reset, and those outputs
-       are masked by their valid.
+     - Every RAM enable of the FIFOs, the crossing FIFO, the engine, the
+       table slave and the coarse delay buffers is held low while its side is
+       in reset, and the skew buffer's macros are disabled in reset. Those
+       outputs are masked by their valid, the side fields of an invalid row
+       out of the skew buffer are cleared, and the aligner's frame fields are
+       reset.
      - The gate-level reset check of each unit (``make pnr-gate-synth``), and
        the unit benches in both simulators.

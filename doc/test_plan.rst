@@ -1049,6 +1049,9 @@ when ``NGP_GATE_FIRST_LANE`` is defined. The model engine's gate test is
 ``test_context0_table``, which writes the context-0 pairs and the gains only,
 because writing a whole table took minutes on the netlist.
 ``make pnr-gate-synth`` makes the same runs on the synthesized netlist,
-without a layout. ``make pnr-gate-top`` runs the whole synthesized chip in the
+without a layout. A bench whose checks look inside the design leaves them
+out when ``NGP_GATE_UNIT`` names its unit, and keeps every check at the
+ports. The aligner's bench drops its record of readout starts in this way,
+and ``test_match`` still compares every emitted frame with the model. ``make pnr-gate-top`` runs the whole synthesized chip in the
 top-level bench for a limited time. The results are in the layout section of
 the README and in the known issues.
