@@ -32,25 +32,21 @@ Targets
   more in each lane and 1,800 in the tail. Writing the multiplies at their
   operand widths changed no figure of the netlist, because synthesis had
   already dropped the sign extension.
-* ``make pnr`` does not pass. Of the eleven units, seven route clean, meet
-  setup and hold at both corners and are proved equal to their RTL, but the
-  two of these with register-file macros (the tail and the receiver) fail
-  their gate-level reset check. The transmitter and the model engine did not
-  route clean in their last runs, and the ingest and the aligner were not laid
-  out with the current macro placement (see Layout below). This is after two
-  attempts at each unit with register-file macros.
-* ``make ci`` has not been run to the end on two cores, so the target of 75
-  minutes there is not met as far as is known. The run of ``.ci/run`` on 8
-  cores took 2,416 s and used about 11,600 s of CPU by its own report (the
-  tests 9,200 s, the mutants about 1,700 s and the proofs 550 s), measured
-  while a layout run held four of the cores for about half of it, which
-  inflates the CPU times. On two busy cores that is about 95 minutes, inside
-  the CI limit of 120 minutes but not far inside it. The largest parts are
-  the chain's and the top bench's Verilator builds (1,475 s and 1,721 s), the
-  chain's Verilator runs (2,421 s), the top-level and chain benches in the
-  simulator (1,189 s and 971 s) and the mutants. An earlier attempt at a
-  two-core run was stopped after 45 minutes, when only the chain's build and
-  its simulator parts were done.
+* ``make pnr`` does not pass, because the aligner misses hold at both
+  corners after three runs in this release (see Layout below). The other ten
+  units route with no violation, meet setup and hold at WC and BC, are proved
+  equal to their RTL and pass gate level.
+* ``make ci`` misses its target of 75 minutes on two cores. A run of
+  ``.ci/run`` on a clean clone, held to two cores of the 8-core machine while
+  other work loaded the other six, took 5,701 s (95 minutes) for the commit
+  of the previous release. This release adds about 1,100 s of CPU in the
+  tests (new reset, aligner and crossing FIFO tests) and about 500 s in the
+  proofs, so a two-core run should now take about 6,500 s (108 minutes),
+  inside the CI limit of 120 minutes but not far inside it. It was not
+  measured again. The largest parts are the chain's and the top bench's
+  Verilator builds (1,735 s and 2,003 s of CPU in the last 8-core run), the
+  chain's Verilator runs (2,756 s), the top-level and chain benches in the
+  simulator (1,371 s and 1,081 s) and the mutants (about 1,700 s).
 * The proof of the link transmitter (``link_tx``, PDR) took from 20 s to
   more than 330 s on the same model from run to run, because the PDR engine
   does not take the same path every time. Three PDR runs now race on it and
@@ -213,10 +209,6 @@ Layout
 * The beam lane is laid out as lane 0 only, and the phasor with its default
   side channel of one bit, where the chip's engine gives it a wider one. The
   other lane variants differ in their constant antenna and slot only.
-* The phasor and the beam lane have no gate-level run, so they fail
-  ``make pnr``. The phasor's bench widens the side channel by a parameter,
-  and the beam lane's bench holds two lane variants, so neither takes the
-  routed netlist as it is.
 * The bit-exact test of each gate-level run starts the netlist from random
   values, as the RTL benches do. From X, the branch filter's
   ``test_reset_coefficients`` failed with an unknown window, because four
@@ -245,54 +237,41 @@ Layout
   runs are therefore made by unit.
 
 * The macros are placed by ``syn/macro_place.tcl`` in columns, each pin edge
-  facing a channel, and the router keeps its vias inside their M4 pins. With
-  this, the receiver and the tail route with no violations, meet setup and
-  hold at WC and BC, and are proved equal to their RTL
-  (``make pnr UNIT=ngp_link_rx``, ``make pnr UNIT=ngp_tail``). They still
-  fail ``make pnr`` on the gate-level reset check below. The router warns
-  that 334 and 650 vias stand out of their pins, and on the receiver that a
-  clock wire on M7 lies near the die's edge, which counts only if another
-  block abuts there.
-* The transmitter (``make pnr UNIT=ngp_link_tx``) left 448 violations in
-  its last run, spacing and shorts on M4 along one column of
-  ``fakeregfile_128x64`` at x = 36.5 um, with +1,138 ps of setup and
-  +8.7 ps of hold after global routing. Its best run, with the script before
-  the macros were moved to a fixed offset from the M5 tracks, routed clean
-  with 27,791 cells, 7,740 um2 and 0.54 utilization, +1,350 and +30 ps at
-  WC, +1,542 and +9 ps at BC, no unrouted net, and was proved equal to its
-  RTL. Its bit-exact gate-level test passed and its reset check failed as
-  described below. Times were 5, 162, 12 and 66 s.
-* A column of 128-word register files either routes clean or keeps about one
-  M4 violation per pin, depending on its exact x position, and the cause is
-  not known. The offsets to the M5 tracks that the script now uses routed
-  the tail and the receiver clean and failed one transmitter column, and
-  without them the receiver left 688 violations on one column. The count
-  can still fall to none in the router's later passes, so a run must be let
-  finish before it is judged.
-* The receiver, the tail and the transmitter in its clean run fail their
-  gate-level reset check from X, and pass the bit-exact test. In the link units the simulation models of the
-  register files assert a known read and write enable from the second clock
-  edge (``rtl/asap7/ngp_asap7_regfile_model.sv``), and the routed netlist
-  holds them unknown at 2,560 ps, before the reset has reached the logic that
-  drives them. The bench's own check of the outputs passed there. In the
-  tail ``o_out_tlast`` is unknown in the first cycle after reset, and its
-  source has not been traced. Neither the models nor the benches were
-  changed.
-* The model engine (``make pnr UNIT=ngp_model_engine``) left 8 M4 spacing
-  violations, each between two macros that the script places back to back,
-  0.044 um apart along their whole height. Its timing was met at both
-  corners and it was proved equal to its RTL. Its gate-level reset check
-  failed with ``o_load`` and five outputs of the table port unknown in the
-  first cycle after reset, and with the SRAM models' assertions of a known
-  enable (``rtl/asap7/ngp_asap7_sram_model.sv``) at 2,778 ps. Its bit-exact
-  test was stopped for time after about 4 minutes, unfinished. A gap between the columns of
-  a pair is the next step, and it moves every macro of the other units, so
-  they must be laid out again with it.
-* The ingest and the aligner were not laid out again with the new
-  placement. Their best figures, from the RTL before the multiplier change,
-  are these. The ingest (64 macros, 50 %, 10 um halo) had 8,136 violations
-  after three passes and the aligner (32 register files and 20 SRAMs, 50 %,
-  10 um) 3,059 after two, and both were stopped for time.
+  facing a channel, and the router keeps its vias inside their M4 pins. The
+  power pins of ``fakeregfile_128x64`` end 0.048 um inside its pin edge and
+  count as wide metal. Where an M5 track lay at the pin's inner end, the via
+  and its minimum-area patch reached them, and a whole column kept about one
+  M4 violation per pin. The transmitter, the model engine, the ingest and the
+  aligner therefore guard their pin edges (``MACRO_PIN_GUARD``): right-facing
+  columns take the phase to the M5 tracks of left-facing ones, and M5 is
+  blocked from 0.036 um outside each pin edge to the macro's M4 obstruction.
+  The other units with macros (the tail and the receiver) route clean without
+  the guard and were not laid out with it.
+* Columns placed back to back need a gap, because the RAMs' M4 obstruction
+  reaches their edges and counts as wide metal. Two RAMs 0.044 um apart broke
+  the 0.072 um spacing. The model engine's and the aligner's pairs are
+  0.1 um apart (``MACRO_BACK_GAP``).
+* A second placement rule was tried on the transmitter, the model engine,
+  the tail and the receiver, with each pin centre on an M4 track and midway
+  between two M5 tracks and 2 um between back-to-back columns. It routed the
+  transmitter and the model engine clean, but left 6 to 30 violations on the
+  tail's register-file columns, so it was not kept.
+* The hold repair of the ingest, the model engine and the aligner ends within
+  a few picoseconds of zero, so these units keep a hold margin of 10 ps
+  (``HOLD_SLACK_MARGIN``). Input ports have 5 % of the period (139 ps) for
+  hold against clock latencies of 300 to 720 ps, so hold repair adds about
+  8,000 buffers to the ingest and 12,000 to 15,000 to the aligner.
+* The aligner (``make pnr UNIT=ngp_aligner``) misses hold. Its last run
+  routes with no violation, is proved equal to its RTL and passes gate level,
+  with 89,691 cells, 84,242 um2 and 0.32 utilization, but hold is -50 ps at
+  WC and -24 ps at BC, on paths from the register files' read data and
+  between row registers. Setup is +142 ps at WC and +1,095 ps at BC. Its
+  clock tree skews by about 430 ps, and hold repair stops at its buffer limit
+  of about 14,800. The runs of this release gave -41 ps at WC with 26
+  violations between back-to-back macros (no gap), and -106 ps at WC with a
+  hold margin of 50 ps. The next step is the clock tree.
+* The router warns on the receiver that a clock wire on M7 lies near the
+  die's edge, which counts only if another block abuts there.
 
 Design limits
 =============

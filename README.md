@@ -88,11 +88,11 @@ The design review and the tests that cover each of its cases are in
 
 Each figure names the make target that measured it. The CI figures come from
 one run of `.ci/run` on a clean clone with an empty home folder, on the
-8-core machine while a layout run used four of its cores.
+8-core machine while layout runs used six of its cores.
 
 | Result | Figure | Target | Measured by |
 |---|---|---|---|
-| Tests, every bench in both simulators (long runs on Verilator only) | 393 passed, 0 failed, and one known failure in each simulator (`test_link_upstream_burst_before_readout`) | all pass | `make test` |
+| Tests, every bench in both simulators (long runs on Verilator only) | 409 passed, 0 failed, no known failure | all pass | `make test` |
 | Throughput and exactness, single role, modes 0 to 3, 20,000 cycles | every frame bit-exact, input ready never low | bit-exact, nothing lost | `make test`, top-level `test_full_rate_bitexact` and `test_full_rate_mode1` to `test_full_rate_mode3` |
 | Throughput and exactness, chain of three (head, middle, tail) in modes 0 to 3 at positions 0 to 2, 20,000 cycles, random lane skew and jitter | every frame summed and bit-exact, input ready never low on any chip | bit-exact, nothing lost | `make test`, chain `test_full_rate_mode0` to `test_full_rate_mode3` |
 | The same at positions 13 to 15 | modes 0 and 3, every frame bit-exact | bit-exact, nothing lost | `make test`, chain `test_full_rate_far_mode0`, `test_full_rate_far_mode3` |
@@ -100,18 +100,19 @@ one run of `.ci/run` on a clean clone with an empty home folder, on the
 | Fractional-delay error over 0.9 of Nyquist, SciPy-designed cubic set | chip -24.05 dB, float64 -24.14 dB (the same through the chain) | within 1 dB | `make test`, top-level `test_fractional_delay_accuracy`, chain `test_chain_fractional_delay_accuracy` |
 | Beam SNR of a noise-like point source, one chip | chip 12.388 dB, float64 12.418 dB | within 0.1 dB | `make test`, top-level `test_beam_snr` |
 | Beam SNR through the chain of three | chips 17.445 dB, float64 17.477 dB | within 0.1 dB | `make test`, chain `test_chain_beam_snr` |
-| Line coverage of the shipped RTL, every bench but the chain | 100.0% of 2,555 lines with the exclusions, 96.1% of 2,829 without | 90% in every file | `make coverage` |
-| Branch coverage of the shipped RTL, every bench but the chain | 99.9% of 779 branches with the exclusions, 98.7% of 850 without | 90% in every file | `make coverage` |
+| Line coverage of the shipped RTL, every bench but the chain | 100.0% of 2,586 lines with the exclusions, 96.2% of 2,860 without | 90% in every file | `make coverage` |
+| Branch coverage of the shipped RTL, every bench but the chain | 99.9% of 802 branches with the exclusions, 98.7% of 873 without | 90% in every file | `make coverage` |
 | Functional cover points of the test plan | 127 of 127 bins hit | every bin hit | `make coverage` |
-| Proofs | 12 of 12 proved, 10 unbounded and 2 bounded (14 and 40 steps), 221 s of CPU (550 s in the CI run, where a PDR run of the transmitter took 328 s) | every property of the test plan | `make formal` |
+| Proofs | 17 of 17 proved, 13 unbounded and 4 bounded (14, 25, 40 and 72 steps), 732 s of CPU | every property of the test plan | `make formal` |
 | Deliberate test bugs (mutants) killed | 38 of 38 killed, none waived | every mutant killed or waived | `make mutants-ci` |
+| Faults of the crossing FIFO's reset handshake, run by hand | 4 of 7 killed by the wrappers bench, 1 waived on a miter proof of equality, 1 waived on an argument, 1 surviving (see the known issues) | every fault killed or waived | `dv/mutants/run.py --table dv/mutants/cdc_reset.csv` |
 | Murphi states: aligner messages, aligner readout, receiver search | 1,877, 698,121 and 942,274, each under 130 s (last run before this release, the models are unchanged) | under five minutes | `make model` |
 | Core clock at the slow corner, layout estimate of the whole chip | meets 2,778 ps with 147 ps to spare | 278 ps to spare | `make synth` |
 | Link clocks at the slow corner, netlist before buffering | receive +756 ps, transmit +838 ps against 2,560 ps | met | `make synth` |
 | Cells, flops, area of the whole chip | 3,342,601 cells, 661,968 flops, 624,052 um2 with 208 macros | | `make synth` |
-| Layout by unit | 7 of 11 units routed with no violation, no negative slack at WC and BC, and proved equal to their RTL; 3 of them pass gate level; the transmitter (448 violations in its last run, clean in an earlier one) and the model engine (8) do not route clean, and the ingest and aligner are not laid out with the current macro placement (see Layout) | every unit routed, no DRC, no negative slack at WC and BC | `make pnr` |
-| `make ci` on 8 cores | 2,416 s, with a layout run on four of the cores for about half of it | about half an hour | `.ci/run` |
-| `make ci` on 2 cores | not measured to the end. The 8-core run used about 11,600 s of CPU (tests 9,200, mutants about 1,700, proofs 550), so about 95 minutes with both cores busy (see the known issues) | 75 minutes | `.ci/run`, CPU times from its report |
+| Layout by unit | 10 of 11 units routed with no violation, no negative slack at WC and BC, proved equal to their RTL and passing gate level; the aligner routes clean, is proved equal and passes gate level, but misses hold by 50 ps at WC and 24 ps at BC (see Layout) | every unit routed, no DRC, no negative slack at WC and BC | `make pnr` |
+| `make ci` on 8 cores | 2,544 s, while layout runs held six of the cores | about half an hour | `.ci/run` |
+| `make ci` on 2 cores | 5,701 s for the previous release's commit, on two cores of the 8-core machine while other work loaded the rest. This release adds about 1,600 s of CPU (new tests and proofs), so about 6,500 s now (see the known issues) | 75 minutes | `.ci/run` under `taskset` on two cores |
 
 The synthesis figures are by unit in the output of `make synth`, and the
 excerpts of the last full run are kept with the tools. That run was made
@@ -143,36 +144,36 @@ started from random values. The beam lane is laid out as lane 0 (antenna 0,
 slot 0), the variant that its bench holds first.
 
 The last runs gave these figures, from `make pnr UNIT=name` on a shared
-machine with 4 cores for the router. Slacks are in ps at the WC and BC
-corners, and times are wall seconds of synthesis, layout, equivalence and
-gate level. All rows but the ingest and the aligner were run on the current
-RTL. Those two were run before the change of the lane and tail multipliers
-and of the synthesis aim, and before the current macro placement.
+machine with 3 cores for the router, on the RTL of this release. Slacks are
+in ps at the WC and BC corners, and times are wall seconds of synthesis,
+layout, equivalence and gate level.
 
 | Unit | Cells | Area um2 | Util. | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Unrouted | Equivalence | Gate level | Times s |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|
-| ngp_adder_tree | 1,922 | 231 | 0.64 | +854 | +84 | +1,396 | +36 | 0 | 0 | proved | pass | 0, 94, 4, 15 |
-| ngp_phasor | 11,795 | 1,710 | 0.53 | +710 | +41 | +1,756 | +12 | 0 | 0 | proved | no bench | 3, 118, 11, - |
-| ngp_ctrl | 37,921 | 4,517 | 0.38 | +582 | +53 | +834 | +20 | 0 | 0 | proved | pass | 7, 180, 13, 138 |
-| ngp_branch_filter | 47,798 | 6,358 | 0.57 | +573 | +45 | +1,264 | +12 | 0 | 0 | proved | pass | 9, 210, 27, 34 |
-| ngp_beam_lane | 46,983 | 5,718 | 0.28 | +575 | +41 | +1,287 | +9 | 0 | 0 | proved | no bench | 8, 246, 73, - |
-| ngp_model_engine | 51,054 | 16,860 | 0.37 | +448 | +24 | +850 | +7 | 8 | 0 | proved | reset check fails, test stopped | 9, 253, 23, - |
-| ngp_tail | 58,770 | 9,396 | 0.57 | +512 | +38 | +1,312 | +10 | 0 | 0 | proved | reset check fails | 10, 244, 28, 75 |
-| ngp_ingest | | | | | | | | 8,136 (stopped) | | not run | not run | |
-| ngp_aligner | | | | | | | | 3,059 (stopped) | | not run | not run | |
-| ngp_link_tx | 27,580 | 7,726 | 0.54 | | | | | 448 | | not run | not run | 7, 194, -, - |
-| ngp_link_rx | 33,593 | 9,839 | 0.55 | +1,133 | +41 | +1,515 | +10 | 0 | 0 | proved | reset check fails | 6, 251, 33, 38 |
+| ngp_adder_tree | 1,922 | 231 | 0.64 | +854 | +84 | +1,396 | +36 | 0 | 0 | proved | pass | 1, 103, 4, 13 |
+| ngp_phasor | 11,795 | 1,710 | 0.53 | +710 | +41 | +1,756 | +12 | 0 | 0 | proved | pass | 3, 253, 21, 153 |
+| ngp_ctrl | 37,921 | 4,517 | 0.38 | +582 | +53 | +834 | +20 | 0 | 0 | proved | pass | 7, 222, 18, 150 |
+| ngp_branch_filter | 47,798 | 6,358 | 0.57 | +573 | +45 | +1,264 | +12 | 0 | 0 | proved | pass | 19, 523, 52, 62 |
+| ngp_beam_lane | 46,983 | 5,718 | 0.28 | +575 | +41 | +1,287 | +9 | 0 | 0 | proved | pass | 15, 334, 60, 105 |
+| ngp_model_engine | 50,907 | 16,860 | 0.37 | +378 | +29 | +823 | +9 | 0 | 0 | proved | pass | 10, 318, 48, 120 |
+| ngp_tail | 58,602 | 9,399 | 0.57 | +480 | +31 | +1,373 | +12 | 0 | 0 | proved | pass | 20, 625, 51, 115 |
+| ngp_ingest | 80,427 | 26,878 | 0.33 | +250 | +29 | +731 | +10 | 0 | 0 | proved | pass | 12, 339, 24, 830 |
+| ngp_aligner | 89,691 | 84,242 | 0.32 | +142 | -50 | +1,095 | -24 | 0 | 0 | proved | pass | 5, 459, 12, 92 |
+| ngp_link_tx | 28,028 | 7,746 | 0.54 | +1,319 | +23 | +1,516 | +8 | 0 | 0 | proved | pass | 6, 177, 15, 76 |
+| ngp_link_rx | 32,670 | 9,802 | 0.54 | +1,160 | +40 | +1,465 | +10 | 0 | 0 | proved | pass | 7, 321, 23, 37 |
+
+The gate-level runs take each unit's own bench. The phasor's test reads the
+side channel's width from the port, the beam lane's bench holds lane 0 alone,
+the model engine's test writes the tables of context 0 only, and the
+aligner's bench leaves out one check that looks inside the unit. The whole
+chip did not fit in memory at gate level, so these runs are made by unit (see
+the known issues). `make pnr-gate-synth UNIT=name` makes the same runs on the
+synthesized netlist without a layout, and every unit passes it.
 
 The memory macros are placed by `syn/macro_place.tcl`, which the config
 names. It stacks them in columns across the core and turns every pin edge
 towards a channel, because a register-file macro has all its 212 pins on M4
-along one edge. The tail and the receiver route clean with it, but their
-gate-level reset check fails on unknown values that the known issues
-explain, while their bit-exact test passes. The transmitter's last run left
-448 violations along one column of macros, and the known issues give its
-clean run with an earlier version of the script. The model engine left 8
-violations between macros placed back to back. The ingest and the aligner
-have not been laid out with it, and the known issues give their best
-figures. Cells count the standard cells with taps and
-buffers, without fillers (for the units that do not route, after global
-routing), and the area holds the macros.
+along one edge. The transmitter, the model engine, the ingest and the
+aligner guard their pin edges against the router's vias, and pairs of columns
+placed back to back are kept apart, as the known issues explain. Cells count the standard
+cells with taps and buffers, without fillers, and the area holds the macros.
