@@ -7,7 +7,8 @@ partial beams of the chip upstream. One chip has 32 antenna-polarization inputs
 ``pol = 0`` for X) and 128 beam lanes. Up to 16 chips form a chain. The head
 starts the sums, each middle chip adds its own, and the tail requantizes the
 station beams and sends them to an Ethernet MAC as beam packets. A chip on its
-own has the single role, which is head and tail at once.
+own has the single role, which is head and tail at once. With 4-bit input one
+chip takes 32 antennas on the same lanes, as `Input width`_ describes.
 
 This document specifies everything that can be seen at the ports and
 registers, with every number and rounding rule that a reference model needs.
@@ -96,10 +97,10 @@ There are three clock domains, each with its own synchronous active-low reset.
      - in
      - 512
      - core
-     - one sample of all 32 APs
+     - one sample of every AP
    * - ``i_in_tuser``
      - in
-     - 80
+     - 96
      - core
      - timestamp and antenna flags
    * - ``i_in_tlast``
@@ -211,22 +212,27 @@ per polarization.
      - N
      - Sample rate
      - Beams per polarization
+     - With 4-bit input
    * - 0
      - 1
      - 360 Msps
      - 4
+     - 2
    * - 1
      - 2
      - 180 Msps
      - 8
+     - 4
    * - 2
      - 4
      - 90 Msps
      - 16
+     - 8
    * - 3
      - 8
      - 45 Msps
      - 32
+     - 16
 
 .. list-table:: Units of time
    :header-rows: 1
@@ -256,6 +262,33 @@ A frame is numbered by its first tick, so frame ``f`` covers ticks ``f`` to
 ``f + 63`` (``f`` a multiple of 64). A row is the 8 sums that the adder trees
 produce for one tick (4 slots by 2 polarizations). Frame ``f`` holds the rows
 of its 64 ticks, which are ``64/N`` samples of ``4N`` beams.
+
+Input width
+-----------
+
+``CTRL.WIDTH`` selects 8-bit input (0, the reset value) or 4-bit input (1).
+With 8-bit input the chip beams 16 antennas as described throughout, and the
+rules for 4-bit input leave that case unchanged. With 4-bit input it beams 32
+antennas, AP ``p = 2a + pol`` for ``a`` 0 to 31, so a 256-antenna station needs
+8 chips.
+
+The lanes are not duplicated, so antennas ``a`` and ``a + 16`` (``a`` 0 to 15)
+share the front end and part at the lanes. They share coarse delay buffer
+``a``, the branch filters of AP ``2a + pol`` and their window entries. The lane
+pairs of slots 0 and 1 then serve antenna ``a`` and those of slots 2 and 3
+serve antenna ``a + 16``, for the same beams. There are ``2N`` beams per
+polarization, and beam ``beta = 2j + s'`` (``s'`` 0 or 1) is formed by slot
+``s'`` over antennas 0 to 15 and by slot ``s' + 2`` over antennas 16 to 31.
+The adder trees, rows, aligner and link work as with 8-bit input and carry the
+two halves of a beam as two sums of the row. In rows, link frames and their
+count sums, ``b = 4j + s`` keeps its meaning with either width and is called
+the row beam where the two differ. Only the tail adds the halves.
+
+The width may be changed only while ``CTRL.ENABLE`` is 0, like role and
+position. A ``CTRL`` write that changes it while ``ENABLE`` is 1 is refused
+with SLVERR and changes nothing. Every chip of a chain must use the same width.
+Link frames carry the width, and a chip drops upstream frames of the other
+width.
 
 The schedule
 ------------
@@ -303,8 +336,8 @@ rebased, as described in `Table time`_.
 Starting and stopping
 ---------------------
 
-``CTRL.ENABLE`` starts the datapath. Role and chain position may only be
-changed while ``ENABLE`` is 0. When ``ENABLE`` is 1 and the timebase is
+``CTRL.ENABLE`` starts the datapath. Role, chain position and input width may
+only be changed while ``ENABLE`` is 0. When ``ENABLE`` is 1 and the timebase is
 running, the datapath is running from the start tick
 
 ``T_START = 512 * (floor(T / 512) + 3)``
@@ -331,7 +364,8 @@ loaded value.
 
 A start does not empty the coarse delay buffers. A beat written before a stop
 whose stamp is ``T_START`` or later is read at its tick after the next start,
-like any other written beat, unless a later beat has reused its entry. In
+like any other written beat, unless a later beat has reused its entry or the
+input width has changed since it was written. In
 mode 3 the input lead of up to 2040 ticks reaches past ``T_START`` when the
 chip is started again within about 1000 ticks of the stop, so this case occurs
 in normal operation.
@@ -357,7 +391,8 @@ far-future frames at its head and counting them in ``CNT_UP_STALE``.
 Input stream
 ============
 
-One beat of the 512-bit input stream carries one sample of all 32 APs.
+One beat of the 512-bit input stream carries one sample of every AP, 32 APs
+with 8-bit input and 64 with 4-bit input.
 
 .. list-table:: Input beat
    :header-rows: 1
@@ -365,21 +400,30 @@ One beat of the 512-bit input stream carries one sample of all 32 APs.
    * - Field
      - Bits
      - Meaning
-   * - I of AP ``p``
+   * - I of AP ``p``, 8-bit input
      - ``TDATA[16p+7:16p]``
      - signed 8-bit
-   * - Q of AP ``p``
+   * - Q of AP ``p``, 8-bit input
      - ``TDATA[16p+15:16p+8]``
      - signed 8-bit
+   * - I of AP ``p``, 4-bit input
+     - ``TDATA[8p+3:8p]``
+     - signed 4-bit
+   * - Q of AP ``p``, 4-bit input
+     - ``TDATA[8p+7:8p+4]``
+     - signed 4-bit
    * - timestamp
      - ``TUSER[63:0]``
      - tick of the frame's first beat, valid on that beat only
    * - flags
-     - ``TUSER[79:64]``
-     - bit ``64+a`` flags antenna ``a`` (both polarizations), every beat
+     - ``TUSER[95:64]``
+     - bit ``64+a`` flags antenna ``a`` (both polarizations), every beat.
+       Bits ``[95:80]`` are ignored with 8-bit input
    * - last
      - ``TLAST``
      - last beat of an input frame
+
+Framing, stamps and the checks below are the same for both widths.
 
 An input frame is the run of beats from the first beat after reset or after a
 ``TLAST`` beat, up to and including the next ``TLAST`` beat. A frame may have
@@ -429,7 +473,10 @@ are fixed at its first beat, also when that beat is discarded.
 Per-AP power and per-antenna flag counts are taken over written beats. Each
 AP accumulates ``I^2 + Q^2`` over ``PWR_SAMPLES`` written beats, then copies
 the sum to its ``POWER`` register and starts again. Each antenna counts the
-written beats that carry its flag in ``FLAGCNT``.
+written beats that carry its flag in ``FLAGCNT``. With 4-bit input the sums
+are taken of the 4-bit values for 64 APs, and 32 antennas count flags. With
+8-bit input ``POWER[32]`` to ``POWER[63]`` and ``FLAGCNT[16]`` to
+``FLAGCNT[31]`` keep their values.
 
 Coarse delay
 ------------
@@ -442,7 +489,8 @@ antenna, the sample stamped ``t - N*d``. It is missing when any of these holds:
 
 * no beat with that stamp was written since the last core reset,
 * a later beat has reused its entry (the entry's tag does not match),
-* the stamp is earlier than the epoch or start tick in force for ``t``.
+* the stamp is earlier than the epoch or start tick in force for ``t``,
+* the entry was written with the other input width.
 
 A missing sample enters the branch filters with value 0 and its flag set, and
 increments ``CNT_UNDERRUN`` once per antenna. A sample that was written and was
@@ -451,6 +499,16 @@ mode and across every epoch. This holds because the buffer index continues
 across an epoch. Entry ``i(s) = (I_E + (s - E) / N) mod 512`` holds stamp
 ``s``, where ``I_E`` is the index that the old mode would have given to tick
 ``E``.
+
+The buffer of antenna ``a`` (0 to 15) is built as two halves of 16 data bits
+and a flag, each with its own tag and its own macros, which makes 32 half
+buffers of 512 entries. Both halves of a beat are written at the same entry,
+and the halves are read in the alternating read slots. With 8-bit input half 0
+holds pol X and half 1 pol Y of antenna ``a``, and both are read at one entry.
+With 4-bit input half 0 holds antenna ``a`` and half 1 antenna ``a + 16``, each
+with both polarizations, and each half is read with the delay of its own
+antenna. So every rule of this section applies per antenna with either width,
+and with 4-bit input to all 32 antennas, each with its own ``COARSE_DELAY``.
 
 Branch filters
 ==============
@@ -506,6 +564,57 @@ With these values the Horner sum of the lanes interpolates between the samples
 ``mu`` near 1 moves towards ``x(t - 4N)``. The output is delayed by
 ``3 + mu`` samples from the newest sample.
 
+Split products
+--------------
+
+The filters work on nibbles, so that one filter serves two antennas with
+4-bit input. Filter ``p = 2a + pol`` (``a`` 0 to 15) takes for each component
+a byte ``x`` and splits it into the high nibble ``xh = x[7:4]``, always
+signed, and the low nibble ``xl = x[3:0]``:
+
+* With 8-bit input ``x`` is the sample of AP ``p`` and ``xl`` is unsigned, so
+  ``x = 16*xh + xl``.
+* With 4-bit input the I byte is ``{I of antenna a + 16, I of antenna a}`` in
+  polarization ``pol``, the Q byte is built the same way, and ``xl`` is
+  signed. So ``xl`` is the sample of AP ``p`` and ``xh`` that of AP ``p + 32``.
+
+Each tap product is split into a product of ``xh`` and one of ``xl``, and the
+two are summed over the taps separately:
+
+* ``H_r(t) = sum_{k=0..7} h[r][k] * xh(t - k*N)``
+* ``L_r(t) = sum_{k=0..7} h[r][k] * xl(t - k*N)``
+
+With 8-bit input the result is ``v_r(t) = sat_20( rnd_8( (H_r << 4) + L_r ) )``.
+This is the formula of `Branch filters`_ exactly, so a model can use either
+form.
+
+With 4-bit input the low sum is the output of antenna ``a`` and the high sum
+that of antenna ``a + 16``. Each is rounded to 1/16 of the 4-bit input step
+and saturated at 64 input steps either way, an 11-bit value:
+
+* ``u0_r(t) = sat_11( rnd_12( L_r(t) ) )`` for antenna ``a`` (half 0),
+* ``u1_r(t) = sat_11( rnd_12( H_r(t) ) )`` for antenna ``a + 16`` (half 1).
+
+Ties go towards plus infinity, as in ``rnd_s`` everywhere. Each half has its
+own flag, the OR of the flags of its own antenna's eight samples. Taps that
+hold a sample stamped before the epoch or start tick in force at ``t`` flag
+both halves.
+
+An output of one half saturates when any of its eight values (four branches, I
+and Q) is clamped by ``sat_11``, and ``CNT_BF_SAT`` then increments by one. The
+count is thus per AP and sample, up to 64 on one sample tick. A half whose flag
+is set is not counted. ``CNT_BF_SAT`` does not count with 8-bit input, where a
+clamp by ``sat_20`` is not counted either.
+
+The rounding to 1/16 step adds about ``1.1e-3`` step^2 of noise per complex
+sample at the lane output (the four branches' rounding noise weighted by the
+Horner sum and averaged over ``mu``). That is about 22 dB below the
+quantization noise of the 4-bit input itself (1/6 step^2). It is small against
+the float64 error of a coefficient set designed over 0.9 of Nyquist, which is
+the set the accuracy targets are measured with. For a set designed for a much
+narrower band it dominates. A least-squares set designed over ``0.5*pi``, with
+a float64 error near -70 dB, gives a fixed-point error of -45.7 dB.
+
 History window
 --------------
 
@@ -514,13 +623,35 @@ Each AP keeps its last 32 filter results in a history window. Entry ``w[i]``
 newest sample. An entry that belongs to a sample stamped before the epoch or
 start tick in force is flagged.
 
+An entry has 178 bits: a 22-bit field for each branch and component, and a
+flag per half.
+
+.. list-table:: Window entry
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - ``[44r+21:44r]``
+     - I of branch ``r``
+   * - ``[44r+43:44r+22]``
+     - Q of branch ``r``
+   * - ``[176]``
+     - flag of half 0
+   * - ``[177]``
+     - flag of half 1
+
+With 8-bit input a field holds ``v_r`` sign-extended to 22 bits, and both flags
+are the flag of the result. With 4-bit input a field holds ``u1_r`` in its bits
+``[21:11]`` and ``u0_r`` in its bits ``[10:0]``. An entry flagged for the epoch
+or start has both flags set.
+
 Delay model and tables
 ======================
 
 Per antenna-beam pair the active table holds a delay polynomial
 ``tau(u) = c0 + c1*u + c2*u^2`` in samples and a fringe phase
 ``phi(u) = p0 + p1*u`` in turns, where ``u`` counts samples from the table
-time origin. Per AP it holds a complex calibration gain.
+time origin. Per AP it holds a complex calibration gain, for 64 APs.
 
 .. list-table:: Table entry formats
    :header-rows: 1
@@ -557,9 +688,10 @@ time origin. Per AP it holds a complex calibration gain.
 Table memory map
 ----------------
 
-The AXI4 slave addresses only the inactive bank. Pair ``q = 32a + b``
-(antenna ``a``, beam ``b`` 0 to 31) has four 64-bit words at byte address
-``32q``.
+The AXI4 slave addresses only the inactive bank. With 8-bit input pair
+``q = 32a + b`` (antenna ``a`` 0 to 15, beam ``b`` 0 to 31) has four 64-bit
+words at byte address ``32q``. With 4-bit input pair ``q = 16a + beta``
+(antenna ``a`` 0 to 31, beam ``beta`` 0 to 15) has them at the same address.
 
 .. list-table:: Table address map
    :header-rows: 1
@@ -580,11 +712,20 @@ The AXI4 slave addresses only the inactive bank. Pair ``q = 32a + b``
      - reserved
      - reserved
    * - ``0x4000 + 8p``
-     - gain of AP ``p``, I in ``[15:0]``, Q in ``[31:16]``
+     - gain of AP ``p`` (0 to 63), I in ``[15:0]``, Q in ``[31:16]``
      - reserved
 
+Each pair is one lane pair in one context. With 8-bit input pair ``(a, b)`` is lane pair ``(a, b mod 4)`` in context
+``b div 4``. With 4-bit input pair ``(a, beta)`` is lane pair
+``(a mod 16, (beta mod 2) + 2*(a div 16))`` in context ``beta div 2``. The
+banks hold the pairs by lane context and the decoder maps each access with the
+width in force, so after a width change the tables must be written again.
+Gains are held by AP. The gains of APs 32 to 63 (``0x4100`` to ``0x41F8``) are
+used with 4-bit input only and are kept, readable and writable, with 8-bit
+input.
+
 Reserved fields read as zero and ignore writes. An address at or above
-``0x4100`` answers DECERR. The slave takes INCR and FIXED bursts of any
+``0x4200`` answers DECERR. The slave takes INCR and FIXED bursts of any
 length with ``size`` 3 (8 bytes), several IDs, and reads and writes at once.
 A write with a ``wstrb`` other than all ones, or a burst with another
 ``size``, answers SLVERR and writes nothing. A write while a table switch is
@@ -686,15 +827,19 @@ The weight of AP ``p`` for the pair is the phasor times its gain ``(gr, gi)``:
 * ``Wr = sat_18( rnd_14( cos*gr - sin*gi ) )``
 * ``Wi = sat_18( rnd_14( cos*gi + sin*gr ) )``
 
-``WX`` uses the gain of AP ``2a`` and ``WY`` that of AP ``2a + 1``. Weights are
-scaled by ``2^-16``.
+``WX`` uses the gain of AP ``2a`` and ``WY`` that of AP ``2a + 1``, where ``a``
+is the antenna that the lane pair serves. With 4-bit input the lane pairs of
+slots 2 and 3 therefore take the gains of antenna ``a + 16``, APs ``2a + 32``
+and ``2a + 33``. Weights are scaled by ``2^-16``.
 
 Beam lanes
 ==========
 
 Lane pair ``(a, s)`` serves antenna ``a`` and slot ``s`` for both
 polarizations. At tick ``t`` it handles context ``j = t mod N``, beam
-``b = 4j + s``, and the sample ``n`` stamped ``t - j``. Let ``B`` be the start
+``b = 4j + s``, and the sample ``n`` stamped ``t - j``. With 4-bit input it
+serves antenna ``a + 16*(s div 2)`` and beam ``beta = 2j + (s mod 2)``, and its
+half of the window entry is half ``s div 2``. Let ``B`` be the start
 of the block containing ``t`` and ``mb = (t - j - B) / N`` the sample within
 the block (0 to 63).
 
@@ -717,11 +862,17 @@ The lane pair contributes for the sample only when the pair has a valid table
 for ``B``, ``-15 <= k <= 15``, and the window entry ``w[16 + k]`` of its
 antenna is not flagged. A pair with a valid table and ``k`` outside that range
 is clamped. ``CNT_CLAMP`` then increments and ``IRQ_STATUS.CLAMP`` is set, once
-per lane pair and cycle. The flag is the same for both polarizations. A lane pair that does not
+per lane pair and cycle. The flag is the same for both polarizations. With
+4-bit input the flag is that of the lane pair's half. A lane pair that does not
 contribute adds zero to both sums and is not counted.
 
 For each polarization the lane reads the entry ``w[16 + k]`` of AP
-``p = 2a + pol`` and evaluates Horner in ``mu``, for I and Q separately:
+``p = 2a + pol``. With 8-bit input ``v_r`` is the field of branch ``r``. With
+4-bit input the lane takes its half and expands it to 20 bits,
+``v_r = u0_r * 256`` or ``u1_r * 256``. At that scale a 4-bit sample counts as
+the high nibble of an 8-bit sample (4-bit ``x`` as 8-bit ``16x``), so Horner,
+weights, gains and tail scales mean the same with either width. The lane then
+evaluates Horner in ``mu``, for I and Q separately:
 
 * ``a3 = v3``
 * ``a2 = sat_20( v2 + rnd_16(a3 * mu) )``
@@ -733,7 +884,8 @@ and applies the weight ``W`` of its polarization:
 * ``zr = sat_16( rnd_17( yr*Wr - yi*Wi ) )``
 * ``zi = sat_16( rnd_17( yr*Wi + yi*Wr ) )``
 
-The lane output is scaled so that one unit of input with unit gain gives 128.
+The lane output is scaled so that one unit of input with unit gain gives 128,
+and one step of 4-bit input gives 2048.
 Centre entry 16 and the default coefficients give every beam a fixed delay of
 19 samples plus its coarse delay and ``tau``.
 
@@ -741,10 +893,11 @@ Adder trees and rows
 ====================
 
 For each slot ``s`` and polarization, the row sum at tick ``t`` is the sum of
-the 16 antennas' contributions, a 24-bit two's-complement value, and the
-count ``cnt_s(t)`` is the number of contributing lane pairs (0 to 16). Because
-every contribution fits 16 bits and a chain has at most 256 antennas, no sum
-in the design can overflow. Every sum is a plain modular 24-bit addition.
+the 16 lane pairs' contributions, a 24-bit two's-complement value, and the
+count ``cnt_s(t)`` is the number of contributing lane pairs (0 to 16). With
+4-bit input slots 0 and 1 sum antennas 0 to 15 and slots 2 and 3 antennas 16 to
+31. Because every contribution fits 16 bits and a slot sums at most 16 lane
+pairs per chip, and so 256 over a chain, no sum in the design can overflow. Every sum is a plain modular 24-bit addition.
 
 Frame ``f`` carries, per beam ``b``, the count sum ``CS_b``, which is the sum
 of ``cnt_s(t)`` over the ticks ``t`` of the frame with ``4*(t mod N) + s = b``.
@@ -752,7 +905,7 @@ It is at most ``64 * 256`` over a chain and is carried in 15 bits. Beams
 ``4N`` and above have count sum 0.
 
 Frame ``f`` has the input-missing flag when any coarse delay read on a sample
-tick of the frame returned a missing sample.
+tick of the frame returned a missing sample, in either half.
 
 Reduction aligner
 =================
@@ -780,10 +933,10 @@ the readout or later is not seen by that readout.
    * - stamped later than ``f + 384``
      - discarded, the next one is examined
      - ``CNT_UP_STALE``
-   * - stamped ``f``, same mode
+   * - stamped ``f``, same mode and input width
      - added to frame ``f``
      - ``CNT_UP_MATCH``
-   * - stamped ``f``, other mode
+   * - stamped ``f``, other mode or other input width
      - discarded, ``f`` goes out local-only with the upstream-missing flag
      - ``CNT_UP_MODE``, ``CNT_UP_MISSING``
    * - stamped ``f + 64`` to ``f + 384``, or none
@@ -867,7 +1020,9 @@ and the trailer.
      - input missing
    * - ``[76:73]``
      - position of the sending chip
-   * - ``[511:77]``
+   * - ``[77]``
+     - input width (0 for 8-bit, 1 for 4-bit)
+   * - ``[511:78]``
      - zero
 
 Row ``r`` of the frame (tick ``f + r``) holds, for element ``e = 2s + pol``,
@@ -989,7 +1144,19 @@ An output sample saturates when its I or its Q saturates, and the saturation
 counter ``SAT_CNT[2b + pol]`` then increments by one. Scaling and saturation
 counting happen in the single and tail roles only.
 
+With 4-bit input the tail first adds the two halves of each beam. For beam
+``beta = 2j + s'`` and each polarization, the 24-bit sums ``S'`` of slot ``s'``
+and ``S''`` of slot ``s' + 2`` give the 25-bit sum ``S = S' + S''`` (both
+sign-extended), for I and Q separately, and
+
+``o = sat_8( rnd_R(S * M) )``
+
+with ``M`` and ``R`` from ``TAIL_SCALE[2*beta + pol]``. A saturated sample
+increments ``SAT_CNT[2*beta + pol]``. A row thus gives 4 output samples, and
+``TAIL_SCALE`` and ``SAT_CNT`` 32 to 63 are not used.
+
 Each frame becomes one beam packet of 18 beats: two header beats and 16
+payload beats. With 4-bit input a packet has 10 beats: two header beats and 8
 payload beats. Packets are sent in the single and tail roles only.
 
 .. list-table:: Packet header beat 0
@@ -1003,7 +1170,9 @@ payload beats. Packets are sent in the single and tail roles only.
      - version 1
    * - ``[41:40]``
      - mode code
-   * - ``[47:42]``
+   * - ``[42]``
+     - input width (0 for 8-bit, 1 for 4-bit)
+   * - ``[47:43]``
      - zero
    * - ``[52:48]``
      - chips summed
@@ -1030,8 +1199,17 @@ Header beat 1 holds the count sum of beam ``b`` in ``[16b+14:16b]``, with bit
 has the 8-bit I in ``[16e+7:16e]`` and Q in ``[16e+15:16e+8]``. ``o_out_tlast``
 is high on beat 17.
 
-The output FIFO holds four packets. A packet is written only if the whole
-packet fits in the cycle in which its first row leaves the aligner. A packet
+With 4-bit input header beat 1 holds the 16-bit count sum of beam ``beta`` in
+``[16*beta+15:16*beta]`` (``beta`` 0 to 15), which is
+``CS_(4j+s') + CS_(4j+s'+2)`` for ``beta = 2j + s'``, and bits ``[511:256]``
+are zero. Payload beat ``k`` (0 to 7) holds rows ``8k`` to ``8k + 7``. Row
+``8k + i`` takes bits ``[64i+63:64i]``, in which element ``e = 2s' + pol`` has
+the 8-bit I in ``[16e+7:16e]`` and Q in ``[16e+15:16e+8]``. So the I of row
+``8k + i``, element ``e``, is byte ``8i + 2e`` of the beat and its Q the byte
+after it. ``o_out_tlast`` is high on beat 9.
+
+The output FIFO holds four packets of either width. A packet is written only if
+the whole packet fits in the cycle in which its first row leaves the aligner. A packet
 holds its place until its last beat is accepted, and a place freed in a cycle
 can be taken from the next one. With the MAC ready, the packets in the FIFO go
 out back to back. A packet that does not fit is dropped whole,
@@ -1041,7 +1219,8 @@ accepted.
 
 With the MAC ready and the FIFO empty, the first beat of the packet for frame
 ``f`` is presented a constant number of cycles after ``TB`` reaches ``f``, plus
-``H``. That constant is ``OUT_LATENCY`` in `Constants`_.
+``H``. That constant is ``OUT_LATENCY`` in `Constants`_, the same for both
+input widths.
 
 Registers
 =========
@@ -1053,7 +1232,9 @@ replaces the whole register. Reserved bits read as zero. Counters are 32 bits,
 wrap at ``2^32`` and are cleared by a core reset only. The input counters,
 ``POWER`` and ``FLAGCNT`` count while the timebase runs and ``ENABLE`` is 1.
 The other counters count events of ticks at or after the start tick. The software header ``sw/ngp_regs.h`` defines every address
-and field below.
+and field below. The registers that only 4-bit input uses (``COARSE_DELAY``
+and ``FLAGCNT`` 16 to 31, ``POWER`` 32 to 63 and ``CNT_BF_SAT``) are mapped
+with either width.
 
 .. list-table:: Register map
    :header-rows: 1
@@ -1078,7 +1259,7 @@ and field below.
      - RW
      - 0
      - ``[0]`` ENABLE, ``[3:2]`` ROLE (0 single, 1 head, 2 middle, 3 tail),
-       ``[11:8]`` POSITION
+       ``[11:8]`` POSITION, ``[12]`` WIDTH (0 8-bit input, 1 4-bit input)
    * - ``0x00C``
      - ``STATUS``
      - RO
@@ -1219,7 +1400,7 @@ and field below.
      - RO
      - 0
      - ``WY`` imaginary part
-   * - ``0x100`` to ``0x140``
+   * - ``0x100`` to ``0x144``
      - counters
      - RO
      - 0
@@ -1228,17 +1409,18 @@ and field below.
      - ``POWER[p]``
      - RO
      - 0
-     - last completed power sum of AP ``p`` (saturating at ``2^32 - 1``)
+     - last completed power sum of AP ``p`` (saturating at ``2^32 - 1``), ``p``
+       0 to 31
    * - ``0x280 + 4a``
      - ``FLAGCNT[a]``
      - RO
      - 0
-     - flagged written beats of antenna ``a``
+     - flagged written beats of antenna ``a`` (0 to 31)
    * - ``0x300 + 4a``
      - ``COARSE_DELAY[a]``
      - RW, staged
      - 0
-     - ``[7:0]`` coarse delay of antenna ``a`` in samples
+     - ``[7:0]`` coarse delay of antenna ``a`` (0 to 31) in samples
    * - ``0x400 + 4i``
      - ``FARROW[i]``
      - RW, staged
@@ -1248,13 +1430,19 @@ and field below.
      - ``TAIL_SCALE[i]``
      - RW, staged
      - ``0x00070001``
-     - ``i = 2b + pol``, ``[15:0]`` multiplier, ``[20:16]`` shift
+     - ``i = 2b + pol`` (``2*beta + pol`` with 4-bit input), ``[15:0]``
+       multiplier, ``[20:16]`` shift
    * - ``0x600 + 4i``
      - ``SAT_CNT[i]``
      - RO
      - 0
      - saturated output samples of beam ``b``, polarization ``pol``
-       (``i = 2b + pol``)
+       (``i = 2b + pol``, or ``2*beta + pol`` with 4-bit input)
+   * - ``0x700 + 4(p - 32)``
+     - ``POWER[p]``
+     - RO
+     - 0
+     - power sum of AP ``p``, ``p`` 32 to 63
 
 Staged registers read back their shadow value. ``FARROW`` writes take bits
 ``[17:0]`` and ignore the rest.
@@ -1304,7 +1492,7 @@ Counters
      - upstream frames dropped on a full buffer
    * - ``0x12C``
      - ``CNT_UP_MODE``
-     - upstream frames dropped for a mode mismatch
+     - upstream frames dropped for a mode or input width mismatch
    * - ``0x130``
      - ``CNT_UP_MATCH``
      - upstream frames added
@@ -1321,6 +1509,9 @@ Counters
    * - ``0x140``
      - ``CNT_FRAMES``
      - frames out of the aligner
+   * - ``0x144``
+     - ``CNT_BF_SAT``
+     - saturated 4-bit branch filter outputs, per AP and sample
 
 Interrupts
 ----------
@@ -1377,7 +1568,9 @@ the pair had a valid table and whether the offset was clamped, and the weights
 ``WX`` and ``WY`` of the context. Then ``armed`` clears and ``done`` sets.
 The offset, ``mu`` and weights are meaningful only when the table-valid bit
 is set. The
-captured beam is ``4j + s``. A probe armed for a tick that the lanes have
+captured beam is ``4j + s``. With 4-bit input ``PROBE_SEL`` still names the
+lane pair, and the capture belongs to antenna ``a + 16*(s div 2)`` and beam
+``2j + (s mod 2)``. A probe armed for a tick that the lanes have
 already passed stays armed until it is armed again. The probe registers change
 only at a capture, so a read always returns one consistent capture.
 
@@ -1409,9 +1602,9 @@ Concurrent requests
      - both take effect at that tick, and the table time origin is that tick
    * - ``TB_ARM`` and ``i_sync`` in the same cycle
      - the sync is ignored, the arm takes effect from the next cycle
-   * - ``CTRL`` write that changes ROLE or POSITION while ENABLE is 1
+   * - ``CTRL`` write that changes ROLE, POSITION or WIDTH while ENABLE is 1
      - refused with SLVERR, nothing changes; a write that clears ENABLE
-       and keeps ROLE and POSITION is accepted
+       and keeps ROLE, POSITION and WIDTH is accepted
    * - counter event and counter read in the same cycle
      - the read returns the value before the event
    * - ``PROBE_ARM`` in the cycle the probe captures
@@ -1485,6 +1678,12 @@ Errors
    * - upstream frame stale, far future, full buffer or mode mismatch
      - dropped
      - counter
+   * - upstream frame of the other input width
+     - dropped, local-only frame with flag
+     - ``CNT_UP_MODE``, ``CNT_UP_MISSING``
+   * - 4-bit branch filter output beyond 11 bits
+     - saturated
+     - ``CNT_BF_SAT``
    * - upstream frame missing at readout
      - local-only frame with flag
      - counter, interrupt
@@ -1529,3 +1728,30 @@ Constants
      - 111
      - cycles from ``TB = f`` to the first packet beat with the MAC ready, in
        the single role
+   * - ``NUM_ANT_4BIT``
+     - 32
+     - antennas with 4-bit input
+   * - ``TUSER_4BIT_W``
+     - 96
+     - width of ``i_in_tuser``
+   * - ``BRANCH_HALF_W``
+     - 11
+     - 4-bit branch output, in 1/16 input step
+   * - ``HALF_EXPAND_SHIFT``
+     - 8
+     - left shift from a 4-bit branch output to the 20-bit lane scale
+   * - ``BRANCH_FIELD_W``
+     - 22
+     - field of one branch and component in a window entry
+   * - ``WINDOW_ENTRY_W``
+     - 178
+     - bits of a window entry
+   * - ``TAIL_SUM_W``
+     - 25
+     - sum of the two halves of a 4-bit beam at the tail
+   * - ``COUNT_SUM_4BIT_W``
+     - 16
+     - count sum of a 4-bit beam in the packet header
+   * - ``PKT_PAYLOAD_BEATS_4BIT``
+     - 8
+     - payload beats of a packet with 4-bit input
