@@ -51,19 +51,25 @@
 #define NGP_CNT_PKT_DROP       0x138u
 #define NGP_CNT_PKT_SENT       0x13Cu
 #define NGP_CNT_FRAMES         0x140u
+#define NGP_CNT_BF_SAT         0x144u
 
-/* Arrays, index times 4 */
+/* Arrays, index times 4. POWER takes APs 0 to 31 and POWER_UPPER APs 32 to
+   63, because FLAGCNT follows POWER. */
 #define NGP_POWER(p)           (0x200u + 4u * (p))
 #define NGP_FLAGCNT(a)         (0x280u + 4u * (a))
 #define NGP_COARSE_DELAY(a)    (0x300u + 4u * (a))
 #define NGP_FARROW(i)          (0x400u + 4u * (i))
 #define NGP_TAIL_SCALE(i)      (0x500u + 4u * (i))
 #define NGP_SAT_CNT(i)         (0x600u + 4u * (i))
+#define NGP_POWER_UPPER(p)     (0x700u + 4u * ((p) - 32u))
 
 #define NGP_NUM_AP             32u
 #define NGP_NUM_ANT            16u
 #define NGP_NUM_COEF           32u
 #define NGP_NUM_SCALE          64u
+#define NGP_NUM_AP_4BIT        64u
+#define NGP_NUM_ANT_4BIT       32u
+#define NGP_NUM_SCALE_4BIT     32u
 
 /* Reset and fixed values */
 #define NGP_ID_VALUE           0x4E475042u
@@ -77,10 +83,14 @@
 #define NGP_CTRL_ROLE_MASK     (3u << 2)
 #define NGP_CTRL_POSITION_SHIFT 8u
 #define NGP_CTRL_POSITION_MASK (15u << 8)
+#define NGP_CTRL_WIDTH_SHIFT   12u
+#define NGP_CTRL_WIDTH_MASK    (1u << 12)
 #define NGP_ROLE_SINGLE        0u
 #define NGP_ROLE_HEAD          1u
 #define NGP_ROLE_MIDDLE        2u
 #define NGP_ROLE_TAIL          3u
+#define NGP_WIDTH_8BIT         0u
+#define NGP_WIDTH_4BIT         1u
 
 /* STATUS fields */
 #define NGP_STATUS_TB_RUNNING     (1u << 0)
@@ -133,7 +143,8 @@
 
 /* Model-table slave, byte addresses */
 #define NGP_TBL_PAIR(a, b)     (32u * (32u * (a) + (b)))
+#define NGP_TBL_PAIR_4BIT(a, b) (32u * (16u * (a) + (b)))
 #define NGP_TBL_GAIN(p)        (0x4000u + 8u * (p))
-#define NGP_TBL_END            0x4100u
+#define NGP_TBL_END            0x4200u
 
 #endif
