@@ -53,6 +53,27 @@ package ngp_pkg;
   localparam int TBL_ID_W = 4;
   localparam int COUNTER_W = 32;
 
+  // 4-bit input. Antennas a and a + 16 share buffer a, the filters of AP
+  // 2a + pol and the window entries, and part again at the lanes.
+  localparam int SAMPLE_4BIT_W = 4;
+  localparam int NUM_ANT_4BIT = 2 * NUM_ANT;
+  localparam int NUM_AP_4BIT = NUM_ANT_4BIT * NUM_POL;
+  localparam int NUM_BEAM_4BIT = NUM_BEAM / 2;
+  localparam int BRANCH_HALVES = 2;
+  localparam int BRANCH_HALF_W = 11;
+  localparam int BRANCH_HALF_ROUND = 12;
+  localparam int HALF_EXPAND_SHIFT = 8;
+  localparam int BRANCH_FIELD_W = BRANCH_HALVES * BRANCH_HALF_W;
+  localparam int WINDOW_ENTRY_W = NUM_BRANCH * 2 * BRANCH_FIELD_W + BRANCH_HALVES;
+  localparam int TUSER_4BIT_W = TICK_W + NUM_ANT_4BIT;
+  localparam int TAIL_SUM_W = SUM_W + 1;
+  localparam int COUNT_SUM_4BIT_W = COUNT_SUM_W + 1;
+  localparam int PKT_HEADER_BEATS = 2;
+  localparam int PKT_PAYLOAD_BEATS_4BIT = 8;
+  localparam int PKT_BEATS_4BIT = PKT_HEADER_BEATS + PKT_PAYLOAD_BEATS_4BIT;
+  localparam int PKT_ROWS_PER_BEAT_4BIT = 8;
+  localparam int PKT_WIDTH_BIT = 42;
+
   // Time units in ticks
   localparam int SAMPLES_PER_BLOCK = 64;
   localparam int FRAME_TICKS = 64;
@@ -78,6 +99,12 @@ package ngp_pkg;
     ROLE_MIDDLE = 2'd2,
     ROLE_TAIL   = 2'd3
   } role_e;
+
+  // Input width, CTRL.WIDTH
+  typedef enum logic {
+    WIDTH_8BIT = 1'b0,
+    WIDTH_4BIT = 1'b1
+  } width_e;
 
   // Schedule tag: one per core cycle, travels with the data it describes.
   // tick advances by one per cycle while valid, except after a timebase load,
@@ -198,6 +225,9 @@ package ngp_pkg;
   localparam int CRC_SHORT_BYTES = 60;
   localparam logic [7:0] LINK_IDLE_CODE = 8'h07;
   localparam logic [7:0] LINK_ALIGN_CODE = 8'h78;
+
+  // Input width in the frame header, bit 77 of the reserved field below
+  localparam int LINK_WIDTH_BIT = 77;
 
   typedef struct packed {
     logic [COLUMN_W-1:77] reserved;
