@@ -272,11 +272,11 @@ rules for 4-bit input leave that case unchanged. With 4-bit input it beams 32
 antennas, AP ``p = 2a + pol`` for ``a`` 0 to 31, so a 256-antenna station needs
 8 chips.
 
-The lanes are not duplicated, so antennas ``a`` and ``a + 16`` (``a`` 0 to 15)
-share the front end and part at the lanes. They share coarse delay buffer
-``a``, the branch filters of AP ``2a + pol`` and their window entries. The lane
-pairs of slots 0 and 1 then serve antenna ``a`` and those of slots 2 and 3
-serve antenna ``a + 16``, for the same beams. There are ``2N`` beams per
+The lanes are not duplicated. Instead antennas ``a`` and ``a + 16`` (``a`` 0 to
+15) share coarse delay buffer ``a``, the branch filters of AP ``2a + pol`` and
+their window entries, and part at the lanes. The lane pairs of slots 0 and 1
+serve antenna ``a`` and those of slots 2 and 3 serve antenna ``a + 16``, for
+the same beams. There are ``2N`` beams per
 polarization, and beam ``beta = 2j + s'`` (``s'`` 0 or 1) is formed by slot
 ``s'`` over antennas 0 to 15 and by slot ``s' + 2`` over antennas 16 to 31.
 The adder trees, rows, aligner and link work as with 8-bit input and carry the
@@ -523,7 +523,9 @@ sample ``x(t)`` and computes, for I and Q separately,
 
 with the coefficient set in force at ``t``. The flag of the result is the OR of
 the flags of the eight samples ``x(t - k*N)``. Taps that hold a sample stamped
-before the epoch or start tick in force at ``t`` are flagged.
+before the epoch or start tick in force at ``t`` are flagged. With 4-bit input
+the filters of AP ``2a + pol`` serve APs ``2a + pol`` and ``2a + pol + 32``, as
+`Split products`_ describes.
 
 The reset coefficient set is the cubic Farrow interpolator of the reference
 thesis (Minimum Symbol Error Rate Timing Recovery System, figure 3.3), placed
@@ -719,7 +721,8 @@ Each pair is one lane pair in one context. With 8-bit input pair ``(a, b)`` is l
 ``b div 4``. With 4-bit input pair ``(a, beta)`` is lane pair
 ``(a mod 16, (beta mod 2) + 2*(a div 16))`` in context ``beta div 2``. The
 banks hold the pairs by lane context and the decoder maps each access with the
-width in force, so after a width change the tables must be written again.
+width in force, so a table written with the other width must be written again
+before it is used.
 Gains are held by AP. The gains of APs 32 to 63 (``0x4100`` to ``0x41F8``) are
 used with 4-bit input only and are kept, readable and writable, with 8-bit
 input.
@@ -868,11 +871,12 @@ contribute adds zero to both sums and is not counted.
 
 For each polarization the lane reads the entry ``w[16 + k]`` of AP
 ``p = 2a + pol``. With 8-bit input ``v_r`` is the field of branch ``r``. With
-4-bit input the lane takes its half and expands it to 20 bits,
-``v_r = u0_r * 256`` or ``u1_r * 256``. At that scale a 4-bit sample counts as
-the high nibble of an 8-bit sample (4-bit ``x`` as 8-bit ``16x``), so Horner,
-weights, gains and tail scales mean the same with either width. The lane then
-evaluates Horner in ``mu``, for I and Q separately:
+4-bit input the lane takes its half and expands it to 20 bits, as
+``v_r = u0_r * 256`` in slots 0 and 1 and ``v_r = u1_r * 256`` in slots 2 and
+3. At that scale a 4-bit sample counts as the high nibble of an 8-bit sample
+(4-bit ``x`` as 8-bit ``16x``), so Horner, weights, gains and tail scales mean
+the same with either width. The lane then evaluates Horner in ``mu``, for I and
+Q separately:
 
 * ``a3 = v3``
 * ``a2 = sat_20( v2 + rnd_16(a3 * mu) )``
