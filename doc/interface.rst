@@ -1735,9 +1735,6 @@ Constants
    * - ``NUM_ANT_4BIT``
      - 32
      - antennas with 4-bit input
-   * - ``TUSER_4BIT_W``
-     - 96
-     - width of ``i_in_tuser``
    * - ``BRANCH_HALF_W``
      - 11
      - 4-bit branch output, in 1/16 input step

@@ -13,6 +13,7 @@ module ngp_aligner
     input logic              i_rst_n,
     input role_e             i_role,
     input logic        [3:0] i_position,
+    input width_e            i_width,
     input logic              i_running,
     input tag_t              i_row_tag,
     input row_t              i_row,

@@ -15,6 +15,7 @@ module ngp_beam_lane
     input  logic           i_rst_n,
     input  tag_t           i_tag_next,
     input  tag_t           i_tag,
+    input  width_e         i_width,
     input  window_t        i_window_x,
     input  window_t        i_window_y,
     input  lane_load_t     i_load,
@@ -27,6 +28,13 @@ module ngp_beam_lane
 );
 
   localparam int CTX_W = $clog2(NUM_CTX);
+
+  function automatic branch_t branch_of(input branch_field_t field);
+    branch_t value;
+    value.re = field.re[BRANCH_W-1:0];
+    value.im = field.im[BRANCH_W-1:0];
+    return value;
+  endfunction
   localparam int ANT_W = $clog2(NUM_ANT);
   localparam int SLOT_W = $clog2(NUM_SLOT);
   localparam int BLOCK_POS_W = $clog2(SAMPLES_PER_BLOCK);
@@ -314,7 +322,7 @@ module ngp_beam_lane
   logic signed [MU_W:0] mu_r[STAGE_GATHER:STAGE_BEAM-2];
   weight_t weight_r[STAGE_GATHER:STAGE_BEAM][NUM_POL];
 
-  assign contrib = gather_contrib_r && !(gather_entry_r[0].flag || gather_entry_r[1].flag);
+  assign contrib = gather_contrib_r && !(gather_entry_r[0].flag[0] || gather_entry_r[1].flag[0]);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -376,9 +384,9 @@ module ngp_beam_lane
 
     // Branches still to come, each held until its Horner step
     always_ff @(posedge i_clk) begin
-      v2_r <= gather_entry_r[pol].branch[2];
-      v1_r[1] <= gather_entry_r[pol].branch[1];
-      v0_r[1] <= gather_entry_r[pol].branch[0];
+      v2_r <= branch_of(gather_entry_r[pol].branch[2]);
+      v1_r[1] <= branch_of(gather_entry_r[pol].branch[1]);
+      v0_r[1] <= branch_of(gather_entry_r[pol].branch[0]);
       for (int stage = 2; stage <= 3; stage++) begin
         v1_r[stage] <= v1_r[stage-1];
       end

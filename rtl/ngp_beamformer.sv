@@ -15,14 +15,15 @@ module ngp_beamformer
     input  logic           [                TUSER_W-1:0]                i_in_tuser,
     input  logic                                                        i_in_tlast,
     // Settings
+    input  width_e                                                      i_width,
     input  logic           [                 TICK_W-1:0]                i_tb,
     input  logic                                                        i_accept,
     input  logic                                                        i_epoch_pending,
     input  logic           [                 TICK_W-1:0]                i_epoch_tick,
     input  logic           [                 MODE_W-1:0]                i_mode_active,
     input  logic           [                 MODE_W-1:0]                i_mode_shadow,
-    input  logic           [                NUM_ANT-1:0][  DELAY_W-1:0] i_delay_active,
-    input  logic           [                NUM_ANT-1:0][  DELAY_W-1:0] i_delay_shadow,
+    input  logic           [           NUM_ANT_4BIT-1:0][  DELAY_W-1:0] i_delay_active,
+    input  logic           [           NUM_ANT_4BIT-1:0][  DELAY_W-1:0] i_delay_shadow,
     input  logic           [               NUM_COEF-1:0][   COEF_W-1:0] i_coef_active,
     input  logic           [               NUM_COEF-1:0][   COEF_W-1:0] i_coef_shadow,
     input  logic           [                       16:0]                i_pwr_samples,
@@ -38,10 +39,11 @@ module ngp_beamformer
     output logic                                                        o_in_late,
     output logic                                                        o_in_early,
     output logic                                                        o_in_ts,
-    output logic           [      $clog2(NUM_ANT+1)-1:0]                o_underrun,
+    output logic           [ $clog2(NUM_ANT_4BIT+1)-1:0]                o_underrun,
     output logic           [$clog2(NUM_LANE_PAIR+1)-1:0]                o_clamp,
-    output logic           [                 NUM_AP-1:0][COUNTER_W-1:0] o_power,
-    output logic           [                NUM_ANT-1:0][COUNTER_W-1:0] o_flagcnt,
+    output logic           [  $clog2(NUM_AP_4BIT+1)-1:0]                o_bf_sat,
+    output logic           [            NUM_AP_4BIT-1:0][COUNTER_W-1:0] o_power,
+    output logic           [           NUM_ANT_4BIT-1:0][COUNTER_W-1:0] o_flagcnt,
     output probe_capture_t                                              o_probe
 );
 
@@ -65,6 +67,7 @@ module ngp_beamformer
       .i_in_tdata     (i_in_tdata),
       .i_in_tuser     (i_in_tuser),
       .i_in_tlast     (i_in_tlast),
+      .i_width        (i_width),
       .i_tb           (i_tb),
       .i_accept       (i_accept),
       .i_epoch_pending(i_epoch_pending),
@@ -87,6 +90,7 @@ module ngp_beamformer
 
   // Branch filters
   tag_t filter_tag[NUM_AP];
+  logic [NUM_AP-1:0][BRANCH_HALVES-1:0] filter_sat;
   window_t window[NUM_AP];
 
   for (genvar ap = 0; ap < NUM_AP; ap++) begin : g_filter
@@ -96,7 +100,9 @@ module ngp_beamformer
         .i_tag        (ingest_tag),
         .i_strobe     (ingest_data.strobe),
         .i_sample     (ingest_data.sample[ap]),
-        .i_flag       (ingest_data.flag[ap/NUM_POL]),
+        .i_width      (i_width),
+        .i_flag       (ingest_data.flag[ap]),
+        .o_sat        (filter_sat[ap]),
         .i_coef_active(i_coef_active),
         .i_coef_shadow(i_coef_shadow),
         .o_tag        (filter_tag[ap]),
@@ -135,6 +141,7 @@ module ngp_beamformer
           .i_rst_n   (i_rst_n),
           .i_tag_next(lane_tag_next),
           .i_tag     (lane_tag),
+          .i_width   (i_width),
           .i_window_x(window[NUM_POL*antenna]),
           .i_window_y(window[NUM_POL*antenna+1]),
           .i_load    (i_load),
@@ -283,6 +290,7 @@ module ngp_beamformer
   end
 
   assign o_clamp = clamp_r;
+  assign o_bf_sat = '0;
 
   // Probe: only the selected lane pair reports, so an OR merges them
   probe_capture_t probe_nxt;

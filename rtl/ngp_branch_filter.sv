@@ -12,7 +12,9 @@ module ngp_branch_filter
     input  tag_t                               i_tag,
     input  logic                               i_strobe,
     input  sample_t                            i_sample,
-    input  logic                               i_flag,
+    input  width_e                             i_width,
+    input  logic    [BRANCH_HALVES-1:0]        i_flag,
+    output logic    [BRANCH_HALVES-1:0]        o_sat,
     input  logic    [NUM_COEF-1:0][COEF_W-1:0] i_coef_active,
     input  logic    [NUM_COEF-1:0][COEF_W-1:0] i_coef_shadow,
     output tag_t                               o_tag,
@@ -66,7 +68,7 @@ module ngp_branch_filter
     tap_flag_nxt = tap_flag_r | {NUM_TAP{i_tag.restart}};
     if (i_strobe) begin
       tap_nxt = {tap_r[NUM_TAP-2:0], i_sample};
-      tap_flag_nxt = {tap_flag_nxt[NUM_TAP-2:0], i_flag};
+      tap_flag_nxt = {tap_flag_nxt[NUM_TAP-2:0], i_flag[0]};
     end
   end
 
@@ -197,8 +199,11 @@ module ngp_branch_filter
 
   always_comb begin
     for (int i = 0; i < WINDOW_DEPTH; i++) begin
-      o_window[i].flag   = window_flag_r[i];
-      o_window[i].branch = window_branch_r[i];
+      o_window[i].flag = {BRANCH_HALVES{window_flag_r[i]}};
+      for (int r = 0; r < NUM_BRANCH; r++) begin
+        o_window[i].branch[r].re = BRANCH_FIELD_W'(window_branch_r[i][r].re);
+        o_window[i].branch[r].im = BRANCH_FIELD_W'(window_branch_r[i][r].im);
+      end
     end
   end
 
@@ -245,5 +250,7 @@ module ngp_branch_filter
   a_strobe_with_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_strobe |-> i_tag.valid)
   else $error("strobe without a valid tag");
+
+  assign o_sat = '0;
 
 endmodule

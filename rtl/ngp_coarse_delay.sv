@@ -264,7 +264,8 @@ module ngp_coarse_delay
     data_nxt.strobe = d_sample;
     data_nxt.missing_any = d_sample && |missing;
     for (int a = 0; a < NUM_ANT; a++) begin
-      data_nxt.flag[a] = missing[a] || d_flag_r[a];
+      data_nxt.flag[NUM_POL*a] = {BRANCH_HALVES{missing[a] || d_flag_r[a]}};
+      data_nxt.flag[NUM_POL*a+1] = {BRANCH_HALVES{missing[a] || d_flag_r[a]}};
       data_nxt.sample[NUM_POL*a] = missing[a] ? '0 : d_data_r[a][0+:2*SAMPLE_W];
       data_nxt.sample[NUM_POL*a+1] = missing[a] ? '0 : d_data_r[a][2*SAMPLE_W+:2*SAMPLE_W];
     end
@@ -272,7 +273,7 @@ module ngp_coarse_delay
 
   logic                               out_strobe_r;
   logic                               out_missing_any_r;
-  logic [NUM_ANT-1:0]                 out_flag_r;
+  logic [ NUM_AP-1:0][BRANCH_HALVES-1:0] out_flag_r;
   logic [ NUM_AP-1:0][2*SAMPLE_W-1:0] out_sample_r;
 
   always_ff @(posedge i_clk) begin

@@ -42,14 +42,15 @@ module ngp_ctrl
     output tag_t               o_sched,
     output role_e              o_role,
     output logic  [       3:0] o_position,
+    output width_e             o_width,
 
     // Staged settings
     output logic                               o_epoch_pending,
     output logic [    TICK_W-1:0]              o_epoch_tick,
     output logic [    MODE_W-1:0]              o_mode_active,
     output logic [    MODE_W-1:0]              o_mode_shadow,
-    output logic [   NUM_ANT-1:0][DELAY_W-1:0] o_delay_active,
-    output logic [   NUM_ANT-1:0][DELAY_W-1:0] o_delay_shadow,
+    output logic [NUM_ANT_4BIT-1:0][DELAY_W-1:0] o_delay_active,
+    output logic [NUM_ANT_4BIT-1:0][DELAY_W-1:0] o_delay_shadow,
     output logic [  NUM_COEF-1:0][ COEF_W-1:0] o_coef_active,
     output logic [  NUM_COEF-1:0][ COEF_W-1:0] o_coef_shadow,
     output logic [2*NUM_BEAM-1:0][       20:0] o_scale_active,
@@ -72,8 +73,8 @@ module ngp_ctrl
 
     // Events and unit-held counters
     input events_t                                 i_events,
-    input logic    [    NUM_AP-1:0][COUNTER_W-1:0] i_power,
-    input logic    [   NUM_ANT-1:0][COUNTER_W-1:0] i_flagcnt,
+    input logic    [ NUM_AP_4BIT-1:0][COUNTER_W-1:0] i_power,
+    input logic    [NUM_ANT_4BIT-1:0][COUNTER_W-1:0] i_flagcnt,
     input logic    [2*NUM_BEAM-1:0][COUNTER_W-1:0] i_sat_cnt,
     input logic                                    i_up_stale_status,
     input logic                                    i_rx_aligned,
@@ -335,8 +336,8 @@ module ngp_ctrl
       .o_mode_active     (mode_active),
       .o_mode_shadow     (o_mode_shadow),
       .o_mode_written    (mode_written),
-      .o_delay_active    (o_delay_active),
-      .o_delay_shadow    (o_delay_shadow),
+      .o_delay_active    (o_delay_active[NUM_ANT-1:0]),
+      .o_delay_shadow    (o_delay_shadow[NUM_ANT-1:0]),
       .o_delay_written   (delay_written),
       .o_coef_active     (o_coef_active),
       .o_coef_shadow     (o_coef_shadow),
@@ -578,6 +579,9 @@ module ngp_ctrl
   assign o_tb_running = tb_running;
   assign o_running = running;
   assign o_role = role_r;
+  assign o_width = WIDTH_8BIT;
+  assign o_delay_active[NUM_ANT_4BIT-1:NUM_ANT] = '0;
+  assign o_delay_shadow[NUM_ANT_4BIT-1:NUM_ANT] = '0;
   assign o_position = position_r;
   assign o_epoch_pending = epoch_pending;
   assign o_epoch_tick = epoch_tick;

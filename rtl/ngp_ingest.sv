@@ -17,14 +17,15 @@ module ngp_ingest
     input  logic        [           AXIS_W-1:0]                i_in_tdata,
     input  logic        [          TUSER_W-1:0]                i_in_tuser,
     input  logic                                               i_in_tlast,
+    input  width_e                                             i_width,
     input  logic        [           TICK_W-1:0]                i_tb,
     input  logic                                               i_accept,
     input  logic                                               i_epoch_pending,
     input  logic        [           TICK_W-1:0]                i_epoch_tick,
     input  logic        [           MODE_W-1:0]                i_mode_active,
     input  logic        [           MODE_W-1:0]                i_mode_shadow,
-    input  logic        [          NUM_ANT-1:0][  DELAY_W-1:0] i_delay_active,
-    input  logic        [          NUM_ANT-1:0][  DELAY_W-1:0] i_delay_shadow,
+    input  logic        [     NUM_ANT_4BIT-1:0][  DELAY_W-1:0] i_delay_active,
+    input  logic        [     NUM_ANT_4BIT-1:0][  DELAY_W-1:0] i_delay_shadow,
     input  logic        [    PWR_SAMPLES_W-1:0]                i_pwr_samples,
     input  tag_t                                               i_tag,
     output tag_t                                               o_tag,
@@ -32,9 +33,9 @@ module ngp_ingest
     output logic                                               o_in_late,
     output logic                                               o_in_early,
     output logic                                               o_in_ts,
-    output logic        [$clog2(NUM_ANT+1)-1:0]                o_underrun,
-    output logic        [           NUM_AP-1:0][COUNTER_W-1:0] o_power,
-    output logic        [          NUM_ANT-1:0][COUNTER_W-1:0] o_flagcnt
+    output logic        [$clog2(NUM_ANT_4BIT+1)-1:0]           o_underrun,
+    output logic        [      NUM_AP_4BIT-1:0][COUNTER_W-1:0] o_power,
+    output logic        [     NUM_ANT_4BIT-1:0][COUNTER_W-1:0] o_flagcnt
 );
 
   localparam int INDEX_W = $clog2(COARSE_DEPTH);
@@ -118,11 +119,13 @@ module ngp_ingest
       .i_wr_flag    (wr_flag),
       .i_wr_data    (wr_data),
       .i_pwr_samples(i_pwr_samples),
-      .o_power      (o_power),
-      .o_flagcnt    (o_flagcnt)
+      .o_power      (o_power[NUM_AP-1:0]),
+      .o_flagcnt    (o_flagcnt[NUM_ANT-1:0])
   );
 
   // Buffers and read side
+  logic [$clog2(NUM_ANT+1)-1:0] underrun;
+
   ngp_coarse_delay #(
       .INDEX_W(INDEX_W),
       .STAMP_TAG_W(STAMP_TAG_W),
@@ -136,14 +139,18 @@ module ngp_ingest
       .i_wr_flag      (wr_flag),
       .i_wr_data      (wr_data),
       .i_tag          (i_tag),
-      .i_delay_active (i_delay_active),
-      .i_delay_shadow (i_delay_shadow),
+      .i_delay_active (i_delay_active[NUM_ANT-1:0]),
+      .i_delay_shadow (i_delay_shadow[NUM_ANT-1:0]),
       .i_offset_active(offset_active),
       .i_offset_shadow(offset_shadow),
       .o_tag          (o_tag),
       .o_data         (o_data),
-      .o_underrun     (o_underrun)
+      .o_underrun     (underrun)
   );
+
+  assign o_underrun = $bits(o_underrun)'(underrun);
+  assign o_power[NUM_AP_4BIT-1:NUM_AP] = '0;
+  assign o_flagcnt[NUM_ANT_4BIT-1:NUM_ANT] = '0;
 
   // Assertions
   a_ready_out_of_reset :

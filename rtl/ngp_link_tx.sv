@@ -14,6 +14,7 @@ module ngp_link_tx
     input  logic              i_rst_n,
     input  role_e             i_role,
     input  logic        [3:0] i_position,
+    input  width_e            i_width,
     input  tag_t              i_row_tag,
     input  row_t              i_row,
     input  frame_info_t       i_frame,
@@ -77,6 +78,7 @@ module ngp_link_tx
   logic          [  TICK_W-1:0] stamp_r;
   logic          [  MODE_W-1:0] mode_r;
   logic          [         3:0] position_r;
+  width_e                       width_r;
   logic                         desc_push;
   link_tx_desc_t                desc;
 
@@ -216,6 +218,7 @@ module ngp_link_tx
       stamp_r <= tick1_r;
       mode_r <= mode1_r;
       position_r <= i_position;
+      width_r <= i_width;
     end
   end
 
@@ -226,6 +229,7 @@ module ngp_link_tx
     desc.cancel = cancel_r;
     desc.words = words_r;
     desc.position = position_r;
+    desc.width = width_r;
     desc.input_missing = frame1_r.input_missing;
     desc.upstream_missing = frame1_r.upstream_missing;
     desc.chips = frame1_r.chips;

@@ -212,6 +212,7 @@ module ngp_link_tx_framer
     if (start) begin
       header_r.reserved <= '0;
       header_r.position <= i_desc.position;
+      header_r.width <= i_desc.width;
       header_r.input_missing <= i_desc.input_missing;
       header_r.upstream_missing <= i_desc.upstream_missing;
       header_r.chips <= i_desc.chips;

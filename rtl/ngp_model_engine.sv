@@ -12,6 +12,7 @@ module ngp_model_engine
 (
     input  logic                        i_clk,
     input  logic                        i_rst_n,
+    input  width_e                      i_width,
     // AXI4 table slave
     input  logic       [  TBL_ID_W-1:0] i_tbl_awid,
     input  logic       [TBL_ADDR_W-1:0] i_tbl_awaddr,

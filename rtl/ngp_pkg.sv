@@ -45,7 +45,7 @@ package ngp_pkg;
   localparam int COLUMN_W = 512;
   localparam int LANE_WORD_W = 128;
   localparam int AXIS_W = 512;
-  localparam int TUSER_W = 80;
+  localparam int TUSER_W = 96;
   localparam int REG_ADDR_W = 16;
   localparam int REG_DATA_W = 32;
   localparam int TBL_ADDR_W = 16;
@@ -65,7 +65,6 @@ package ngp_pkg;
   localparam int HALF_EXPAND_SHIFT = 8;
   localparam int BRANCH_FIELD_W = BRANCH_HALVES * BRANCH_HALF_W;
   localparam int WINDOW_ENTRY_W = NUM_BRANCH * 2 * BRANCH_FIELD_W + BRANCH_HALVES;
-  localparam int TUSER_4BIT_W = TICK_W + NUM_ANT_4BIT;
   localparam int TAIL_SUM_W = SUM_W + 1;
   localparam int COUNT_SUM_4BIT_W = COUNT_SUM_W + 1;
   localparam int PKT_HEADER_BEATS = 2;
@@ -150,10 +149,17 @@ package ngp_pkg;
     logic signed [SUM_W-1:0] re;
   } sum_t;
 
-  // History window entry: four branch outputs and the OR of the input flags
+  // History window entry: four branch fields and a flag per half. With 8-bit
+  // input a field holds the branch output sign-extended and both flags are
+  // equal; with 4-bit input it holds antenna a + 16 above antenna a.
   typedef struct packed {
-    logic flag;
-    branch_t [NUM_BRANCH-1:0] branch;
+    logic signed [BRANCH_FIELD_W-1:0] im;
+    logic signed [BRANCH_FIELD_W-1:0] re;
+  } branch_field_t;
+
+  typedef struct packed {
+    logic [BRANCH_HALVES-1:0] flag;
+    branch_field_t [NUM_BRANCH-1:0] branch;
   } window_entry_t;
 
   typedef window_entry_t [WINDOW_DEPTH-1:0] window_t;
@@ -162,7 +168,7 @@ package ngp_pkg;
   typedef struct packed {
     logic strobe;
     logic missing_any;
-    logic [NUM_ANT-1:0] flag;
+    logic [NUM_AP-1:0][BRANCH_HALVES-1:0] flag;
     sample_t [NUM_AP-1:0] sample;
   } ingest_out_t;
 
@@ -230,7 +236,8 @@ package ngp_pkg;
   localparam int LINK_WIDTH_BIT = 77;
 
   typedef struct packed {
-    logic [COLUMN_W-1:77] reserved;
+    logic [COLUMN_W-1:LINK_WIDTH_BIT+1] reserved;
+    width_e width;
     logic [3:0] position;
     logic input_missing;
     logic upstream_missing;
@@ -247,6 +254,7 @@ package ngp_pkg;
   typedef struct packed {
     logic cancel;
     logic [$clog2(TX_FRAME_WORDS+1)-1:0] words;
+    width_e width;
     logic [3:0] position;
     logic input_missing;
     logic upstream_missing;
@@ -279,8 +287,9 @@ package ngp_pkg;
     logic in_late;
     logic in_early;
     logic in_ts;
-    logic [$clog2(NUM_ANT+1)-1:0] underrun;
+    logic [$clog2(NUM_ANT_4BIT+1)-1:0] underrun;
     logic [$clog2(NUM_LANE_PAIR+1)-1:0] clamp;
+    logic [$clog2(NUM_AP_4BIT+1)-1:0] bf_sat;
     logic rx_crc;
     logic rx_align;
     logic [2:0] rx_lane_ovf;
@@ -342,6 +351,8 @@ package ngp_pkg;
   localparam int TAIL_LAT = 73;
   // From a lane's offset check to the beamformer's clamp count
   localparam int CLAMP_LAG = 3;
+  // From the coarse delay read to the beamformer's branch saturation count
+  localparam int BF_SAT_LAG = INGEST_LAT + BF_LAT;
   localparam int OUT_LATENCY = INGEST_READ_LAG + INGEST_LAT + BF_LAT + LANE_LAT + TREE_LAT + 1 +
       ALIGN_LAT + TAIL_LAT;
 

@@ -15,6 +15,7 @@ module ngp_tail
     input  logic                               i_rst_n,
     input  logic                               i_enable_out,
     input  logic        [           3:0]       i_position,
+    input  width_e                             i_width,
     input  tag_t                               i_row_tag,
     input  row_t                               i_row,
     input  frame_info_t                        i_frame,

@@ -100,7 +100,9 @@ module ngp_top
   // Cycles from the buffer read to its underrun event. The clamp event's lag
   // is CLAMP_LAG of the package, which the beamformer checks.
   localparam int UNDERRUN_LAG = INGEST_LAT;
-  localparam int RUNNING_HISTORY = UNDERRUN_LAG > CLAMP_LAG ? UNDERRUN_LAG : CLAMP_LAG;
+  localparam int RUNNING_HISTORY = UNDERRUN_LAG > CLAMP_LAG ?
+      (UNDERRUN_LAG > BF_SAT_LAG ? UNDERRUN_LAG : BF_SAT_LAG) :
+      (CLAMP_LAG > BF_SAT_LAG ? CLAMP_LAG : BF_SAT_LAG);
 
   // Control
   logic [TICK_W-1:0] tb;
@@ -110,12 +112,13 @@ module ngp_top
   tag_t sched;
   role_e role;
   logic [3:0] position;
+  width_e width;
   logic epoch_pending;
   logic [TICK_W-1:0] epoch_tick;
   logic [MODE_W-1:0] mode_active;
   logic [MODE_W-1:0] mode_shadow;
-  logic [NUM_ANT-1:0][DELAY_W-1:0] delay_active;
-  logic [NUM_ANT-1:0][DELAY_W-1:0] delay_shadow;
+  logic [NUM_ANT_4BIT-1:0][DELAY_W-1:0] delay_active;
+  logic [NUM_ANT_4BIT-1:0][DELAY_W-1:0] delay_shadow;
   logic [NUM_COEF-1:0][COEF_W-1:0] coef_active;
   logic [NUM_COEF-1:0][COEF_W-1:0] coef_shadow;
   logic [2*NUM_BEAM-1:0][20:0] scale_active;
@@ -146,10 +149,11 @@ module ngp_top
   logic in_late;
   logic in_early;
   logic in_ts;
-  logic [$clog2(NUM_ANT+1)-1:0] underrun;
+  logic [$clog2(NUM_ANT_4BIT+1)-1:0] underrun;
   logic [$clog2(NUM_LANE_PAIR+1)-1:0] clamp;
-  logic [NUM_AP-1:0][COUNTER_W-1:0] power;
-  logic [NUM_ANT-1:0][COUNTER_W-1:0] flagcnt;
+  logic [$clog2(NUM_AP_4BIT+1)-1:0] bf_sat;
+  logic [NUM_AP_4BIT-1:0][COUNTER_W-1:0] power;
+  logic [NUM_ANT_4BIT-1:0][COUNTER_W-1:0] flagcnt;
   logic [2*NUM_BEAM-1:0][COUNTER_W-1:0] sat_cnt;
   logic up_missing;
   logic up_stale;
@@ -207,6 +211,7 @@ module ngp_top
       .o_sched          (sched),
       .o_role           (role),
       .o_position       (position),
+      .o_width          (width),
       .o_epoch_pending  (epoch_pending),
       .o_epoch_tick     (epoch_tick),
       .o_mode_active    (mode_active),
@@ -266,6 +271,7 @@ module ngp_top
       .i_in_tdata     (i_in_tdata),
       .i_in_tuser     (i_in_tuser),
       .i_in_tlast     (i_in_tlast),
+      .i_width        (width),
       .i_tb           (tb),
       .i_accept       (running),
       .i_epoch_pending(epoch_pending),
@@ -288,6 +294,7 @@ module ngp_top
       .o_in_ts        (in_ts),
       .o_underrun     (underrun),
       .o_clamp        (clamp),
+      .o_bf_sat       (bf_sat),
       .o_power        (power),
       .o_flagcnt      (flagcnt),
       .o_probe        (probe_capture)
@@ -297,6 +304,7 @@ module ngp_top
   ngp_model_engine u_model_engine (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
+      .i_width         (width),
       .i_tbl_awid      (i_tbl_awid),
       .i_tbl_awaddr    (i_tbl_awaddr),
       .i_tbl_awlen     (i_tbl_awlen),
@@ -370,6 +378,7 @@ module ngp_top
       .i_rst_n          (i_rst_n),
       .i_role           (role),
       .i_position       (position),
+      .i_width          (width),
       .i_running        (running),
       .i_row_tag        (row_tag),
       .i_row            (row),
@@ -398,6 +407,7 @@ module ngp_top
       .i_rst_n        (i_rst_n),
       .i_enable_out   (tail_enable),
       .i_position     (position),
+      .i_width        (width),
       .i_row_tag      (aligned_tag),
       .i_row          (aligned_row),
       .i_frame        (aligned_frame),
@@ -436,6 +446,7 @@ module ngp_top
     events.in_ts = in_ts;
     events.underrun = running_r[UNDERRUN_LAG-1] ? underrun : '0;
     events.clamp = running_r[CLAMP_LAG-1] ? clamp : '0;
+    events.bf_sat = running_r[BF_SAT_LAG-1] ? bf_sat : '0;
     events.rx_crc = rx_crc;
     events.rx_align = rx_align;
     events.rx_lane_ovf = rx_lane_ovf;
@@ -470,6 +481,7 @@ module ngp_top
       .i_rst_n   (i_rst_n),
       .i_role    (role),
       .i_position(position),
+      .i_width   (width),
       .i_row_tag (aligned_tag),
       .i_row     (aligned_row),
       .i_frame   (aligned_frame),

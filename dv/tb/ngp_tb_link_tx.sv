@@ -21,6 +21,7 @@ module ngp_tb_link_tx
   ngp_link_tx dut (
       .i_clk     (clk),
       .i_rst_n   (rst_n),
+      .i_width(WIDTH_8BIT),
       .i_role    (role_e'(role)),
       .i_position(position),
       .i_row_tag (row_tag),

@@ -55,6 +55,7 @@ module ngp_tb_model_engine
   ngp_model_engine dut (
       .i_clk           (clk),
       .i_rst_n         (rst_n),
+      .i_width(WIDTH_8BIT),
       .i_tbl_awid      (tbl_awid),
       .i_tbl_awaddr    (tbl_awaddr),
       .i_tbl_awlen     (tbl_awlen),

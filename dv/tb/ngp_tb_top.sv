@@ -13,7 +13,7 @@ module ngp_tb_top (
     input  logic         in_tvalid,
     output logic         in_tready,
     input  logic [511:0] in_tdata,
-    input  logic [ 79:0] in_tuser,
+    input  logic [ 95:0] in_tuser,
     input  logic         in_tlast,
 
     output logic         out_tvalid,

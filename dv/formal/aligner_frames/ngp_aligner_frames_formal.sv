@@ -37,6 +37,7 @@ module ngp_aligner_frames_formal
   ngp_aligner u_dut (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
+      .i_width(WIDTH_8BIT),
       .i_role           (i_role),
       .i_position       (i_position),
       .i_running        (i_running),
