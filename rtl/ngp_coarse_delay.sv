@@ -1,9 +1,11 @@
 // Coarse delay buffers and their read side
 //
-// Each antenna has a 1R1W RAM of 512 entries, and every entry holds one
-// sample with its flag and stamp tag. A written beat goes into all 16 RAMs at
-// once, and each sample tick reads one entry per antenna. Writes and reads use
-// separate ports, so a write needs no free slot and is not queued.
+// Each antenna buffer is built as two halves, each a 1R1W RAM of 512 entries
+// whose entries hold 16 data bits, a flag, the input width and a stamp tag. A
+// written beat goes into all 32 halves at one index, and each sample tick
+// reads every half at the index of its own antenna's delay. With 8-bit input
+// the halves hold the two polarizations of one antenna and read at one index,
+// and with 4-bit input they hold antennas a and a + 16 and read independently.
 module ngp_coarse_delay
   import ngp_pkg::*;
 #(
@@ -11,32 +13,36 @@ module ngp_coarse_delay
     parameter int STAMP_TAG_W = 30,
     parameter int STAMP_TAG_LSB = 3
 ) (
-    input  logic                                             i_clk,
-    input  logic                                             i_rst_n,
-    input  logic                                             i_wr_valid,
-    input  logic        [          INDEX_W-1:0]              i_wr_index,
-    input  logic        [      STAMP_TAG_W-1:0]              i_wr_stamp_tag,
-    input  logic        [          NUM_ANT-1:0]              i_wr_flag,
-    input  logic        [           AXIS_W-1:0]              i_wr_data,
-    input  tag_t                                             i_tag,
-    input  logic        [          NUM_ANT-1:0][DELAY_W-1:0] i_delay_active,
-    input  logic        [          NUM_ANT-1:0][DELAY_W-1:0] i_delay_shadow,
-    input  logic        [          INDEX_W-1:0]              i_offset_active,
-    input  logic        [          INDEX_W-1:0]              i_offset_shadow,
-    output tag_t                                             o_tag,
-    output ingest_out_t                                      o_data,
-    output logic        [$clog2(NUM_ANT+1)-1:0]              o_underrun
+    input  logic                                                  i_clk,
+    input  logic                                                  i_rst_n,
+    input  logic                                                  i_wr_valid,
+    input  width_e                                                i_wr_width,
+    input  logic        [               INDEX_W-1:0]              i_wr_index,
+    input  logic        [           STAMP_TAG_W-1:0]              i_wr_stamp_tag,
+    input  logic        [          NUM_ANT_4BIT-1:0]              i_wr_flag,
+    input  logic        [                AXIS_W-1:0]              i_wr_data,
+    input  width_e                                                i_width,
+    input  tag_t                                                  i_tag,
+    input  logic        [          NUM_ANT_4BIT-1:0][DELAY_W-1:0] i_delay_active,
+    input  logic        [          NUM_ANT_4BIT-1:0][DELAY_W-1:0] i_delay_shadow,
+    input  logic        [               INDEX_W-1:0]              i_offset_active,
+    input  logic        [               INDEX_W-1:0]              i_offset_shadow,
+    output tag_t                                                  o_tag,
+    output ingest_out_t                                           o_data,
+    output logic        [$clog2(NUM_ANT_4BIT+1)-1:0]              o_underrun
 );
 
   localparam int NUM_ENTRIES = 1 << INDEX_W;
-  localparam int ANT_DATA_W = NUM_POL * 2 * SAMPLE_W;
-  localparam int ENTRY_W = ANT_DATA_W + 1 + STAMP_TAG_W;
-  localparam int ENTRY_FLAG = ANT_DATA_W;
-  localparam int ENTRY_TAG_LSB = ANT_DATA_W + 1;
+  localparam int HALF_DATA_W = 2 * SAMPLE_W;
+  localparam int ANT_DATA_W = NUM_POL * HALF_DATA_W;
+  localparam int ENTRY_W = HALF_DATA_W + 2 + STAMP_TAG_W;
+  localparam int ENTRY_FLAG = HALF_DATA_W;
+  localparam int ENTRY_TAG_LSB = HALF_DATA_W + 1;
+  localparam int ENTRY_WIDTH = ENTRY_TAG_LSB + STAMP_TAG_W;
   localparam int STAMP_W = STAMP_TAG_LSB + STAMP_TAG_W;
   localparam int WRITE_DELAY = 2;
   localparam int SINCE_RESTART_W = DELAY_W;
-  localparam int UNDERRUN_W = $clog2(NUM_ANT + 1);
+  localparam int UNDERRUN_W = $clog2(NUM_ANT_4BIT + 1);
   localparam int NUM_READ_STAGES = 4;
 
   // The stamp tag holds stamp bits 32 to 3. Bits 2 to 0 can be left out
@@ -45,7 +51,7 @@ module ngp_coarse_delay
   // stamps read as missing anyway). A stale entry can then match only a stamp
   // a multiple of 2^33 ticks (24 s) away, which needs the source to leave the
   // entry unwritten for that long.
-  if (STAMP_W != 33 || ENTRY_W != 63) begin : g_layout_check
+  if (STAMP_W != 33 || ENTRY_W != 48) begin : g_layout_check
     $error("coarse delay entry layout changed");
   end
 
@@ -68,13 +74,13 @@ module ngp_coarse_delay
     end
   end
 
-  // Read stage A, stamp, index and tag of every antenna's read
-  logic [SINCE_RESTART_W-1:0]                  since_restart_r;
-  logic [SINCE_RESTART_W-1:0]                  since_restart;
-  logic [        INDEX_W-1:0]                  tick_index;
-  logic [        NUM_ANT-1:0][    INDEX_W-1:0] read_index;
-  logic [        NUM_ANT-1:0][STAMP_TAG_W-1:0] read_tag;
-  logic [        NUM_ANT-1:0]                  before_restart;
+  // Read stage A, stamp, index and tag of every half's read
+  logic [SINCE_RESTART_W-1:0]                                     since_restart_r;
+  logic [SINCE_RESTART_W-1:0]                                     since_restart;
+  logic [        INDEX_W-1:0]                                     tick_index;
+  logic [        NUM_ANT-1:0][BRANCH_HALVES-1:0][    INDEX_W-1:0] read_index;
+  logic [        NUM_ANT-1:0][BRANCH_HALVES-1:0][STAMP_TAG_W-1:0] read_tag;
+  logic [        NUM_ANT-1:0][BRANCH_HALVES-1:0]                  before_restart;
 
   always_comb begin
     tick_sample = i_tag.valid && (i_tag.tick[2:0] & stride_mask(i_tag.mode)) == '0;
@@ -88,19 +94,30 @@ module ngp_coarse_delay
     end
 
     // The delay is a whole number of samples, so the index of t - N d is
-    // that of t less d. The shift by the mode is then shared by the antennas
+    // that of t less d. The shift by the mode is then shared by the halves
     // and not repeated on each difference, which keeps the load on the
     // mode bits of the tag low.
     tick_index = INDEX_W'(i_tag.tick[STAMP_W-1:0] >> i_tag.mode) +
         (i_tag.staged ? i_offset_shadow : i_offset_active);
 
     for (int a = 0; a < NUM_ANT; a++) begin
-      logic [DELAY_W-1:0] delay;
-      delay = i_tag.staged ? i_delay_shadow[a] : i_delay_active[a];
-      read_index[a] = tick_index - INDEX_W'(delay);
-      read_tag[a] = STAMP_TAG_W'((i_tag.tick[STAMP_W-1:0] - (STAMP_W'(delay) << i_tag.mode)) >>
-                                 STAMP_TAG_LSB);
-      before_restart[a] = delay > since_restart;
+      for (int h = 0; h < BRANCH_HALVES; h++) begin
+        logic [DELAY_W-1:0] delay_active;
+        logic [DELAY_W-1:0] delay_shadow;
+        logic [DELAY_W-1:0] delay;
+        if (h == 1 && i_width == WIDTH_4BIT) begin
+          delay_active = i_delay_active[a+NUM_ANT];
+          delay_shadow = i_delay_shadow[a+NUM_ANT];
+        end else begin
+          delay_active = i_delay_active[a];
+          delay_shadow = i_delay_shadow[a];
+        end
+        delay = i_tag.staged ? delay_shadow : delay_active;
+        read_index[a][h] = tick_index - INDEX_W'(delay);
+        read_tag[a][h] = STAMP_TAG_W'((i_tag.tick[STAMP_W-1:0] - (STAMP_W'(delay) << i_tag.mode)) >>
+                                      STAMP_TAG_LSB);
+        before_restart[a][h] = delay > since_restart;
+      end
     end
   end
 
@@ -113,18 +130,38 @@ module ngp_coarse_delay
   end
 
   // Read stage B registers
-  logic [NUM_ANT-1:0][    INDEX_W-1:0] b_index_r;
-  logic [NUM_ANT-1:0][STAMP_TAG_W-1:0] b_tag_r;
-  logic [NUM_ANT-1:0]                  b_before_restart_r;
-  logic                                b_read;
+  logic   [NUM_ANT-1:0][BRANCH_HALVES-1:0][    INDEX_W-1:0] b_index_r;
+  logic   [NUM_ANT-1:0][BRANCH_HALVES-1:0][STAMP_TAG_W-1:0] b_tag_r;
+  logic   [NUM_ANT-1:0][BRANCH_HALVES-1:0]                  b_before_restart_r;
+  width_e                                                   b_width_r;
+  logic                                                     b_read;
 
   always_ff @(posedge i_clk) begin
     b_index_r <= read_index;
     b_tag_r <= read_tag;
     b_before_restart_r <= before_restart;
+    b_width_r <= i_width;
   end
 
   assign b_read = sample_r[0];
+
+  // Write side split into halves
+  logic [NUM_ANT-1:0][BRANCH_HALVES-1:0][HALF_DATA_W-1:0] wr_half_data;
+  logic [NUM_ANT-1:0][BRANCH_HALVES-1:0]                  wr_half_flag;
+
+  always_comb begin
+    for (int a = 0; a < NUM_ANT; a++) begin
+      for (int h = 0; h < BRANCH_HALVES; h++) begin
+        if (i_wr_width == WIDTH_4BIT) begin
+          wr_half_data[a][h] = i_wr_data[HALF_DATA_W*(a+NUM_ANT*h)+:HALF_DATA_W];
+          wr_half_flag[a][h] = i_wr_flag[a+NUM_ANT*h];
+        end else begin
+          wr_half_data[a][h] = i_wr_data[ANT_DATA_W*a+HALF_DATA_W*h+:HALF_DATA_W];
+          wr_half_flag[a][h] = i_wr_flag[a];
+        end
+      end
+    end
+  end
 
   // Write delay
   // Every beat is held two more cycles, so that its RAM write comes six
@@ -133,13 +170,14 @@ module ngp_coarse_delay
   // written a cycle or more before its first read, and a beat that reuses an
   // entry (T at least two ticks after the entry's last read) a cycle or more
   // after that read. Any other delay lets a read and a write of one entry meet.
-  logic                   wr_valid_r      [WRITE_DELAY];
-  logic [    INDEX_W-1:0] wr_index_r      [WRITE_DELAY];
-  logic [STAMP_TAG_W-1:0] wr_stamp_tag_r  [WRITE_DELAY];
-  logic [    NUM_ANT-1:0] wr_flag_r       [WRITE_DELAY];
-  logic [     AXIS_W-1:0] wr_data_r       [WRITE_DELAY];
-  logic                   ram_write;
-  logic [    INDEX_W-1:0] ram_write_index;
+  logic                                                         wr_valid_r      [WRITE_DELAY];
+  width_e                                                       wr_width_r      [WRITE_DELAY];
+  logic   [    INDEX_W-1:0]                                     wr_index_r      [WRITE_DELAY];
+  logic   [STAMP_TAG_W-1:0]                                     wr_stamp_tag_r  [WRITE_DELAY];
+  logic   [    NUM_ANT-1:0][BRANCH_HALVES-1:0]                  wr_flag_r       [WRITE_DELAY];
+  logic   [    NUM_ANT-1:0][BRANCH_HALVES-1:0][HALF_DATA_W-1:0] wr_data_r       [WRITE_DELAY];
+  logic                                                         ram_write;
+  logic   [    INDEX_W-1:0]                                     ram_write_index;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -153,11 +191,13 @@ module ngp_coarse_delay
   end
 
   always_ff @(posedge i_clk) begin
+    wr_width_r[0] <= i_wr_width;
     wr_index_r[0] <= i_wr_index;
     wr_stamp_tag_r[0] <= i_wr_stamp_tag;
-    wr_flag_r[0] <= i_wr_flag;
-    wr_data_r[0] <= i_wr_data;
+    wr_flag_r[0] <= wr_half_flag;
+    wr_data_r[0] <= wr_half_data;
     for (int s = 1; s < WRITE_DELAY; s++) begin
+      wr_width_r[s] <= wr_width_r[s-1];
       wr_index_r[s] <= wr_index_r[s-1];
       wr_stamp_tag_r[s] <= wr_stamp_tag_r[s-1];
       wr_flag_r[s] <= wr_flag_r[s-1];
@@ -169,6 +209,7 @@ module ngp_coarse_delay
   assign ram_write_index = wr_index_r[WRITE_DELAY-1];
 
   // Entries written since reset
+  // Both halves of a beat are written at one index, so one map serves all
   logic [NUM_ENTRIES-1:0] written_r;
 
   always_ff @(posedge i_clk) begin
@@ -179,102 +220,142 @@ module ngp_coarse_delay
     end
   end
 
-  // Buffers
-  logic [NUM_ANT-1:0][ENTRY_W-1:0] ram_rdata;
-  logic [NUM_ANT-1:0]              c_written_r;
+  // Half buffers
+  logic [NUM_ANT-1:0][BRANCH_HALVES-1:0][ENTRY_W-1:0] ram_rdata;
+  logic [NUM_ANT-1:0][BRANCH_HALVES-1:0]              c_written_r;
 
-  for (genvar a = 0; a < NUM_ANT; a++) begin : g_antenna
-    logic [ENTRY_W-1:0] wdata;
+  for (genvar a = 0; a < NUM_ANT; a++) begin : g_buffer
+    for (genvar h = 0; h < BRANCH_HALVES; h++) begin : g_half
+      logic [ENTRY_W-1:0] wdata;
 
-    assign wdata = {
-      wr_stamp_tag_r[WRITE_DELAY-1],
-      wr_flag_r[WRITE_DELAY-1][a],
-      wr_data_r[WRITE_DELAY-1][ANT_DATA_W*a+:ANT_DATA_W]
-    };
+      assign wdata = {
+        wr_width_r[WRITE_DELAY-1],
+        wr_stamp_tag_r[WRITE_DELAY-1],
+        wr_flag_r[WRITE_DELAY-1][a][h],
+        wr_data_r[WRITE_DELAY-1][a][h]
+      };
 
-    // The enables are held low in reset, because the write and read stages
-    // behind them are known only from the first edge that samples the reset
-    ngp_ram_1r1w #(
-        .DEPTH(NUM_ENTRIES),
-        .WIDTH(ENTRY_W)
-    ) u_ram (
-        .i_clk  (i_clk),
-        .i_we   (ram_write && i_rst_n),
-        .i_waddr(ram_write_index),
-        .i_wdata(wdata),
-        .i_re   (b_read && i_rst_n),
-        .i_raddr(b_index_r[a]),
-        .o_rdata(ram_rdata[a])
-    );
+      // The enables are held low in reset, because the write and read stages
+      // behind them are known only from the first edge that samples the reset
+      ngp_ram_1r1w #(
+          .DEPTH(NUM_ENTRIES),
+          .WIDTH(ENTRY_W)
+      ) u_ram (
+          .i_clk  (i_clk),
+          .i_we   (ram_write && i_rst_n),
+          .i_waddr(ram_write_index),
+          .i_wdata(wdata),
+          .i_re   (b_read && i_rst_n),
+          .i_raddr(b_index_r[a][h]),
+          .o_rdata(ram_rdata[a][h])
+      );
 
-    always_ff @(posedge i_clk) begin
-      c_written_r[a] <= written_r[b_index_r[a]];
+      always_ff @(posedge i_clk) begin
+        c_written_r[a][h] <= written_r[b_index_r[a][h]];
+      end
     end
   end
 
   // Read stage C, tag compare
-  logic [NUM_ANT-1:0][STAMP_TAG_W-1:0] c_tag_r;
-  logic [NUM_ANT-1:0]                  c_before_restart_r;
-  logic [NUM_ANT-1:0]                  found;
+  logic   [NUM_ANT-1:0][BRANCH_HALVES-1:0][STAMP_TAG_W-1:0] c_tag_r;
+  logic   [NUM_ANT-1:0][BRANCH_HALVES-1:0]                  c_before_restart_r;
+  width_e                                                   c_width_r;
+  logic   [NUM_ANT-1:0][BRANCH_HALVES-1:0]                  found;
 
   always_ff @(posedge i_clk) begin
     c_tag_r <= b_tag_r;
     c_before_restart_r <= b_before_restart_r;
+    c_width_r <= b_width_r;
   end
 
   always_comb begin
     for (int a = 0; a < NUM_ANT; a++) begin
-      found[a] = c_written_r[a] && ram_rdata[a][ENTRY_TAG_LSB+:STAMP_TAG_W] == c_tag_r[a];
+      for (int h = 0; h < BRANCH_HALVES; h++) begin
+        found[a][h] = c_written_r[a][h] &&
+            ram_rdata[a][h][ENTRY_TAG_LSB+:STAMP_TAG_W] == c_tag_r[a][h] &&
+            ram_rdata[a][h][ENTRY_WIDTH] == c_width_r;
+      end
     end
   end
 
   // Read stage D registers
-  logic [NUM_ANT-1:0]                 d_found_r;
-  logic [NUM_ANT-1:0]                 d_flag_r;
-  logic [NUM_ANT-1:0][ANT_DATA_W-1:0] d_data_r;
-  logic [NUM_ANT-1:0]                 d_before_restart_r;
+  logic   [NUM_ANT-1:0][BRANCH_HALVES-1:0]                  d_found_r;
+  logic   [NUM_ANT-1:0][BRANCH_HALVES-1:0]                  d_flag_r;
+  logic   [NUM_ANT-1:0][BRANCH_HALVES-1:0][HALF_DATA_W-1:0] d_data_r;
+  logic   [NUM_ANT-1:0][BRANCH_HALVES-1:0]                  d_before_restart_r;
+  width_e                                                   d_width_r;
 
   always_ff @(posedge i_clk) begin
     d_found_r <= found;
     d_before_restart_r <= c_before_restart_r;
+    d_width_r <= c_width_r;
     for (int a = 0; a < NUM_ANT; a++) begin
-      d_flag_r[a] <= ram_rdata[a][ENTRY_FLAG];
-      d_data_r[a] <= ram_rdata[a][ANT_DATA_W-1:0];
+      for (int h = 0; h < BRANCH_HALVES; h++) begin
+        d_flag_r[a][h] <= ram_rdata[a][h][ENTRY_FLAG];
+        d_data_r[a][h] <= ram_rdata[a][h][HALF_DATA_W-1:0];
+      end
     end
   end
 
   // Missing samples and the output
-  logic                         d_sample;
-  logic        [   NUM_ANT-1:0] missing;
-  logic        [UNDERRUN_W-1:0] missing_count;
-  ingest_out_t                  data_nxt;
+  // With 8-bit input an antenna is missing when either half is, and the two
+  // halves then go out as one sample. With 4-bit input each half stands for
+  // its own antenna, in its own nibbles and flags.
+  logic                                                             d_sample;
+  logic        [   NUM_ANT-1:0][BRANCH_HALVES-1:0]                  missing;
+  logic        [   NUM_ANT-1:0][BRANCH_HALVES-1:0][HALF_DATA_W-1:0] half_data;
+  logic        [   NUM_ANT-1:0]                                     antenna_missing;
+  logic        [   NUM_ANT-1:0]                                     antenna_flag;
+  logic        [   NUM_ANT-1:0][              1:0]                  buffer_count;
+  logic        [UNDERRUN_W-1:0]                                     missing_count;
+  ingest_out_t                                                      data_nxt;
 
   assign d_sample = sample_r[2];
 
   always_comb begin
     for (int a = 0; a < NUM_ANT; a++) begin
-      missing[a] = d_before_restart_r[a] || !d_found_r[a];
+      for (int h = 0; h < BRANCH_HALVES; h++) begin
+        missing[a][h]   = d_before_restart_r[a][h] || !d_found_r[a][h];
+        half_data[a][h] = missing[a][h] ? '0 : d_data_r[a][h];
+      end
+      antenna_missing[a] = |missing[a];
+      antenna_flag[a] = antenna_missing[a] || |d_flag_r[a];
+      if (d_width_r == WIDTH_4BIT) begin
+        buffer_count[a] = 2'(missing[a][0]) + 2'(missing[a][1]);
+      end else begin
+        buffer_count[a] = 2'(antenna_missing[a]);
+      end
     end
 
     missing_count = '0;
     for (int a = 0; a < NUM_ANT; a++) begin
-      missing_count = missing_count + UNDERRUN_W'(missing[a]);
+      missing_count = missing_count + UNDERRUN_W'(buffer_count[a]);
     end
 
     data_nxt.strobe = d_sample;
     data_nxt.missing_any = d_sample && |missing;
     for (int a = 0; a < NUM_ANT; a++) begin
-      data_nxt.flag[NUM_POL*a] = {BRANCH_HALVES{missing[a] || d_flag_r[a]}};
-      data_nxt.flag[NUM_POL*a+1] = {BRANCH_HALVES{missing[a] || d_flag_r[a]}};
-      data_nxt.sample[NUM_POL*a] = missing[a] ? '0 : d_data_r[a][0+:2*SAMPLE_W];
-      data_nxt.sample[NUM_POL*a+1] = missing[a] ? '0 : d_data_r[a][2*SAMPLE_W+:2*SAMPLE_W];
+      for (int pol = 0; pol < NUM_POL; pol++) begin
+        if (d_width_r == WIDTH_4BIT) begin
+          for (int h = 0; h < BRANCH_HALVES; h++) begin
+            data_nxt.flag[NUM_POL*a+pol][h] = missing[a][h] || d_flag_r[a][h];
+            data_nxt.sample[NUM_POL*a+pol].re[SAMPLE_4BIT_W*h+:SAMPLE_4BIT_W] =
+                half_data[a][h][SAMPLE_W*pol+:SAMPLE_4BIT_W];
+            data_nxt.sample[NUM_POL*a+pol].im[SAMPLE_4BIT_W*h+:SAMPLE_4BIT_W] =
+                half_data[a][h][SAMPLE_W*pol+SAMPLE_4BIT_W+:SAMPLE_4BIT_W];
+          end
+        end else begin
+          data_nxt.flag[NUM_POL*a+pol]   = {BRANCH_HALVES{antenna_flag[a]}};
+          data_nxt.sample[NUM_POL*a+pol] = antenna_missing[a] ? '0 : d_data_r[a][pol];
+        end
+      end
     end
   end
 
-  logic                               out_strobe_r;
-  logic                               out_missing_any_r;
-  logic [ NUM_AP-1:0][BRANCH_HALVES-1:0] out_flag_r;
-  logic [ NUM_AP-1:0][2*SAMPLE_W-1:0] out_sample_r;
+  logic                                 out_strobe_r;
+  logic                                 out_missing_any_r;
+  logic [NUM_AP-1:0][BRANCH_HALVES-1:0] out_flag_r;
+  logic [NUM_AP-1:0][   2*SAMPLE_W-1:0] out_sample_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -323,5 +404,11 @@ module ngp_coarse_delay
       ram_write_index
   )])
   else $error("written entry not marked");
+
+  a_halves_read_together :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    b_read && b_width_r == WIDTH_8BIT |-> b_index_r[0][0] == b_index_r[0][1] &&
+      b_tag_r[0][0] == b_tag_r[0][1])
+  else $error("halves of an 8-bit antenna read at different entries");
 
 endmodule

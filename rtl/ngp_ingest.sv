@@ -10,32 +10,32 @@ module ngp_ingest
 #(
     localparam int PWR_SAMPLES_W = 17
 ) (
-    input  logic                                               i_clk,
-    input  logic                                               i_rst_n,
-    input  logic                                               i_in_tvalid,
-    output logic                                               o_in_tready,
-    input  logic        [           AXIS_W-1:0]                i_in_tdata,
-    input  logic        [          TUSER_W-1:0]                i_in_tuser,
-    input  logic                                               i_in_tlast,
-    input  width_e                                             i_width,
-    input  logic        [           TICK_W-1:0]                i_tb,
-    input  logic                                               i_accept,
-    input  logic                                               i_epoch_pending,
-    input  logic        [           TICK_W-1:0]                i_epoch_tick,
-    input  logic        [           MODE_W-1:0]                i_mode_active,
-    input  logic        [           MODE_W-1:0]                i_mode_shadow,
-    input  logic        [     NUM_ANT_4BIT-1:0][  DELAY_W-1:0] i_delay_active,
-    input  logic        [     NUM_ANT_4BIT-1:0][  DELAY_W-1:0] i_delay_shadow,
-    input  logic        [    PWR_SAMPLES_W-1:0]                i_pwr_samples,
-    input  tag_t                                               i_tag,
-    output tag_t                                               o_tag,
-    output ingest_out_t                                        o_data,
-    output logic                                               o_in_late,
-    output logic                                               o_in_early,
-    output logic                                               o_in_ts,
-    output logic        [$clog2(NUM_ANT_4BIT+1)-1:0]           o_underrun,
-    output logic        [      NUM_AP_4BIT-1:0][COUNTER_W-1:0] o_power,
-    output logic        [     NUM_ANT_4BIT-1:0][COUNTER_W-1:0] o_flagcnt
+    input  logic                                                    i_clk,
+    input  logic                                                    i_rst_n,
+    input  logic                                                    i_in_tvalid,
+    output logic                                                    o_in_tready,
+    input  logic        [                AXIS_W-1:0]                i_in_tdata,
+    input  logic        [               TUSER_W-1:0]                i_in_tuser,
+    input  logic                                                    i_in_tlast,
+    input  width_e                                                  i_width,
+    input  logic        [                TICK_W-1:0]                i_tb,
+    input  logic                                                    i_accept,
+    input  logic                                                    i_epoch_pending,
+    input  logic        [                TICK_W-1:0]                i_epoch_tick,
+    input  logic        [                MODE_W-1:0]                i_mode_active,
+    input  logic        [                MODE_W-1:0]                i_mode_shadow,
+    input  logic        [          NUM_ANT_4BIT-1:0][  DELAY_W-1:0] i_delay_active,
+    input  logic        [          NUM_ANT_4BIT-1:0][  DELAY_W-1:0] i_delay_shadow,
+    input  logic        [         PWR_SAMPLES_W-1:0]                i_pwr_samples,
+    input  tag_t                                                    i_tag,
+    output tag_t                                                    o_tag,
+    output ingest_out_t                                             o_data,
+    output logic                                                    o_in_late,
+    output logic                                                    o_in_early,
+    output logic                                                    o_in_ts,
+    output logic        [$clog2(NUM_ANT_4BIT+1)-1:0]                o_underrun,
+    output logic        [           NUM_AP_4BIT-1:0][COUNTER_W-1:0] o_power,
+    output logic        [          NUM_ANT_4BIT-1:0][COUNTER_W-1:0] o_flagcnt
 );
 
   localparam int INDEX_W = $clog2(COARSE_DEPTH);
@@ -76,11 +76,12 @@ module ngp_ingest
   end
 
   // Input checks
-  logic                   wr_valid;
-  logic [    INDEX_W-1:0] wr_index;
-  logic [STAMP_TAG_W-1:0] wr_stamp_tag;
-  logic [    NUM_ANT-1:0] wr_flag;
-  logic [     AXIS_W-1:0] wr_data;
+  logic                      wr_valid;
+  width_e                    wr_width;
+  logic   [     INDEX_W-1:0] wr_index;
+  logic   [ STAMP_TAG_W-1:0] wr_stamp_tag;
+  logic   [NUM_ANT_4BIT-1:0] wr_flag;
+  logic   [      AXIS_W-1:0] wr_data;
 
   ngp_ingest_write #(
       .INDEX_W(INDEX_W),
@@ -93,6 +94,7 @@ module ngp_ingest
       .i_in_tdata     (i_in_tdata),
       .i_in_tuser     (i_in_tuser),
       .i_in_tlast     (i_in_tlast),
+      .i_width        (i_width),
       .i_tb           (i_tb),
       .i_accept       (i_accept),
       .i_epoch_pending(i_epoch_pending),
@@ -102,6 +104,7 @@ module ngp_ingest
       .i_offset_active(offset_active),
       .i_offset_shadow(offset_shadow),
       .o_wr_valid     (wr_valid),
+      .o_wr_width     (wr_width),
       .o_wr_index     (wr_index),
       .o_wr_stamp_tag (wr_stamp_tag),
       .o_wr_flag      (wr_flag),
@@ -116,16 +119,15 @@ module ngp_ingest
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
       .i_wr_valid   (wr_valid),
+      .i_wr_width   (wr_width),
       .i_wr_flag    (wr_flag),
       .i_wr_data    (wr_data),
       .i_pwr_samples(i_pwr_samples),
-      .o_power      (o_power[NUM_AP-1:0]),
-      .o_flagcnt    (o_flagcnt[NUM_ANT-1:0])
+      .o_power      (o_power),
+      .o_flagcnt    (o_flagcnt)
   );
 
   // Buffers and read side
-  logic [$clog2(NUM_ANT+1)-1:0] underrun;
-
   ngp_coarse_delay #(
       .INDEX_W(INDEX_W),
       .STAMP_TAG_W(STAMP_TAG_W),
@@ -134,23 +136,21 @@ module ngp_ingest
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
       .i_wr_valid     (wr_valid),
+      .i_wr_width     (wr_width),
       .i_wr_index     (wr_index),
       .i_wr_stamp_tag (wr_stamp_tag),
       .i_wr_flag      (wr_flag),
       .i_wr_data      (wr_data),
+      .i_width        (i_width),
       .i_tag          (i_tag),
-      .i_delay_active (i_delay_active[NUM_ANT-1:0]),
-      .i_delay_shadow (i_delay_shadow[NUM_ANT-1:0]),
+      .i_delay_active (i_delay_active),
+      .i_delay_shadow (i_delay_shadow),
       .i_offset_active(offset_active),
       .i_offset_shadow(offset_shadow),
       .o_tag          (o_tag),
       .o_data         (o_data),
-      .o_underrun     (underrun)
+      .o_underrun     (o_underrun)
   );
-
-  assign o_underrun = $bits(o_underrun)'(underrun);
-  assign o_power[NUM_AP_4BIT-1:NUM_AP] = '0;
-  assign o_flagcnt[NUM_ANT_4BIT-1:NUM_ANT] = '0;
 
   // Assertions
   a_ready_out_of_reset :

@@ -4,24 +4,29 @@ module ngp_ingest_stats
 #(
     localparam int PWR_SAMPLES_W = 17
 ) (
-    input  logic                                    i_clk,
-    input  logic                                    i_rst_n,
-    input  logic                                    i_wr_valid,
-    input  logic [      NUM_ANT-1:0]                i_wr_flag,
-    input  logic [       AXIS_W-1:0]                i_wr_data,
-    input  logic [PWR_SAMPLES_W-1:0]                i_pwr_samples,
-    output logic [       NUM_AP-1:0][COUNTER_W-1:0] o_power,
-    output logic [      NUM_ANT-1:0][COUNTER_W-1:0] o_flagcnt
+    input  logic                                      i_clk,
+    input  logic                                      i_rst_n,
+    input  logic                                      i_wr_valid,
+    input  width_e                                    i_wr_width,
+    input  logic   [ NUM_ANT_4BIT-1:0]                i_wr_flag,
+    input  logic   [       AXIS_W-1:0]                i_wr_data,
+    input  logic   [PWR_SAMPLES_W-1:0]                i_pwr_samples,
+    output logic   [  NUM_AP_4BIT-1:0][COUNTER_W-1:0] o_power,
+    output logic   [ NUM_ANT_4BIT-1:0][COUNTER_W-1:0] o_flagcnt
 );
 
   localparam int AP_W = 2 * SAMPLE_W;
+  localparam int AP_4BIT_W = 2 * SAMPLE_4BIT_W;
   localparam int SQUARE_W = 2 * SAMPLE_W - 1;
 
   // Squares
-  logic                             square_valid_r;
-  logic [NUM_ANT-1:0]               square_flag_r;
-  logic [ NUM_AP-1:0][SQUARE_W-1:0] square_i_r;
-  logic [ NUM_AP-1:0][SQUARE_W-1:0] square_q_r;
+  // With 4-bit input AP p sits in byte p, so the first 32 APs take their
+  // operands through a width mux and the upper 32 exist for 4-bit input only.
+  logic                                    square_valid_r;
+  width_e                                  square_width_r;
+  logic   [NUM_ANT_4BIT-1:0]               square_flag_r;
+  logic   [ NUM_AP_4BIT-1:0][SQUARE_W-1:0] square_i_r;
+  logic   [ NUM_AP_4BIT-1:0][SQUARE_W-1:0] square_q_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -34,11 +39,17 @@ module ngp_ingest_stats
   end
 
   always_ff @(posedge i_clk) begin
-    for (int p = 0; p < NUM_AP; p++) begin
+    square_width_r <= i_wr_width;
+    for (int p = 0; p < NUM_AP_4BIT; p++) begin
       logic signed [SAMPLE_W-1:0] value_i;
       logic signed [SAMPLE_W-1:0] value_q;
-      value_i = i_wr_data[AP_W*p+:SAMPLE_W];
-      value_q = i_wr_data[AP_W*p+SAMPLE_W+:SAMPLE_W];
+      if (p >= NUM_AP || i_wr_width == WIDTH_4BIT) begin
+        value_i = SAMPLE_W'(signed'(i_wr_data[AP_4BIT_W*p+:SAMPLE_4BIT_W]));
+        value_q = SAMPLE_W'(signed'(i_wr_data[AP_4BIT_W*p+SAMPLE_4BIT_W+:SAMPLE_4BIT_W]));
+      end else begin
+        value_i = i_wr_data[AP_W*p+:SAMPLE_W];
+        value_q = i_wr_data[AP_W*p+SAMPLE_W+:SAMPLE_W];
+      end
       square_i_r[p] <= SQUARE_W'(value_i * value_i);
       square_q_r[p] <= SQUARE_W'(value_q * value_q);
     end
@@ -46,44 +57,64 @@ module ngp_ingest_stats
 
   // Power integration
   // The sum of 65,536 beats of at most 2 * 128^2 is at most 2^31, so the
-  // 32-bit accumulator never reaches the saturation value of POWER.
-  logic [PWR_SAMPLES_W-1:0]                beats_r;
-  logic [PWR_SAMPLES_W-1:0]                beats_target;
-  logic                                    beats_last;
-  logic [       NUM_AP-1:0][COUNTER_W-1:0] sum_r;
-  logic [       NUM_AP-1:0][COUNTER_W-1:0] sum_nxt;
+  // 32-bit accumulator never reaches the saturation value of POWER. The first
+  // written beat of the other width starts a new integration, because a sum
+  // over both widths means nothing. POWER keeps its values until that
+  // integration completes, and POWER[32] to POWER[63] update with 4-bit input
+  // only.
+  logic   [PWR_SAMPLES_W-1:0]                beats_r;
+  logic   [PWR_SAMPLES_W-1:0]                beats_base;
+  logic   [PWR_SAMPLES_W-1:0]                beats_target;
+  logic                                      beats_last;
+  logic                                      fresh;
+  width_e                                    sum_width_r;
+  logic   [  NUM_AP_4BIT-1:0][COUNTER_W-1:0] sum_r;
+  logic   [  NUM_AP_4BIT-1:0][COUNTER_W-1:0] sum_nxt;
 
   always_comb begin
+    fresh = square_width_r != sum_width_r;
+    beats_base = fresh ? '0 : beats_r;
     beats_target = (i_pwr_samples == '0) ? PWR_SAMPLES_W'(1) : i_pwr_samples;
-    beats_last   = (beats_r + 1'b1) >= beats_target;
-    for (int p = 0; p < NUM_AP; p++) begin
-      sum_nxt[p] = sum_r[p] + COUNTER_W'(square_i_r[p]) + COUNTER_W'(square_q_r[p]);
+    beats_last = (beats_base + 1'b1) >= beats_target;
+    for (int p = 0; p < NUM_AP_4BIT; p++) begin
+      if (p >= NUM_AP && square_width_r != WIDTH_4BIT) begin
+        sum_nxt[p] = '0;
+      end else begin
+        sum_nxt[p] = (fresh ? '0 : sum_r[p]) + COUNTER_W'(square_i_r[p]) +
+            COUNTER_W'(square_q_r[p]);
+      end
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      beats_r <= '0;
-      sum_r   <= '0;
-      o_power <= '0;
+      beats_r     <= '0;
+      sum_width_r <= WIDTH_8BIT;
+      sum_r       <= '0;
+      o_power     <= '0;
     end else if (square_valid_r) begin
+      sum_width_r <= square_width_r;
       if (beats_last) begin
         beats_r <= '0;
-        sum_r   <= '0;
-        o_power <= sum_nxt;
+        sum_r <= '0;
+        o_power[NUM_AP-1:0] <= sum_nxt[NUM_AP-1:0];
+        if (square_width_r == WIDTH_4BIT) begin
+          o_power[NUM_AP_4BIT-1:NUM_AP] <= sum_nxt[NUM_AP_4BIT-1:NUM_AP];
+        end
       end else begin
-        beats_r <= beats_r + 1'b1;
+        beats_r <= beats_base + 1'b1;
         sum_r   <= sum_nxt;
       end
     end
   end
 
   // Flag counts
+  // With 8-bit input the write side clears the flags of antennas 16 to 31
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       o_flagcnt <= '0;
     end else begin
-      for (int a = 0; a < NUM_ANT; a++) begin
+      for (int a = 0; a < NUM_ANT_4BIT; a++) begin
         o_flagcnt[a] <= o_flagcnt[a] + COUNTER_W'(square_flag_r[a]);
       end
     end
@@ -98,5 +129,10 @@ module ngp_ingest_stats
   a_flags_only_on_beats :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !square_valid_r |-> square_flag_r == '0)
   else $error("flag count without a written beat");
+
+  a_upper_flags_4bit_only :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    square_valid_r && square_width_r != WIDTH_4BIT |-> square_flag_r[NUM_ANT_4BIT-1:NUM_ANT] == '0)
+  else $error("flag of antenna 16 to 31 with 8-bit input");
 
 endmodule

@@ -12,28 +12,30 @@ module ngp_ingest_write
     parameter int STAMP_TAG_W = 30,
     parameter int STAMP_TAG_LSB = 3
 ) (
-    input  logic                   i_clk,
-    input  logic                   i_rst_n,
-    input  logic                   i_in_tvalid,
-    input  logic [     AXIS_W-1:0] i_in_tdata,
-    input  logic [    TUSER_W-1:0] i_in_tuser,
-    input  logic                   i_in_tlast,
-    input  logic [     TICK_W-1:0] i_tb,
-    input  logic                   i_accept,
-    input  logic                   i_epoch_pending,
-    input  logic [     TICK_W-1:0] i_epoch_tick,
-    input  logic [     MODE_W-1:0] i_mode_active,
-    input  logic [     MODE_W-1:0] i_mode_shadow,
-    input  logic [    INDEX_W-1:0] i_offset_active,
-    input  logic [    INDEX_W-1:0] i_offset_shadow,
-    output logic                   o_wr_valid,
-    output logic [    INDEX_W-1:0] o_wr_index,
-    output logic [STAMP_TAG_W-1:0] o_wr_stamp_tag,
-    output logic [    NUM_ANT-1:0] o_wr_flag,
-    output logic [     AXIS_W-1:0] o_wr_data,
-    output logic                   o_in_late,
-    output logic                   o_in_early,
-    output logic                   o_in_ts
+    input  logic                      i_clk,
+    input  logic                      i_rst_n,
+    input  logic                      i_in_tvalid,
+    input  logic   [      AXIS_W-1:0] i_in_tdata,
+    input  logic   [     TUSER_W-1:0] i_in_tuser,
+    input  logic                      i_in_tlast,
+    input  width_e                    i_width,
+    input  logic   [      TICK_W-1:0] i_tb,
+    input  logic                      i_accept,
+    input  logic                      i_epoch_pending,
+    input  logic   [      TICK_W-1:0] i_epoch_tick,
+    input  logic   [      MODE_W-1:0] i_mode_active,
+    input  logic   [      MODE_W-1:0] i_mode_shadow,
+    input  logic   [     INDEX_W-1:0] i_offset_active,
+    input  logic   [     INDEX_W-1:0] i_offset_shadow,
+    output logic                      o_wr_valid,
+    output width_e                    o_wr_width,
+    output logic   [     INDEX_W-1:0] o_wr_index,
+    output logic   [ STAMP_TAG_W-1:0] o_wr_stamp_tag,
+    output logic   [NUM_ANT_4BIT-1:0] o_wr_flag,
+    output logic   [      AXIS_W-1:0] o_wr_data,
+    output logic                      o_in_late,
+    output logic                      o_in_early,
+    output logic                      o_in_ts
 );
 
   localparam int TS_LSB = 0;
@@ -63,19 +65,20 @@ module ngp_ingest_write
   end
 
   // Stage 0, the beat as accepted
-  logic               s0_valid_r;
-  logic               s0_first_r;
-  logic [ TICK_W-1:0] s0_ts_r;
-  logic [NUM_ANT-1:0] s0_flag_r;
-  logic [ AXIS_W-1:0] s0_data_r;
-  logic [ TICK_W-1:0] s0_tb_r;
-  logic               s0_accept_r;
-  logic               s0_pending_r;
-  logic [ TICK_W-1:0] s0_epoch_r;
-  logic [ MODE_W-1:0] s0_mode_active_r;
-  logic [ MODE_W-1:0] s0_mode_shadow_r;
-  logic [INDEX_W-1:0] s0_offset_active_r;
-  logic [INDEX_W-1:0] s0_offset_shadow_r;
+  logic                      s0_valid_r;
+  logic                      s0_first_r;
+  logic   [      TICK_W-1:0] s0_ts_r;
+  width_e                    s0_width_r;
+  logic   [NUM_ANT_4BIT-1:0] s0_flag_r;
+  logic   [      AXIS_W-1:0] s0_data_r;
+  logic   [      TICK_W-1:0] s0_tb_r;
+  logic                      s0_accept_r;
+  logic                      s0_pending_r;
+  logic   [      TICK_W-1:0] s0_epoch_r;
+  logic   [      MODE_W-1:0] s0_mode_active_r;
+  logic   [      MODE_W-1:0] s0_mode_shadow_r;
+  logic   [     INDEX_W-1:0] s0_offset_active_r;
+  logic   [     INDEX_W-1:0] s0_offset_shadow_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -93,7 +96,10 @@ module ngp_ingest_write
 
   always_ff @(posedge i_clk) begin
     s0_ts_r <= i_in_tuser[TS_LSB+:TICK_W];
-    s0_flag_r <= i_in_tuser[FLAG_LSB+:NUM_ANT];
+    s0_width_r <= i_width;
+    s0_flag_r[NUM_ANT-1:0] <= i_in_tuser[FLAG_LSB+:NUM_ANT];
+    s0_flag_r[NUM_ANT_4BIT-1:NUM_ANT] <=
+        (i_width == WIDTH_4BIT) ? i_in_tuser[FLAG_LSB+NUM_ANT+:NUM_ANT] : '0;
     s0_data_r <= i_in_tdata;
     s0_tb_r <= i_tb;
     s0_epoch_r <= i_epoch_tick;
@@ -105,36 +111,37 @@ module ngp_ingest_write
 
   // Stage 1, frame stride from the timestamp against the pending epoch, and
   // the beat stamp
-  logic [  TICK_W-1:0] frame_ts_r;
-  logic [  MODE_W-1:0] frame_mode_r;
-  logic [STRIDE_W-1:0] frame_stride_r;
-  logic                frame_bad_r;
-  logic [  TICK_W-1:0] stamp_r;
-  logic [  TICK_W-1:0] s1_stamp;
-  logic [  TICK_W-1:0] s1_frame_ts;
-  logic                s1_ts_at_epoch;
-  logic [  MODE_W-1:0] s1_first_mode;
-  logic                s1_first_bad;
-  logic [  MODE_W-1:0] s1_mode;
-  logic                s1_bad;
+  logic   [      TICK_W-1:0] frame_ts_r;
+  logic   [      MODE_W-1:0] frame_mode_r;
+  logic   [    STRIDE_W-1:0] frame_stride_r;
+  logic                      frame_bad_r;
+  logic   [      TICK_W-1:0] stamp_r;
+  logic   [      TICK_W-1:0] s1_stamp;
+  logic   [      TICK_W-1:0] s1_frame_ts;
+  logic                      s1_ts_at_epoch;
+  logic   [      MODE_W-1:0] s1_first_mode;
+  logic                      s1_first_bad;
+  logic   [      MODE_W-1:0] s1_mode;
+  logic                      s1_bad;
 
-  logic                s1_valid_r;
-  logic [  TICK_W-1:0] s1_stamp_r;
-  logic [  MODE_W-1:0] s1_mode_r;
-  logic                s1_bad_r;
-  logic                s1_ts_before_epoch_r;
-  logic [ NUM_ANT-1:0] s1_flag_r;
-  logic [  AXIS_W-1:0] s1_data_r;
-  logic [  TICK_W-1:0] s1_tb_r;
-  logic                s1_accept_r;
-  logic                s1_pending_r;
-  logic [  TICK_W-1:0] s1_epoch_r;
-  logic [ INDEX_W-1:0] s1_offset_active_r;
-  logic [ INDEX_W-1:0] s1_offset_shadow_r;
-  logic [    HALF_W:0] s1_epoch_gap_low_r;
-  logic [  HALF_W-1:0] s1_epoch_high_r;
-  logic [  HALF_W-1:0] s1_tb_high_r;
-  logic [  MODE_W-1:0] s1_mode_old_r;
+  logic                      s1_valid_r;
+  logic   [      TICK_W-1:0] s1_stamp_r;
+  logic   [      MODE_W-1:0] s1_mode_r;
+  logic                      s1_bad_r;
+  logic                      s1_ts_before_epoch_r;
+  width_e                    s1_width_r;
+  logic   [NUM_ANT_4BIT-1:0] s1_flag_r;
+  logic   [      AXIS_W-1:0] s1_data_r;
+  logic   [      TICK_W-1:0] s1_tb_r;
+  logic                      s1_accept_r;
+  logic                      s1_pending_r;
+  logic   [      TICK_W-1:0] s1_epoch_r;
+  logic   [     INDEX_W-1:0] s1_offset_active_r;
+  logic   [     INDEX_W-1:0] s1_offset_shadow_r;
+  logic   [        HALF_W:0] s1_epoch_gap_low_r;
+  logic   [      HALF_W-1:0] s1_epoch_high_r;
+  logic   [      HALF_W-1:0] s1_tb_high_r;
+  logic   [      MODE_W-1:0] s1_mode_old_r;
 
   always_comb begin
     s1_frame_ts = s0_first_r ? s0_ts_r : frame_ts_r;
@@ -188,6 +195,7 @@ module ngp_ingest_write
 
   always_ff @(posedge i_clk) begin
     s1_stamp_r <= s1_stamp;
+    s1_width_r <= s0_width_r;
     s1_flag_r <= s0_flag_r;
     s1_data_r <= s0_data_r;
     s1_tb_r <= s0_tb_r;
@@ -201,33 +209,34 @@ module ngp_ingest_write
   end
 
   // Stage 2, the stamp against the timebase and the epoch
-  logic [               TICK_W:0] s2_lead;
-  logic [               TICK_W:0] s2_past_epoch;
-  logic                           s2_limit_wraps;
+  logic   [               TICK_W:0] s2_lead;
+  logic   [               TICK_W:0] s2_past_epoch;
+  logic                             s2_limit_wraps;
 
-  logic                           s2_valid_r;
-  logic [        STAMP_LOW_W-1:0] s2_stamp_r;
-  logic                           s2_late_r;
-  logic [    TICK_W-1:LEAD_LOW_W] s2_lead_high_r;
-  logic                           s2_limit_wraps_r;
-  logic [LEAD_LOW_W-1:LEAD_SHIFT] s2_lead_low_r;
-  logic                           s2_at_epoch_r;
-  logic [              GAP_W-1:0] s2_past_epoch_r;
-  logic [             MODE_W-1:0] s2_mode_r;
-  logic                           s2_bad_r;
-  logic                           s2_ts_before_epoch_r;
-  logic [            NUM_ANT-1:0] s2_flag_r;
-  logic [             AXIS_W-1:0] s2_data_r;
-  logic                           s2_accept_r;
-  logic                           s2_pending_r;
-  logic [            INDEX_W-1:0] s2_offset_active_r;
-  logic [            INDEX_W-1:0] s2_offset_shadow_r;
-  logic [              GAP_W-1:0] s2_old_entries;
-  logic [              GAP_W-1:0] s2_old_entries_r;
-  logic                           s2_epoch_ahead_r;
-  logic [             HALF_W-1:0] s2_gap_high;
-  logic                           s2_gap_far;
-  logic                           s2_gap_zero;
+  logic                             s2_valid_r;
+  logic   [        STAMP_LOW_W-1:0] s2_stamp_r;
+  logic                             s2_late_r;
+  logic   [    TICK_W-1:LEAD_LOW_W] s2_lead_high_r;
+  logic                             s2_limit_wraps_r;
+  logic   [LEAD_LOW_W-1:LEAD_SHIFT] s2_lead_low_r;
+  logic                             s2_at_epoch_r;
+  logic   [              GAP_W-1:0] s2_past_epoch_r;
+  logic   [             MODE_W-1:0] s2_mode_r;
+  logic                             s2_bad_r;
+  logic                             s2_ts_before_epoch_r;
+  width_e                           s2_width_r;
+  logic   [       NUM_ANT_4BIT-1:0] s2_flag_r;
+  logic   [             AXIS_W-1:0] s2_data_r;
+  logic                             s2_accept_r;
+  logic                             s2_pending_r;
+  logic   [            INDEX_W-1:0] s2_offset_active_r;
+  logic   [            INDEX_W-1:0] s2_offset_shadow_r;
+  logic   [              GAP_W-1:0] s2_old_entries;
+  logic   [              GAP_W-1:0] s2_old_entries_r;
+  logic                             s2_epoch_ahead_r;
+  logic   [             HALF_W-1:0] s2_gap_high;
+  logic                             s2_gap_far;
+  logic                             s2_gap_zero;
 
   always_comb begin
     // The checks need only the borrow of each difference, whether the lead
@@ -280,6 +289,7 @@ module ngp_ingest_write
     s2_lead_low_r <= s2_lead[LEAD_LOW_W-1:LEAD_SHIFT];
     s2_at_epoch_r <= !s2_past_epoch[TICK_W];
     s2_past_epoch_r <= s2_past_epoch[GAP_W-1:0];
+    s2_width_r <= s1_width_r;
     s2_flag_r <= s1_flag_r;
     s2_data_r <= s1_data_r;
     s2_offset_active_r <= s1_offset_active_r;
@@ -340,6 +350,7 @@ module ngp_ingest_write
   always_ff @(posedge i_clk) begin
     o_wr_index <= s3_index;
     o_wr_stamp_tag <= s2_stamp_r[STAMP_TAG_LSB+:STAMP_TAG_W];
+    o_wr_width <= s2_width_r;
     o_wr_flag <= s2_flag_r;
     o_wr_data <= s2_data_r;
   end

@@ -1,7 +1,8 @@
 """Unit tests of the ingest: input checks, coarse delay buffers, power and flag counts.
 
 The expected outcome of every beat comes from the input rules written out
-below, and every buffer read is compared with the beats that were written."""
+below, and every buffer read is compared with the beats that were written,
+with either input width."""
 
 import random
 from collections import deque
@@ -14,6 +15,10 @@ CORE_PERIOD_PS = 2780
 TICK_MASK = (1 << 64) - 1
 ANTENNAS = 16
 APS = 32
+ANTENNAS_4BIT = 32
+APS_4BIT = 64
+WIDTH_8BIT = 0
+WIDTH_4BIT = 1
 LEAD_SAMPLES = 256
 EVENT_WINDOW = 8
 PWR_RESET = 1024
@@ -35,19 +40,38 @@ def pack_delays(delays):
     return sum((d & 0xFF) << (8 * a) for a, d in enumerate(delays))
 
 
-def antenna_word(data, a):
-    return (data >> (32 * a)) & 0xFFFFFFFF
+def pad_delays(delays):
+    """Delays of all 32 antennas. A list of 16 gets antennas 16 to 31 at 255 - d, which
+    8-bit input must ignore."""
+    delays = list(delays)
+    if len(delays) == ANTENNAS:
+        delays += [255 - d for d in delays]
+    assert len(delays) == ANTENNAS_4BIT
+    return delays
 
 
-def power_of(data):
-    out = []
-    for p in range(APS):
-        value_i = (data >> (16 * p)) & 0xFF
-        value_q = (data >> (16 * p + 8)) & 0xFF
-        value_i -= 256 if value_i >= 128 else 0
-        value_q -= 256 if value_q >= 128 else 0
-        out.append(value_i * value_i + value_q * value_q)
-    return out
+def signed(value, bits):
+    return value - (1 << bits) if value >> (bits - 1) else value
+
+
+def ap_sample(data, p, width):
+    """I and Q of AP p in an input beat, from the input beat table."""
+    if width == WIDTH_4BIT:
+        return signed((data >> (8 * p)) & 0xF, 4), signed((data >> (8 * p + 4)) & 0xF, 4)
+    return signed((data >> (16 * p)) & 0xFF, 8), signed((data >> (16 * p + 8)) & 0xFF, 8)
+
+
+def power_of(data, width):
+    aps = APS_4BIT if width == WIDTH_4BIT else APS
+    return [i * i + q * q for i, q in (ap_sample(data, p, width) for p in range(aps))]
+
+
+def out_sample(data, p):
+    return (data >> (16 * p)) & 0xFFFF
+
+
+def out_flag(data, p, half):
+    return (data >> (512 + 2 * p + half)) & 1
 
 
 class Frame:
@@ -69,10 +93,11 @@ class Expect:
         self.stride = 1
         self.k = 0
         self.written = {}
-        self.power_sum = [0] * APS
+        self.power_width = WIDTH_8BIT
+        self.power_sum = [0] * APS_4BIT
         self.power_count = 0
-        self.power = [0] * APS
-        self.flagcnt = [0] * ANTENNAS
+        self.power = [0] * APS_4BIT
+        self.flagcnt = [0] * ANTENNAS_4BIT
         self.counts = {"ts": 0, "late": 0, "early": 0, "write": 0}
 
     def lead(self, chip, stamp):
@@ -104,15 +129,23 @@ class Expect:
             outcome = "early"
         else:
             outcome = "write"
-            self.written[stamp] = (data, flags)
-            for p, value in enumerate(power_of(data)):
+            width = chip.width
+            self.written[stamp] = (data, flags, width)
+            # A beat of the other width starts a new integration
+            if width != self.power_width:
+                self.power_width = width
+                self.power_sum = [0] * APS_4BIT
+                self.power_count = 0
+            for p, value in enumerate(power_of(data, width)):
                 self.power_sum[p] += value
             self.power_count += 1
             if self.power_count >= max(1, chip.pwr_samples):
-                self.power = [min(v, (1 << 32) - 1) for v in self.power_sum]
-                self.power_sum = [0] * APS
+                aps = APS_4BIT if width == WIDTH_4BIT else APS
+                self.power[:aps] = [min(v, (1 << 32) - 1) for v in self.power_sum[:aps]]
+                self.power_sum = [0] * APS_4BIT
                 self.power_count = 0
-            for a in range(ANTENNAS):
+            antennas = ANTENNAS_4BIT if width == WIDTH_4BIT else ANTENNAS
+            for a in range(antennas):
                 self.flagcnt[a] += (flags >> a) & 1
         self.counts[outcome] += 1
         return outcome
@@ -128,8 +161,9 @@ class Chip:
         self.lag = 0
         self.mode_active = 0
         self.mode_shadow = 0
-        self.delay_active = [0] * ANTENNAS
-        self.delay_shadow = [0] * ANTENNAS
+        self.width = WIDTH_8BIT
+        self.delay_active = [0] * ANTENNAS_4BIT
+        self.delay_shadow = [0] * ANTENNAS_4BIT
         self.pending = False
         self.epoch = 0
         self.epoch_done = 0
@@ -152,7 +186,7 @@ class Chip:
         self.pending = True
         self.epoch = epoch
         self.mode_shadow = mode
-        self.delay_shadow = list(delays)
+        self.delay_shadow = pad_delays(delays)
         self.epoch_done = epoch + self.lag + done_after
 
     def mode_at(self, stamp):
@@ -171,6 +205,7 @@ class Chip:
             "restart": int(restart),
             "run": int(self.enabled and tick >= self.t_start),
             "delays": list(self.delay_shadow if staged else self.delay_active),
+            "width": self.width,
         }
 
     def advance(self):
@@ -198,6 +233,8 @@ class Bench:
         self.cycle = 0
         self.reads_checked = 0
         self.reads_present = 0
+        self.reads_other_width = 0
+        self.reads_split = 0
         self.latency = None
 
     # setup
@@ -208,6 +245,7 @@ class Bench:
         dut.i_in_tdata.value = 0
         dut.i_in_tuser.value = 0
         dut.i_in_tlast.value = 0
+        dut.i_width.value = self.chip.width
         dut.i_tag.value = 0
         if clock:
             Clock(dut.i_clk, CORE_PERIOD_PS, unit="ps").start()
@@ -253,6 +291,7 @@ class Bench:
         dut.i_epoch_tick.value = chip.epoch & TICK_MASK
         dut.i_mode_active.value = chip.mode_active
         dut.i_mode_shadow.value = chip.mode_shadow
+        dut.i_width.value = chip.width
         dut.i_delay_active.value = pack_delays(chip.delay_active)
         dut.i_delay_shadow.value = pack_delays(chip.delay_shadow)
         dut.i_pwr_samples.value = chip.pwr_samples
@@ -289,7 +328,7 @@ class Bench:
         self.frames.append(Frame(ts, [send + k for k in range(count)], data, flags))
 
     def random_flags(self, rate):
-        return sum(1 << a for a in range(ANTENNAS) if self.rng.random() < rate)
+        return sum(1 << a for a in range(ANTENNAS_4BIT) if self.rng.random() < rate)
 
     # cycle
 
@@ -319,7 +358,7 @@ class Bench:
         if beat is None:
             dut.i_in_tvalid.value = 0
             dut.i_in_tdata.value = self.rng.getrandbits(512)
-            dut.i_in_tuser.value = self.rng.getrandbits(80)
+            dut.i_in_tuser.value = self.rng.getrandbits(96)
             dut.i_in_tlast.value = self.rng.getrandbits(1)
         else:
             ts, first, flags, data, last = beat
@@ -393,7 +432,7 @@ class Bench:
         assert out_tag == want_tag, f"tag {out_tag:#x}, expected {want_tag:#x}"
 
         data = read(dut.o_data)
-        strobe = (data >> 529) & 1
+        strobe = (data >> 577) & 1
         tick, mode = tag["tick"], tag["mode"]
         stride = 1 << mode
         assert strobe == int(tick % stride == 0), f"tick {tick}: strobe {strobe}"
@@ -401,36 +440,86 @@ class Bench:
             assert read(dut.o_underrun) == 0
             return
 
-        missing_count = 0
-        for a in range(ANTENNAS):
-            stamp = tick - stride * tag["delays"][a]
-            entry = self.expect.written.get(stamp)
-            present = entry is not None and stamp >= tag["restart_in_force"]
-            want_word = antenna_word(entry[0], a) if present else 0
-            want_flag = ((entry[1] >> a) & 1) if present else 1
-            got_word = antenna_word(data, a)
-            got_flag = (data >> (512 + a)) & 1
-            assert got_word == want_word and got_flag == want_flag, (
-                f"tick {tick} antenna {a} stamp {stamp} (d={tag['delays'][a]}): "
-                f"word {got_word:#010x} flag {got_flag}, "
-                f"expected {want_word:#010x} flag {want_flag}"
-                f" ({'written' if entry else 'not written'})")
-            missing_count += int(not present)
-            self.reads_checked += 1
-            self.reads_present += int(present)
-        assert (data >> 528) & 1 == int(missing_count > 0), f"tick {tick}: missing_any"
+        if tag["width"] == WIDTH_4BIT:
+            missing_count = self.check_read_4bit(tag, data)
+        else:
+            missing_count = self.check_read_8bit(tag, data)
+        assert (data >> 576) & 1 == int(missing_count > 0), f"tick {tick}: missing_any"
         want_underrun = missing_count if tag["run"] else 0
         assert read(dut.o_underrun) == want_underrun, (
             f"tick {tick}: underrun {read(dut.o_underrun)}, expected {want_underrun}")
+
+    def lookup(self, tag, antenna):
+        """The entry that antenna's read of this tick should find, or None when missing."""
+        stamp = tag["tick"] - (1 << tag["mode"]) * tag["delays"][antenna]
+        entry = self.expect.written.get(stamp)
+        present = entry is not None and stamp >= tag["restart_in_force"]
+        if present and entry[2] != tag["width"]:
+            self.reads_other_width += 1
+            present = False
+        self.reads_checked += 1
+        self.reads_present += int(present)
+        return stamp, (entry if present else None), entry is not None
+
+    def check_read_8bit(self, tag, data):
+        missing_count = 0
+        for a in range(ANTENNAS):
+            stamp, entry, written = self.lookup(tag, a)
+            want_flag = ((entry[1] >> a) & 1) if entry else 1
+            for pol in range(2):
+                p = 2 * a + pol
+                want_word = (entry[0] >> (16 * p)) & 0xFFFF if entry else 0
+                got_word = out_sample(data, p)
+                got_flags = (out_flag(data, p, 0), out_flag(data, p, 1))
+                assert got_word == want_word and got_flags == (want_flag, want_flag), (
+                    f"tick {tag['tick']} AP {p} stamp {stamp} (d={tag['delays'][a]}): "
+                    f"word {got_word:#06x} flags {got_flags}, "
+                    f"expected {want_word:#06x} flag {want_flag}"
+                    f" ({'written' if written else 'not written'})")
+            missing_count += int(entry is None)
+        return missing_count
+
+    def check_read_4bit(self, tag, data):
+        """Antenna a in the low nibbles and flag 0 of AP 2a + pol, antenna a + 16 in the high
+        nibbles and flag 1, each read with its own delay."""
+        missing_count = 0
+        for a in range(ANTENNAS):
+            halves = [(a + ANTENNAS * half, *self.lookup(tag, a + ANTENNAS * half))
+                      for half in range(2)]
+            present = [entry is not None for _, _, entry, _ in halves]
+            self.reads_split += int(present[0] != present[1])
+            missing_count += present.count(False)
+            for pol in range(2):
+                p = 2 * a + pol
+                want_re = want_im = 0
+                for half, (antenna, stamp, entry, written) in enumerate(halves):
+                    if entry is None:
+                        want_flag = 1
+                    else:
+                        value_i, value_q = ap_sample(entry[0], 2 * antenna + pol, WIDTH_4BIT)
+                        want_re |= (value_i & 0xF) << (4 * half)
+                        want_im |= (value_q & 0xF) << (4 * half)
+                        want_flag = (entry[1] >> antenna) & 1
+                    got_flag = out_flag(data, p, half)
+                    assert got_flag == want_flag, (
+                        f"tick {tag['tick']} AP {p} half {half} antenna {antenna} stamp {stamp}"
+                        f" (d={tag['delays'][antenna]}): flag {got_flag}, expected {want_flag}"
+                        f" ({'written' if written else 'not written'})")
+                want_word = (want_im << 8) | want_re
+                got_word = out_sample(data, p)
+                assert got_word == want_word, (
+                    f"tick {tag['tick']} AP {p}: word {got_word:#06x}, expected {want_word:#06x}"
+                    f" (halves present {present})")
+        return missing_count
 
     def check_counts(self):
         dut = self.dut
         power = read(dut.o_power)
         flagcnt = read(dut.o_flagcnt)
-        for p in range(APS):
+        for p in range(APS_4BIT):
             got = (power >> (32 * p)) & 0xFFFFFFFF
             assert got == self.expect.power[p], f"POWER[{p}] {got}, expected {self.expect.power[p]}"
-        for a in range(ANTENNAS):
+        for a in range(ANTENNAS_4BIT):
             got = (flagcnt >> (32 * a)) & 0xFFFFFFFF
             assert got == self.expect.flagcnt[a], (
                 f"FLAGCNT[{a}] {got}, expected {self.expect.flagcnt[a]}")
@@ -442,15 +531,16 @@ class Bench:
 
 
 def random_delays(rng, low=0, high=255):
-    return [rng.randint(low, high) for _ in range(ANTENNAS)]
+    return [rng.randint(low, high) for _ in range(ANTENNAS_4BIT)]
 
 
-async def started(dut, seed, mode=0, delays=None, clock=True, pwr=PWR_RESET):
+async def started(dut, seed, mode=0, delays=None, clock=True, pwr=PWR_RESET, width=WIDTH_8BIT):
     """Bench out of reset with the timebase loaded 400 ticks before a start tick."""
     bench = Bench(dut, random.Random(seed))
     chip = bench.chip
     chip.mode_active = chip.mode_shadow = mode
-    chip.delay_active = list(delays or [0] * ANTENNAS)
+    chip.width = width
+    chip.delay_active = pad_delays(delays or [0] * ANTENNAS)
     chip.delay_shadow = list(chip.delay_active)
     chip.pwr_samples = pwr
     await bench.start(clock)
