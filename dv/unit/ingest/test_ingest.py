@@ -235,6 +235,8 @@ class Bench:
         self.reads_present = 0
         self.reads_other_width = 0
         self.reads_split = 0
+        self.watched = set()
+        self.reads_watched = 0
         self.latency = None
 
     # setup
@@ -457,6 +459,7 @@ class Bench:
         if present and entry[2] != tag["width"]:
             self.reads_other_width += 1
             present = False
+        self.reads_watched += int(present and stamp in self.watched)
         self.reads_checked += 1
         self.reads_present += int(present)
         return stamp, (entry if present else None), entry is not None
@@ -585,9 +588,9 @@ async def test_frames_all_modes(dut):
         assert bench.reads_present > 2000
 
 
-async def epoch_case(dut, seed, old_mode, new_mode, lead, epoch_offset, clock):
+async def epoch_case(dut, seed, old_mode, new_mode, lead, epoch_offset, clock, width=WIDTH_8BIT):
     delays = random_delays(random.Random(seed))
-    bench, t_start = await started(dut, seed, old_mode, delays, clock=clock)
+    bench, t_start = await started(dut, seed, old_mode, delays, clock=clock, width=width)
     chip, rng = bench.chip, bench.rng
     old_stride = 1 << old_mode
     armed_until = t_start + epoch_offset // 2
@@ -596,6 +599,7 @@ async def epoch_case(dut, seed, old_mode, new_mode, lead, epoch_offset, clock):
     epoch = t_start + epoch_offset
     new_delays = random_delays(rng)
     new_delays[:4] = [0, 1, 254, 255]
+    new_delays[16:20] = [255, 254, 1, 0]
     chip.arm_epoch(epoch, new_mode, new_delays, done_after=300)
     bench.stream(armed_until + old_stride, epoch + 300 * (1 << new_mode), lead)
     await bench.run_until_sent(20000)
@@ -853,3 +857,156 @@ async def test_scattered_frames_and_rewrites(dut):
         assert counts["late"] > 0 and counts["early"] > 0 and rewrites >= 10, counts
         assert stride == 1 or counts["ts"] > 0, counts
         assert bench.reads_present > ANTENNAS * 700, bench.reads_present
+
+
+@cocotb.test(timeout_time=8000, timeout_unit="us")
+async def test_4bit_frames_all_modes(dut):
+    """4-bit input: random frame lengths, leads, gaps, flags and delays of 32 antennas in every
+    mode."""
+    for mode in range(4):
+        delays = random_delays(random.Random(200 + mode))
+        bench, t_start = await started(dut, 210 + mode, mode, delays, clock=mode == 0,
+                                       width=WIDTH_4BIT)
+        rng = bench.rng
+        stride = 1 << mode
+        stamp = t_start
+        for _ in range(6):
+            lead = rng.choice([0, 1, 5, 64, 200, 254, 255])
+            span = stride * rng.randint(40, 160)
+            bench.stream(stamp, stamp + span, lead, skip=0.02, flag_rate=0.1)
+            stamp += span + stride * rng.randint(1, 8)
+        await bench.run_until_sent(4000 * stride)
+        await bench.drain(300 * stride)
+        assert bench.reads_present > 4000 and bench.reads_split > 100, (
+            bench.reads_present, bench.reads_split)
+
+
+@cocotb.test(timeout_time=8000, timeout_unit="us")
+async def test_4bit_half_delays(dut):
+    """Antennas a and a + 16 at delays 0 and 255, then the reverse, then mixed in mode 2.
+
+    The stream starts shortly before the start tick and ends before the last
+    reads, so at each end one half of every buffer is missing while the
+    other is present, and the underrun counts the missing halves."""
+    cases = [(0, [0] * 16 + [255] * 16), (0, [255] * 16 + [0] * 16),
+             (2, [0, 255] * 8 + [255, 0] * 8)]
+    for n, (mode, delays) in enumerate(cases):
+        bench, t_start = await started(dut, 220 + n, mode, delays, clock=n == 0, width=WIDTH_4BIT)
+        stride = 1 << mode
+        bench.stream(t_start - 100 * stride, t_start + 1000 * stride, 100, skip=0.03, flag_rate=0.2)
+        await bench.run_until_sent(3000 * stride)
+        await bench.drain(400 * stride)
+        cocotb.log.info("case %d: %d reads present, %d with one half missing", n,
+                        bench.reads_present, bench.reads_split)
+        assert bench.reads_split > 16 * 300, bench.reads_split
+        assert bench.reads_present > 32 * 700, bench.reads_present
+
+
+@cocotb.test(timeout_time=8000, timeout_unit="us")
+async def test_4bit_power_and_flags(dut):
+    """4-bit input: power of 64 APs over PWR_SAMPLES written beats and flag counts of 32
+    antennas."""
+    for seed, pwr in ((230, 1), (231, 0), (232, 5), (233, 97)):
+        bench, t_start = await started(dut, seed, seed % 4, pwr=pwr, clock=seed == 230,
+                                       width=WIDTH_4BIT)
+        stride = 1 << (seed % 4)
+        bench.stream(t_start, t_start + 300 * stride, 100, flag_rate=0.3)
+        await bench.run_until_sent(3000 * stride)
+        await bench.drain()
+        assert bench.expect.counts["write"] > 250
+        assert all(bench.expect.power[32:]) and all(bench.expect.flagcnt[16:]), (
+            bench.expect.power, bench.expect.flagcnt)
+
+
+async def stop_and_start(bench, width):
+    """Let the frame in progress end, stop, set the width and start again at the next start
+    tick, as software would. Returns the new start tick and the last stamp written before."""
+    chip = bench.chip
+    while bench.current:
+        await bench.step()
+    bench.frames.clear()
+    await bench.run(12)
+    last = max(bench.expect.written)
+    chip.enabled = False
+    await bench.run(20)
+    bench.check_counts()
+    chip.width = width
+    await bench.run(10)
+    chip.enabled = True
+    chip.t_start = 512 * (chip.tb // 512 + 3)
+    return chip.t_start, last
+
+
+@cocotb.test(timeout_time=8000, timeout_unit="us")
+async def test_width_change(dut):
+    """Entries written with the other width read as missing after a stop and a width change.
+
+    Mode 3 with the input 250 samples ahead writes past the next start tick.
+    A restart with the same width reads those entries back, and one with the
+    other width finds them missing. POWER and FLAGCNT are compared after each
+    stop, and with 8-bit input POWER[32..63] and FLAGCNT[16..31] keep the
+    values of the 4-bit run."""
+    stride = 8
+    lead = 250
+    bench, t_start = await started(dut, 240, 3, random_delays(random.Random(240), 0, 40), pwr=7)
+
+    widths = (WIDTH_8BIT, WIDTH_4BIT, WIDTH_8BIT)
+    bench.stream(t_start, t_start + 500 * stride, lead, flag_rate=0.2)
+    await bench.run(2000)
+    for width in widths:
+        before = bench.reads_other_width
+        new_start, last = await stop_and_start(bench, width)
+        assert last >= new_start + 20 * stride, (last, new_start)
+        if width == bench.expect.written[last][2]:
+            bench.watched = {stamp for stamp in bench.expect.written if stamp >= new_start}
+            bench.reads_watched = 0
+        bench.stream(last + stride, last + 600 * stride, lead, flag_rate=0.2)
+        await bench.run(2000)
+        cocotb.log.info("width %d: %d reads of the other width, %d of entries kept over the stop",
+                        width, bench.reads_other_width - before, bench.reads_watched)
+        if bench.watched:
+            assert bench.reads_watched > 16 * 10, bench.reads_watched
+            bench.watched = set()
+        else:
+            assert bench.reads_other_width - before > 16 * 10, bench.reads_other_width
+    await bench.run_until_sent(8000)
+    await bench.drain(300 * stride)
+    assert all(bench.expect.power[32:]) and any(bench.expect.flagcnt[16:])
+
+
+@cocotb.test(timeout_time=20000, timeout_unit="us")
+async def test_4bit_epoch_mode_change(dut):
+    """4-bit input across mode changes at an epoch, with the delays of antennas a and a + 16
+    changing apart."""
+    cases = [(0, 3, 255, 3584), (3, 0, 0, 2048), (1, 2, 64, 2048)]
+    for n, (old_mode, new_mode, lead, offset) in enumerate(cases):
+        bench = await epoch_case(dut, 250 + n, old_mode, new_mode, lead, offset, clock=n == 0,
+                                 width=WIDTH_4BIT)
+        counts = bench.expect.counts
+        assert counts["late"] == 0 and counts["early"] == 0 and counts["ts"] == 0, counts
+
+
+@cocotb.test(timeout_time=8000, timeout_unit="us")
+async def test_4bit_scattered_frames_and_rewrites(dut):
+    """4-bit input: frames out of stamp order, then on-time frames that rewrite written
+    stamps."""
+    for mode in (0, 3):
+        delays = random_delays(random.Random(100 + mode))
+        delays[:4] = [0, 1, 254, 255]
+        delays[16:20] = [255, 254, 1, 0]
+        bench, t_start = await started(dut, 100 + mode, mode, delays, clock=mode == 0,
+                                       width=WIDTH_4BIT)
+        chip = bench.chip
+        stride = 1 << mode
+
+        scattered_frames(bench, t_start, t_start + 400 * stride)
+        await bench.run_until_sent(2000 * stride)
+        first = chip.tb - chip.tb % stride + 120 * stride
+        stream_with_extras(bench, first, first + 600 * stride)
+        await bench.run_until_sent(4000 * stride)
+        await bench.drain(300 * stride)
+
+        counts = bench.expect.counts
+        rewrites = counts["write"] - len(bench.expect.written)
+        assert counts["late"] > 0 and counts["early"] > 0 and rewrites >= 10, counts
+        assert bench.reads_present > ANTENNAS_4BIT * 700, bench.reads_present
