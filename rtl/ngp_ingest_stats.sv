@@ -17,16 +17,21 @@ module ngp_ingest_stats
 
   localparam int AP_W = 2 * SAMPLE_W;
   localparam int AP_4BIT_W = 2 * SAMPLE_4BIT_W;
+  localparam int NUM_UPPER = NUM_AP_4BIT - NUM_AP;
   localparam int SQUARE_W = 2 * SAMPLE_W - 1;
+  localparam int SQUARE_4BIT_W = 2 * SAMPLE_4BIT_W - 1;
+  localparam int POWER_4BIT_W = 24;
 
   // Squares
   // With 4-bit input AP p sits in byte p, so the first 32 APs take their
   // operands through a width mux and the upper 32 exist for 4-bit input only.
-  logic                                    square_valid_r;
-  width_e                                  square_width_r;
-  logic   [NUM_ANT_4BIT-1:0]               square_flag_r;
-  logic   [ NUM_AP_4BIT-1:0][SQUARE_W-1:0] square_i_r;
-  logic   [ NUM_AP_4BIT-1:0][SQUARE_W-1:0] square_q_r;
+  logic                                         square_valid_r;
+  width_e                                       square_width_r;
+  logic   [NUM_ANT_4BIT-1:0]                    square_flag_r;
+  logic   [      NUM_AP-1:0][     SQUARE_W-1:0] square_i_r;
+  logic   [      NUM_AP-1:0][     SQUARE_W-1:0] square_q_r;
+  logic   [   NUM_UPPER-1:0][SQUARE_4BIT_W-1:0] upper_square_i_r;
+  logic   [   NUM_UPPER-1:0][SQUARE_4BIT_W-1:0] upper_square_q_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -40,10 +45,10 @@ module ngp_ingest_stats
 
   always_ff @(posedge i_clk) begin
     square_width_r <= i_wr_width;
-    for (int p = 0; p < NUM_AP_4BIT; p++) begin
+    for (int p = 0; p < NUM_AP; p++) begin
       logic signed [SAMPLE_W-1:0] value_i;
       logic signed [SAMPLE_W-1:0] value_q;
-      if (p >= NUM_AP || i_wr_width == WIDTH_4BIT) begin
+      if (i_wr_width == WIDTH_4BIT) begin
         value_i = SAMPLE_W'(signed'(i_wr_data[AP_4BIT_W*p+:SAMPLE_4BIT_W]));
         value_q = SAMPLE_W'(signed'(i_wr_data[AP_4BIT_W*p+SAMPLE_4BIT_W+:SAMPLE_4BIT_W]));
       end else begin
@@ -53,58 +58,81 @@ module ngp_ingest_stats
       square_i_r[p] <= SQUARE_W'(value_i * value_i);
       square_q_r[p] <= SQUARE_W'(value_q * value_q);
     end
+    for (int u = 0; u < NUM_UPPER; u++) begin
+      logic signed [SAMPLE_4BIT_W-1:0] value_i;
+      logic signed [SAMPLE_4BIT_W-1:0] value_q;
+      value_i = i_wr_data[AP_4BIT_W*(NUM_AP+u)+:SAMPLE_4BIT_W];
+      value_q = i_wr_data[AP_4BIT_W*(NUM_AP+u)+SAMPLE_4BIT_W+:SAMPLE_4BIT_W];
+      upper_square_i_r[u] <= SQUARE_4BIT_W'(value_i * value_i);
+      upper_square_q_r[u] <= SQUARE_4BIT_W'(value_q * value_q);
+    end
   end
 
   // Power integration
   // The sum of 65,536 beats of at most 2 * 128^2 is at most 2^31, so the
-  // 32-bit accumulator never reaches the saturation value of POWER. The first
-  // written beat of the other width starts a new integration, because a sum
-  // over both widths means nothing. POWER keeps its values until that
-  // integration completes, and POWER[32] to POWER[63] update with 4-bit input
-  // only.
-  logic   [PWR_SAMPLES_W-1:0]                beats_r;
-  logic   [PWR_SAMPLES_W-1:0]                beats_base;
-  logic   [PWR_SAMPLES_W-1:0]                beats_target;
-  logic                                      beats_last;
-  logic                                      fresh;
-  width_e                                    sum_width_r;
-  logic   [  NUM_AP_4BIT-1:0][COUNTER_W-1:0] sum_r;
-  logic   [  NUM_AP_4BIT-1:0][COUNTER_W-1:0] sum_nxt;
+  // 32-bit accumulator never reaches the saturation value of POWER. With
+  // 4-bit input a beat adds at most 2 * 8^2, so APs 32 to 63 need 24 bits.
+  // The first written beat of the other width starts a new integration,
+  // because a sum over both widths means nothing. POWER keeps its values
+  // until that integration completes, and POWER[32] to POWER[63] update with
+  // 4-bit input only.
+  logic   [PWR_SAMPLES_W-1:0]                   beats_r;
+  logic   [PWR_SAMPLES_W-1:0]                   beats_base;
+  logic   [PWR_SAMPLES_W-1:0]                   beats_target;
+  logic                                         beats_last;
+  logic                                         fresh;
+  width_e                                       sum_width_r;
+  logic   [       NUM_AP-1:0][   COUNTER_W-1:0] sum_r;
+  logic   [       NUM_AP-1:0][   COUNTER_W-1:0] sum_nxt;
+  logic   [       NUM_AP-1:0][   COUNTER_W-1:0] power_r;
+  logic   [    NUM_UPPER-1:0][POWER_4BIT_W-1:0] upper_sum_r;
+  logic   [    NUM_UPPER-1:0][POWER_4BIT_W-1:0] upper_sum_nxt;
+  logic   [    NUM_UPPER-1:0][POWER_4BIT_W-1:0] upper_power_r;
 
   always_comb begin
     fresh = square_width_r != sum_width_r;
     beats_base = fresh ? '0 : beats_r;
     beats_target = (i_pwr_samples == '0) ? PWR_SAMPLES_W'(1) : i_pwr_samples;
     beats_last = (beats_base + 1'b1) >= beats_target;
-    for (int p = 0; p < NUM_AP_4BIT; p++) begin
-      if (p >= NUM_AP && square_width_r != WIDTH_4BIT) begin
-        sum_nxt[p] = '0;
-      end else begin
-        sum_nxt[p] = (fresh ? '0 : sum_r[p]) + COUNTER_W'(square_i_r[p]) +
-            COUNTER_W'(square_q_r[p]);
-      end
+    for (int p = 0; p < NUM_AP; p++) begin
+      sum_nxt[p] = (fresh ? '0 : sum_r[p]) + COUNTER_W'(square_i_r[p]) + COUNTER_W'(square_q_r[p]);
+    end
+    for (int u = 0; u < NUM_UPPER; u++) begin
+      upper_sum_nxt[u] = (fresh ? '0 : upper_sum_r[u]) + POWER_4BIT_W'(upper_square_i_r[u]) +
+          POWER_4BIT_W'(upper_square_q_r[u]);
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      beats_r     <= '0;
-      sum_width_r <= WIDTH_8BIT;
-      sum_r       <= '0;
-      o_power     <= '0;
+      beats_r       <= '0;
+      sum_width_r   <= WIDTH_8BIT;
+      sum_r         <= '0;
+      power_r       <= '0;
+      upper_sum_r   <= '0;
+      upper_power_r <= '0;
     end else if (square_valid_r) begin
       sum_width_r <= square_width_r;
       if (beats_last) begin
-        beats_r <= '0;
-        sum_r <= '0;
-        o_power[NUM_AP-1:0] <= sum_nxt[NUM_AP-1:0];
+        beats_r     <= '0;
+        sum_r       <= '0;
+        upper_sum_r <= '0;
+        power_r     <= sum_nxt;
         if (square_width_r == WIDTH_4BIT) begin
-          o_power[NUM_AP_4BIT-1:NUM_AP] <= sum_nxt[NUM_AP_4BIT-1:NUM_AP];
+          upper_power_r <= upper_sum_nxt;
         end
       end else begin
-        beats_r <= beats_base + 1'b1;
-        sum_r   <= sum_nxt;
+        beats_r     <= beats_base + 1'b1;
+        sum_r       <= sum_nxt;
+        upper_sum_r <= (square_width_r == WIDTH_4BIT) ? upper_sum_nxt : '0;
       end
+    end
+  end
+
+  always_comb begin
+    o_power[NUM_AP-1:0] = power_r;
+    for (int u = 0; u < NUM_UPPER; u++) begin
+      o_power[NUM_AP+u] = COUNTER_W'(upper_power_r[u]);
     end
   end
 
