@@ -40,6 +40,7 @@ module ngp_coarse_delay
   localparam int ENTRY_TAG_LSB = HALF_DATA_W + 1;
   localparam int ENTRY_WIDTH = ENTRY_TAG_LSB + STAMP_TAG_W;
   localparam int STAMP_W = STAMP_TAG_LSB + STAMP_TAG_W;
+  localparam int BACK_W = DELAY_W + (1 << MODE_W) - 1;
   localparam int WRITE_DELAY = 2;
   localparam int SINCE_RESTART_W = DELAY_W;
   localparam int UNDERRUN_W = $clog2(NUM_ANT_4BIT + 1);
@@ -78,6 +79,8 @@ module ngp_coarse_delay
   logic [SINCE_RESTART_W-1:0]                                     since_restart_r;
   logic [SINCE_RESTART_W-1:0]                                     since_restart;
   logic [        INDEX_W-1:0]                                     tick_index;
+  logic [   STAMP_W-1:BACK_W]                                     tick_high;
+  logic [   STAMP_W-1:BACK_W]                                     tick_high_less;
   logic [        NUM_ANT-1:0][BRANCH_HALVES-1:0][    INDEX_W-1:0] read_index;
   logic [        NUM_ANT-1:0][BRANCH_HALVES-1:0][STAMP_TAG_W-1:0] read_tag;
   logic [        NUM_ANT-1:0][BRANCH_HALVES-1:0]                  before_restart;
@@ -100,11 +103,19 @@ module ngp_coarse_delay
     tick_index = INDEX_W'(i_tag.tick[STAMP_W-1:0] >> i_tag.mode) +
         (i_tag.staged ? i_offset_shadow : i_offset_active);
 
+    // The stamp t - N d differs from t in its low 11 bits and a borrow, so
+    // each half subtracts on those bits only and picks one of two high parts
+    // shared by all halves. This keeps the carry chain behind the staged bit,
+    // which loads every delay mux, short.
+    tick_high = i_tag.tick[STAMP_W-1:BACK_W];
+    tick_high_less = tick_high - 1'b1;
+
     for (int a = 0; a < NUM_ANT; a++) begin
       for (int h = 0; h < BRANCH_HALVES; h++) begin
         logic [DELAY_W-1:0] delay_active;
         logic [DELAY_W-1:0] delay_shadow;
         logic [DELAY_W-1:0] delay;
+        logic [   BACK_W:0] back;
         if (h == 1 && i_width == WIDTH_4BIT) begin
           delay_active = i_delay_active[a+NUM_ANT];
           delay_shadow = i_delay_shadow[a+NUM_ANT];
@@ -114,8 +125,8 @@ module ngp_coarse_delay
         end
         delay = i_tag.staged ? delay_shadow : delay_active;
         read_index[a][h] = tick_index - INDEX_W'(delay);
-        read_tag[a][h] = STAMP_TAG_W'((i_tag.tick[STAMP_W-1:0] - (STAMP_W'(delay) << i_tag.mode)) >>
-                                      STAMP_TAG_LSB);
+        back = {1'b0, i_tag.tick[BACK_W-1:0]} - {1'b0, BACK_W'(delay) << i_tag.mode};
+        read_tag[a][h] = {back[BACK_W] ? tick_high_less : tick_high, back[BACK_W-1:STAMP_TAG_LSB]};
         before_restart[a][h] = delay > since_restart;
       end
     end
