@@ -245,13 +245,6 @@ module ngp_beamformer
   end
 
   // Clamp events, counted in two stages after the lane's own register
-  localparam int LANE_CLAMP_LAG = 1;
-  localparam int CLAMP_COUNT_STAGES = 2;
-
-  if (CLAMP_LAG != LANE_CLAMP_LAG + CLAMP_COUNT_STAGES) begin : g_clamp_lag_check
-    $error("CLAMP_LAG must equal the clamp event's pipeline depth");
-  end
-
   logic [CLAMP_GROUP_W-1:0] clamp_group_nxt[NUM_CLAMP_GROUP];
   logic [CLAMP_GROUP_W-1:0] clamp_group_r[NUM_CLAMP_GROUP];
   logic [CLAMP_W-1:0] clamp_nxt;

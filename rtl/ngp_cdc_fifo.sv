@@ -344,20 +344,20 @@ module ngp_cdc_fifo #(
       end
     end
 
-    // Each enable is held low in its own side's reset, because the state
-    // behind it is known only from the first edge that samples the reset
     ngp_ram_1r1w_dual_clock #(
         .DEPTH(DEPTH),
         .WIDTH(WIDTH)
     ) u_ram (
-        .i_wr_clk(i_wr_clk),
-        .i_we    (wr_push && i_wr_rst_n),
-        .i_waddr (addr_t'(wr_bin_r)),
-        .i_wdata (i_wr_data),
-        .i_rd_clk(i_rd_clk),
-        .i_re    (rd_advance && i_rd_rst_n),
-        .i_raddr (addr_t'(rd_bin_r)),
-        .o_rdata (o_rd_data)
+        .i_wr_clk  (i_wr_clk),
+        .i_wr_rst_n(i_wr_rst_n),
+        .i_we      (wr_push),
+        .i_waddr   (addr_t'(wr_bin_r)),
+        .i_wdata   (i_wr_data),
+        .i_rd_clk  (i_rd_clk),
+        .i_rd_rst_n(i_rd_rst_n),
+        .i_re      (rd_advance),
+        .i_raddr   (addr_t'(rd_bin_r)),
+        .o_rdata   (o_rd_data)
     );
 
   end

@@ -192,19 +192,19 @@ module ngp_coarse_delay
       wr_data_r[WRITE_DELAY-1][ANT_DATA_W*a+:ANT_DATA_W]
     };
 
-    // The enables are held low in reset, because the write and read stages
-    // behind them are known only from the first edge that samples the reset
     ngp_ram_1r1w #(
         .DEPTH(NUM_ENTRIES),
         .WIDTH(ENTRY_W)
     ) u_ram (
-        .i_clk  (i_clk),
-        .i_we   (ram_write && i_rst_n),
-        .i_waddr(ram_write_index),
-        .i_wdata(wdata),
-        .i_re   (b_read && i_rst_n),
-        .i_raddr(b_index_r[a]),
-        .o_rdata(ram_rdata[a])
+        .i_clk     (i_clk),
+        .i_wr_rst_n(i_rst_n),
+        .i_we      (ram_write),
+        .i_waddr   (ram_write_index),
+        .i_wdata   (wdata),
+        .i_rd_rst_n(i_rst_n),
+        .i_re      (b_read),
+        .i_raddr   (b_index_r[a]),
+        .o_rdata   (ram_rdata[a])
     );
 
     always_ff @(posedge i_clk) begin

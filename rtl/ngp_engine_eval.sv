@@ -174,9 +174,9 @@ module ngp_engine_eval
     s4_source_r      <= i_source;
   end
 
-  // Reads and writes of the tables and the state RAM are held low in reset,
-  // because the pipeline behind them is known only from the first edge that
-  // samples the reset
+  // The table read is held low in reset here, because the table banks take
+  // no reset and the pipeline behind it is known only from the first edge
+  // that samples the reset
   assign s4_read = i_rst_n && s4_issue_r && s4_table_valid_r;
   assign s4_pair = pair_index(s4_order_r);
 
@@ -187,13 +187,15 @@ module ngp_engine_eval
       .DEPTH(NUM_PAIR),
       .WIDTH(STATE_W)
   ) u_state_ram (
-      .i_clk  (i_clk),
-      .i_we   (i_rst_n && s9_issue_r && s9_table_valid_r),
-      .i_waddr(s9_pair),
-      .i_wdata(s9_next_r),
-      .i_re   (s4_read),
-      .i_raddr(s4_pair),
-      .o_rdata(stored)
+      .i_clk     (i_clk),
+      .i_wr_rst_n(i_rst_n),
+      .i_we      (s9_issue_r && s9_table_valid_r),
+      .i_waddr   (s9_pair),
+      .i_wdata   (s9_next_r),
+      .i_rd_rst_n(i_rst_n),
+      .i_re      (s4_read),
+      .i_raddr   (s4_pair),
+      .o_rdata   (stored)
   );
 
   // Stage 5: table fields, registered straight off the RAMs

@@ -108,19 +108,19 @@ module ngp_fifo #(
       end
     end
 
-    // The RAM's enables are held low in reset, because the state behind them
-    // is known only from the first edge that samples the reset
     ngp_ram_1r1w #(
         .DEPTH(STORE_DEPTH),
         .WIDTH(WIDTH)
     ) u_ram (
-        .i_clk  (i_clk),
-        .i_we   (push && i_rst_n),
-        .i_waddr(wr_ptr_r),
-        .i_wdata(i_wr_data),
-        .i_re   (ram_read && i_rst_n),
-        .i_raddr(rd_ptr_r),
-        .o_rdata(o_rd_data)
+        .i_clk     (i_clk),
+        .i_wr_rst_n(i_rst_n),
+        .i_we      (push),
+        .i_waddr   (wr_ptr_r),
+        .i_wdata   (i_wr_data),
+        .i_rd_rst_n(i_rst_n),
+        .i_re      (ram_read),
+        .i_raddr   (rd_ptr_r),
+        .o_rdata   (o_rd_data)
     );
 
     assign rd_advance = ram_read;

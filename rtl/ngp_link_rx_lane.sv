@@ -159,13 +159,15 @@ module ngp_link_rx_lane
       .DEPTH(RX_LANE_DEPTH),
       .WIDTH(ENTRY_W)
   ) u_words (
-      .i_clk  (i_clk),
-      .i_we   (push && i_rst_n),
-      .i_waddr(write_addr_r),
-      .i_wdata(write_entry_r),
-      .i_re   (ram_read && i_rst_n),
-      .i_raddr(read_addr_r),
-      .o_rdata(ram_rdata)
+      .i_clk     (i_clk),
+      .i_wr_rst_n(i_rst_n),
+      .i_we      (push),
+      .i_waddr   (write_addr_r),
+      .i_wdata   (write_entry_r),
+      .i_rd_rst_n(i_rst_n),
+      .i_re      (ram_read),
+      .i_raddr   (read_addr_r),
+      .o_rdata   (ram_rdata)
   );
 
   // Head queue, the head always in entry 0

@@ -117,13 +117,15 @@ module ngp_packet_fifo
       .DEPTH(DEPTH),
       .WIDTH(WIDTH)
   ) u_beats (
-      .i_clk  (i_clk),
-      .i_we   (i_write && i_rst_n),
-      .i_waddr(beat_addr(i_write_slot, i_write_beat)),
-      .i_wdata(i_write_data),
-      .i_re   (read && i_rst_n),
-      .i_raddr(beat_addr(head_r, read_beat_r)),
-      .o_rdata(ram_rdata)
+      .i_clk     (i_clk),
+      .i_wr_rst_n(i_rst_n),
+      .i_we      (i_write),
+      .i_waddr   (beat_addr(i_write_slot, i_write_beat)),
+      .i_wdata   (i_write_data),
+      .i_rd_rst_n(i_rst_n),
+      .i_re      (read),
+      .i_raddr   (beat_addr(head_r, read_beat_r)),
+      .o_rdata   (ram_rdata)
   );
 
   // Skid buffer in front of the MAC

@@ -11,10 +11,12 @@ module ngp_ram_1r1w_dual_clock
     parameter int WIDTH = 64
 ) (
     input  logic                     i_wr_clk,
+    input  logic                     i_wr_rst_n,
     input  logic                     i_we,
     input  logic [$clog2(DEPTH)-1:0] i_waddr,
     input  logic [        WIDTH-1:0] i_wdata,
     input  logic                     i_rd_clk,
+    input  logic                     i_rd_rst_n,
     input  logic                     i_re,
     input  logic [$clog2(DEPTH)-1:0] i_raddr,
     output logic [        WIDTH-1:0] o_rdata
@@ -26,19 +28,27 @@ module ngp_ram_1r1w_dual_clock
 
   localparam regfile_e MACRO = regfile_tiling(DEPTH, WIDTH);
 
+  logic write_enable;
+  logic read_enable;
+
+  // Each enable is held low in its own side's reset, because the logic that
+  // drives it is known only from the first edge that samples the reset
+  assign write_enable = i_we && i_wr_rst_n;
+  assign read_enable  = i_re && i_rd_rst_n;
+
   if (!USE_MACRO) begin : g_flops
 
     logic [WIDTH-1:0] mem_r[DEPTH];
     logic [WIDTH-1:0] rdata_r;
 
     always_ff @(posedge i_wr_clk) begin
-      if (i_we) begin
+      if (write_enable) begin
         mem_r[i_waddr] <= i_wdata;
       end
     end
 
     always_ff @(posedge i_rd_clk) begin
-      if (i_re) begin
+      if (read_enable) begin
         rdata_r <= mem_r[i_raddr];
       end
     end
@@ -85,8 +95,8 @@ module ngp_ram_1r1w_dual_clock
       logic tile_write;
       logic tile_read;
 
-      assign tile_write = i_we && write_row == ROW_SELECT_WIDTH'(row);
-      assign tile_read  = i_re && read_row == ROW_SELECT_WIDTH'(row);
+      assign tile_write = write_enable && write_row == ROW_SELECT_WIDTH'(row);
+      assign tile_read  = read_enable && read_row == ROW_SELECT_WIDTH'(row);
 
       for (genvar col = 0; col < COLS; col++) begin : g_col
         case (MACRO)
@@ -141,8 +151,8 @@ module ngp_ram_1r1w_dual_clock
 
     // Read select and hold
     always_ff @(posedge i_rd_clk) begin
-      read_r <= i_re;
-      if (i_re) begin
+      read_r <= read_enable;
+      if (read_enable) begin
         read_row_r <= read_row;
       end
       if (read_r) begin
@@ -175,16 +185,16 @@ module ngp_ram_1r1w_dual_clock
   end
 
   a_write_known :
-  assert property (@(posedge i_wr_clk) disable iff (!wr_edges_r[1]) !$isunknown(i_we));
+  assert property (@(posedge i_wr_clk) disable iff (!wr_edges_r[1]) !$isunknown(write_enable));
 
   a_read_known :
-  assert property (@(posedge i_rd_clk) disable iff (!rd_edges_r[1]) !$isunknown(i_re));
+  assert property (@(posedge i_rd_clk) disable iff (!rd_edges_r[1]) !$isunknown(read_enable));
 
   a_write_addr_in_range :
-  assert property (@(posedge i_wr_clk) disable iff (!wr_edges_r[1]) i_we |-> 32'(i_waddr) < DEPTH);
+  assert property (@(posedge i_wr_clk) disable iff (!wr_edges_r[1]) write_enable |-> 32'(i_waddr) < DEPTH);
 
   a_read_addr_in_range :
-  assert property (@(posedge i_rd_clk) disable iff (!rd_edges_r[1]) i_re |-> 32'(i_raddr) < DEPTH);
+  assert property (@(posedge i_rd_clk) disable iff (!rd_edges_r[1]) read_enable |-> 32'(i_raddr) < DEPTH);
 `endif
 
 endmodule

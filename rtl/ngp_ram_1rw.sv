@@ -9,6 +9,7 @@ module ngp_ram_1rw #(
     parameter int WIDTH = 32
 ) (
     input  logic                     i_clk,
+    input  logic                     i_rst_n,
     input  logic                     i_en,
     input  logic                     i_we,
     input  logic [$clog2(DEPTH)-1:0] i_addr,
@@ -67,13 +68,19 @@ module ngp_ram_1rw #(
 
   localparam macro_e MACRO = smallest_tiling();
 
+  logic enable;
+
+  // The enable is held low in reset, because the logic that drives it is
+  // known only from the first edge that samples the reset
+  assign enable = i_en && i_rst_n;
+
   if (!USE_MACRO) begin : g_flops
 
     logic [WIDTH-1:0] mem_r[DEPTH];
     logic [WIDTH-1:0] rdata_r;
 
     always_ff @(posedge i_clk) begin
-      if (i_en) begin
+      if (enable) begin
         if (i_we) begin
           mem_r[i_addr] <= i_wdata;
         end else begin
@@ -118,7 +125,7 @@ module ngp_ram_1rw #(
     for (genvar row = 0; row < ROWS; row++) begin : g_row
       logic tile_enable;
 
-      assign tile_enable = i_en && row_select == ROW_SELECT_WIDTH'(row);
+      assign tile_enable = enable && row_select == ROW_SELECT_WIDTH'(row);
 
       for (genvar col = 0; col < COLS; col++) begin : g_col
         case (MACRO)
@@ -226,8 +233,8 @@ module ngp_ram_1rw #(
     // The row of a read is kept with it, because the address may change in
     // the cycle its data comes out.
     always_ff @(posedge i_clk) begin
-      read_r <= i_en && !i_we;
-      if (i_en && !i_we) begin
+      read_r <= enable && !i_we;
+      if (enable && !i_we) begin
         read_row_r <= row_select;
       end
       if (read_r) begin
@@ -255,13 +262,13 @@ module ngp_ram_1rw #(
 
   a_control_known :
   assert property (@(posedge i_clk) disable iff (!edges_r[1]) !$isunknown(
-      i_en
-  ) && (i_en -> !$isunknown(
+      enable
+  ) && (enable -> !$isunknown(
       i_we
   )));
 
   a_addr_in_range :
-  assert property (@(posedge i_clk) disable iff (!edges_r[1]) i_en |-> 32'(i_addr) < DEPTH);
+  assert property (@(posedge i_clk) disable iff (!edges_r[1]) enable |-> 32'(i_addr) < DEPTH);
 `endif
 
 endmodule

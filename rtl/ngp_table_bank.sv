@@ -87,12 +87,16 @@ module ngp_table_bank
   assign gain_x_en = i_engine_sel ? i_engine_en : i_acc_en && acc_kind == KIND_GAIN_X;
   assign gain_y_en = i_engine_sel ? i_engine_en : i_acc_en && acc_kind == KIND_GAIN_Y;
 
+  // The bank takes no reset, because the engine and the AXI4 side hold its
+  // enables low in reset
+
   // Pair words: {c1, c0}, {p0, c2} and p1
   ngp_ram_1rw #(
       .DEPTH(NUM_PAIR),
       .WIDTH(2 * FIELD_W)
   ) u_delay_ram (
       .i_clk  (i_clk),
+      .i_rst_n(1'b1),
       .i_en   (delay_en),
       .i_we   (!i_engine_sel && acc_write),
       .i_addr (pair_addr),
@@ -105,6 +109,7 @@ module ngp_table_bank
       .WIDTH(2 * FIELD_W)
   ) u_phase_ram (
       .i_clk  (i_clk),
+      .i_rst_n(1'b1),
       .i_en   (phase_en),
       .i_we   (!i_engine_sel && acc_write),
       .i_addr (pair_addr),
@@ -117,6 +122,7 @@ module ngp_table_bank
       .WIDTH(FIELD_W)
   ) u_rate_ram (
       .i_clk  (i_clk),
+      .i_rst_n(1'b1),
       .i_en   (rate_en),
       .i_we   (!i_engine_sel && acc_write),
       .i_addr (pair_addr),
@@ -130,6 +136,7 @@ module ngp_table_bank
       .WIDTH(GAIN_BITS)
   ) u_gain_x_ram (
       .i_clk  (i_clk),
+      .i_rst_n(1'b1),
       .i_en   (gain_x_en),
       .i_we   (!i_engine_sel && acc_write),
       .i_addr (antenna_addr),
@@ -142,6 +149,7 @@ module ngp_table_bank
       .WIDTH(GAIN_BITS)
   ) u_gain_y_ram (
       .i_clk  (i_clk),
+      .i_rst_n(1'b1),
       .i_en   (gain_y_en),
       .i_we   (!i_engine_sel && acc_write),
       .i_addr (antenna_addr),

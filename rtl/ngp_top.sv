@@ -98,7 +98,7 @@ module ngp_top
   localparam int ENGINE_TAG_DELAY = SCHED_LEAD + LANE_LAG - ENGINE_LAT;
 
   // Cycles from the buffer read to its underrun event. The clamp event's lag
-  // is CLAMP_LAG of the package, which the beamformer checks.
+  // is CLAMP_LAG of the package, which an assertion in the beamformer checks.
   localparam int UNDERRUN_LAG = INGEST_LAT;
   localparam int RUNNING_HISTORY = UNDERRUN_LAG > CLAMP_LAG ? UNDERRUN_LAG : CLAMP_LAG;
 

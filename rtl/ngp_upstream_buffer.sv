@@ -463,13 +463,15 @@ module ngp_upstream_buffer
       .DEPTH(DEPTH),
       .WIDTH(COLUMN_W)
   ) u_frames (
-      .i_clk  (i_clk),
-      .i_we   (ram_write && i_rst_n),
-      .i_waddr(write_addr_r),
-      .i_wdata(i_up_word.data),
-      .i_re   (ram_read && i_rst_n),
-      .i_raddr(ram_read_addr),
-      .o_rdata(ram_rdata)
+      .i_clk     (i_clk),
+      .i_wr_rst_n(i_rst_n),
+      .i_we      (ram_write),
+      .i_waddr   (write_addr_r),
+      .i_wdata   (i_up_word.data),
+      .i_rd_rst_n(i_rst_n),
+      .i_re      (ram_read),
+      .i_raddr   (ram_read_addr),
+      .o_rdata   (ram_rdata)
   );
 
   // Four rows come out of three columns

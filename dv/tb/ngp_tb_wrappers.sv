@@ -138,6 +138,7 @@ module ngp_tb_wrappers (
       .WIDTH(32)
   ) u_ram_stack (
       .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
       .i_en   (i_ram_stack_en),
       .i_we   (i_ram_stack_we),
       .i_addr (i_ram_stack_addr),
@@ -150,6 +151,7 @@ module ngp_tb_wrappers (
       .WIDTH(36)
   ) u_ram_tiles (
       .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
       .i_en   (i_ram_tiles_en),
       .i_we   (i_ram_tiles_we),
       .i_addr (i_ram_tiles_addr),
@@ -162,6 +164,7 @@ module ngp_tb_wrappers (
       .WIDTH(16)
   ) u_ram_flops (
       .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
       .i_en   (i_ram_flops_en),
       .i_we   (i_ram_flops_we),
       .i_addr (i_ram_flops_addr),
@@ -173,26 +176,30 @@ module ngp_tb_wrappers (
       .DEPTH(160),
       .WIDTH(40)
   ) u_rf_tiles (
-      .i_clk  (i_clk),
-      .i_we   (i_rf_tiles_we),
-      .i_waddr(i_rf_tiles_waddr),
-      .i_wdata(i_rf_tiles_wdata),
-      .i_re   (i_rf_tiles_re),
-      .i_raddr(i_rf_tiles_raddr),
-      .o_rdata(o_rf_tiles_rdata)
+      .i_clk     (i_clk),
+      .i_wr_rst_n(i_rst_n),
+      .i_we      (i_rf_tiles_we),
+      .i_waddr   (i_rf_tiles_waddr),
+      .i_wdata   (i_rf_tiles_wdata),
+      .i_rd_rst_n(i_rst_n),
+      .i_re      (i_rf_tiles_re),
+      .i_raddr   (i_rf_tiles_raddr),
+      .o_rdata   (o_rf_tiles_rdata)
   );
 
   ngp_ram_1r1w #(
       .DEPTH(48),
       .WIDTH(24)
   ) u_rf_flops (
-      .i_clk  (i_clk),
-      .i_we   (i_rf_flops_we),
-      .i_waddr(i_rf_flops_waddr),
-      .i_wdata(i_rf_flops_wdata),
-      .i_re   (i_rf_flops_re),
-      .i_raddr(i_rf_flops_raddr),
-      .o_rdata(o_rf_flops_rdata)
+      .i_clk     (i_clk),
+      .i_wr_rst_n(i_rst_n),
+      .i_we      (i_rf_flops_we),
+      .i_waddr   (i_rf_flops_waddr),
+      .i_wdata   (i_rf_flops_wdata),
+      .i_rd_rst_n(i_rst_n),
+      .i_re      (i_rf_flops_re),
+      .i_raddr   (i_rf_flops_raddr),
+      .o_rdata   (o_rf_flops_rdata)
   );
 
   ngp_cdc_fifo #(

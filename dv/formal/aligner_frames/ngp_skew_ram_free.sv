@@ -5,6 +5,7 @@ module ngp_ram_1rw #(
     parameter int WIDTH = 32
 ) (
     input  logic                     i_clk,
+    input  logic                     i_rst_n,
     input  logic                     i_en,
     input  logic                     i_we,
     input  logic [$clog2(DEPTH)-1:0] i_addr,
@@ -15,6 +16,6 @@ module ngp_ram_1rw #(
   // Left undriven, and made free by the proof script
   logic unused;
 
-  assign unused = ^{i_clk, i_en, i_we, i_addr, i_wdata};
+  assign unused = ^{i_clk, i_rst_n, i_en, i_we, i_addr, i_wdata};
 
 endmodule

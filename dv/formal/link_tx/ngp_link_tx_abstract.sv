@@ -5,9 +5,11 @@ module ngp_ram_1r1w #(
     parameter int WIDTH = 64
 ) (
     input  logic                     i_clk,
+    input  logic                     i_wr_rst_n,
     input  logic                     i_we,
     input  logic [$clog2(DEPTH)-1:0] i_waddr,
     input  logic [        WIDTH-1:0] i_wdata,
+    input  logic                     i_rd_rst_n,
     input  logic                     i_re,
     input  logic [$clog2(DEPTH)-1:0] i_raddr,
     output logic [        WIDTH-1:0] o_rdata
@@ -16,7 +18,7 @@ module ngp_ram_1r1w #(
   // Left undriven, and made free by the proof script
   logic unused;
 
-  assign unused = ^{i_clk, i_we, i_waddr, i_wdata, i_re, i_raddr};
+  assign unused = ^{i_clk, i_wr_rst_n, i_we, i_waddr, i_wdata, i_rd_rst_n, i_re, i_raddr};
 
 endmodule
 
