@@ -364,7 +364,10 @@ Murphi models of the aligner produced, and the crossing FIFO's resets of
 either or both sides at seventeen clock ratios and phases. Two traces of the
 crossing FIFO's proofs are replayed step by step, a stale acknowledge after a
 reset and an acknowledge cut short by a write reset, after which both sides
-must run again within 32 cycles of each clock. The aligner bench
+must run again within 32 cycles of each clock. The wrappers bench also keeps
+the enables of four of its RAMs busy through short resets, in which no word
+may be written or read and the last word read must hold at the output. The
+aligner bench
 also sends frames whose run flag rises, falls, or drops and returns partway,
 in every role, and checks that only whole frames leave
 (``test_partial_run_frames``), and a partial frame right after a matched one

@@ -348,6 +348,130 @@ async def test_ram_1r1w_flops(dut):
     await run_ram_1r1w(dut, "rf_flops", depth=48, width=24, tile_depth=48, seed=42)
 
 
+# RAM enables in reset
+
+
+def reset_pulses(rng, cycles):
+    """Reset in bursts of one to six cycles, about a third of the time."""
+    pattern = []
+    while len(pattern) < cycles:
+        pattern += [False] * rng.randrange(1, 12)
+        pattern += [True] * rng.randrange(1, 7)
+    return pattern[:cycles]
+
+
+async def run_ram_1rw_reset(dut, unit, depth, width, tile_depth, seed, cycles=1200):
+    port = Ports(dut, unit)
+    rng = random.Random(seed)
+    edges = tile_edges(depth, tile_depth)
+    await start_core(dut)
+    resets = [False] * depth + reset_pulses(rng, cycles)
+
+    # Enables stay busy through every reset, where they must do nothing
+    memory = {}
+    expected = None
+    read_word = None
+    ignored = 0
+    for step, in_reset in enumerate(resets):
+        await FallingEdge(dut.i_clk)
+        if step < depth:
+            enable, write, addr = True, True, step
+        else:
+            enable = rng.random() < 0.9
+            write = rng.random() < 0.5
+            addr = pick_address(rng, depth, edges)
+        wdata = rng.getrandbits(width)
+        dut.i_rst_n.value = 0 if in_reset else 1
+        port.i_en.value = int(enable)
+        port.i_we.value = int(write)
+        port.i_addr.value = addr
+        port.i_wdata.value = wdata
+        await ReadOnly()
+
+        if read_word is not None:
+            expected = read_word
+            read_word = None
+        if expected is not None:
+            rdata = read(port.o_rdata)
+            assert rdata == expected, f"step {step}: read {rdata:#x}, expected {expected:#x}"
+        if enable and in_reset:
+            ignored += 1
+        elif enable and write:
+            memory[addr] = wdata
+        elif enable:
+            read_word = memory[addr]
+    assert ignored > cycles // 5, f"only {ignored} enabled cycles in reset"
+
+
+async def run_ram_1r1w_reset(dut, unit, depth, width, tile_depth, seed, cycles=1200):
+    port = Ports(dut, unit)
+    rng = random.Random(seed)
+    edges = tile_edges(depth, tile_depth)
+    await start_core(dut)
+    resets = [False] * depth + reset_pulses(rng, cycles)
+
+    memory = {}
+    expected = None
+    read_word = None
+    ignored = 0
+    for step, in_reset in enumerate(resets):
+        await FallingEdge(dut.i_clk)
+        if step < depth:
+            write, waddr, read_enable = True, step, False
+        else:
+            write = rng.random() < 0.7
+            waddr = pick_address(rng, depth, edges)
+            read_enable = rng.random() < 0.7
+        raddr = pick_address(rng, depth, edges)
+        wdata = rng.getrandbits(width)
+        dut.i_rst_n.value = 0 if in_reset else 1
+        port.i_we.value = int(write)
+        port.i_waddr.value = waddr
+        port.i_wdata.value = wdata
+        port.i_re.value = int(read_enable)
+        port.i_raddr.value = raddr
+        await ReadOnly()
+
+        if read_word is not None:
+            expected = read_word
+            read_word = None
+        if expected is not None:
+            rdata = read(port.o_rdata)
+            assert rdata == expected, f"step {step}: read {rdata:#x}, expected {expected:#x}"
+        if in_reset:
+            ignored += int(write or read_enable)
+            continue
+        if read_enable:
+            read_word = memory[raddr]
+        if write:
+            memory[waddr] = wdata
+    assert ignored > cycles // 5, f"only {ignored} enabled cycles in reset"
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_ram_1rw_stacked_reset(dut):
+    """512 x 32 single-port RAM: no write or read in reset, and the read word holds."""
+    await run_ram_1rw_reset(dut, "ram_stack", depth=512, width=32, tile_depth=256, seed=51)
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_ram_1rw_flops_reset(dut):
+    """64 x 16 single-port RAM in flops: no write or read in reset."""
+    await run_ram_1rw_reset(dut, "ram_flops", depth=64, width=16, tile_depth=64, seed=53)
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_ram_1r1w_tiles_reset(dut):
+    """160 x 40 1R1W RAM in tiles: no write or read in reset, and the read word holds."""
+    await run_ram_1r1w_reset(dut, "rf_tiles", depth=160, width=40, tile_depth=32, seed=61)
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_ram_1r1w_flops_reset(dut):
+    """48 x 24 1R1W RAM in flops: no write or read in reset."""
+    await run_ram_1r1w_reset(dut, "rf_flops", depth=48, width=24, tile_depth=48, seed=62)
+
+
 # Asynchronous FIFO
 
 
