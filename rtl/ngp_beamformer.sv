@@ -290,7 +290,53 @@ module ngp_beamformer
   end
 
   assign o_clamp = clamp_r;
-  assign o_bf_sat = '0;
+
+  // Saturated halves, counted in two stages after the filters' own register
+  localparam int SAT_W = $clog2(NUM_AP_4BIT + 1);
+  localparam int SAT_GROUP = 8;
+  localparam int NUM_SAT_GROUP = NUM_AP * BRANCH_HALVES / SAT_GROUP;
+  localparam int SAT_GROUP_W = $clog2(SAT_GROUP + 1);
+  localparam int FILTER_SAT_LAT = BF_LAT - 1;
+  localparam int SAT_COUNT_STAGES = 2;
+
+  if (BF_SAT_LAG != INGEST_LAT + FILTER_SAT_LAT + SAT_COUNT_STAGES) begin : g_sat_lag_check
+    $error("BF_SAT_LAG must equal the saturation event's pipeline depth");
+  end
+
+  logic [NUM_AP*BRANCH_HALVES-1:0] sat_flat;
+  logic [SAT_GROUP_W-1:0] sat_group_nxt[NUM_SAT_GROUP];
+  logic [SAT_GROUP_W-1:0] sat_group_r[NUM_SAT_GROUP];
+  logic [SAT_W-1:0] sat_nxt;
+  logic [SAT_W-1:0] sat_r;
+
+  assign sat_flat = filter_sat;
+
+  always_comb begin
+    for (int group = 0; group < NUM_SAT_GROUP; group++) begin
+      sat_group_nxt[group] = '0;
+      for (int half = SAT_GROUP * group; half < SAT_GROUP * (group + 1); half++) begin
+        sat_group_nxt[group] += SAT_GROUP_W'(sat_flat[half]);
+      end
+    end
+    sat_nxt = '0;
+    for (int group = 0; group < NUM_SAT_GROUP; group++) begin
+      sat_nxt += SAT_W'(sat_group_r[group]);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int group = 0; group < NUM_SAT_GROUP; group++) begin
+        sat_group_r[group] <= '0;
+      end
+      sat_r <= '0;
+    end else begin
+      sat_group_r <= sat_group_nxt;
+      sat_r <= sat_nxt;
+    end
+  end
+
+  assign o_bf_sat = sat_r;
 
   // Probe: only the selected lane pair reports, so an OR merges them
   probe_capture_t probe_nxt;
@@ -370,6 +416,22 @@ module ngp_beamformer
       $past(clamp_checked, CLAMP_LAG)
   ))
   else $error("clamp count out of step with CLAMP_LAG");
+
+  // The saturation count leaves BF_SAT_LAG cycles after the coarse delay read
+  // of its sample, so the top's running history lines up with it
+  a_bf_sat_lag :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n, SAT_COUNT_STAGES
+  ) |-> 32'(o_bf_sat) == $countones(
+      $past(filter_sat, SAT_COUNT_STAGES)
+  ))
+  else $error("saturation count out of step with the filters");
+
+  a_bf_sat_sample :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_bf_sat != '0 |-> $past(
+      ingest_data.strobe && ingest_tag.run && i_width == WIDTH_4BIT, BF_SAT_LAG - INGEST_LAT
+  ))
+  else $error("saturation count not %0d cycles after a running 4-bit sample", BF_SAT_LAG);
 
   a_probe_single :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(probe_done))

@@ -351,8 +351,9 @@ package ngp_pkg;
   localparam int TAIL_LAT = 73;
   // From a lane's offset check to the beamformer's clamp count
   localparam int CLAMP_LAG = 3;
-  // From the coarse delay read to the beamformer's branch saturation count
-  localparam int BF_SAT_LAG = INGEST_LAT + BF_LAT;
+  // From the coarse delay read to the beamformer's branch saturation count:
+  // the filter's rounding stage and two counting stages after the ingest
+  localparam int BF_SAT_LAG = INGEST_LAT + BF_LAT + 1;
   localparam int OUT_LATENCY = INGEST_READ_LAG + INGEST_LAT + BF_LAT + LANE_LAT + TREE_LAT + 1 +
       ALIGN_LAT + TAIL_LAT;
 
