@@ -3,8 +3,10 @@
 // its first sample of every block. The counter works one cycle ahead of the
 // window (on i_tag_next), so the offset is in a register when the window of
 // its tick arrives. We then gather entry 16 + k, evaluate Horner in mu and
-// apply the complex weight. Each Horner multiply has a stage of its own, and
-// the weight multiply is split over two stages by the halves of the weight.
+// apply the complex weight. With 4-bit input the gather takes the lane's half
+// of the entry (half 0 in slots 0 and 1, half 1 in slots 2 and 3) and scales
+// it to 20 bits. Each Horner multiply has a stage of its own, and the weight
+// multiply is split over two stages by the halves of the weight.
 module ngp_beam_lane
   import ngp_pkg::*;
 #(
@@ -29,12 +31,6 @@ module ngp_beam_lane
 
   localparam int CTX_W = $clog2(NUM_CTX);
 
-  function automatic branch_t branch_of(input branch_field_t field);
-    branch_t value;
-    value.re = field.re[BRANCH_W-1:0];
-    value.im = field.im[BRANCH_W-1:0];
-    return value;
-  endfunction
   localparam int ANT_W = $clog2(NUM_ANT);
   localparam int SLOT_W = $clog2(NUM_SLOT);
   localparam int BLOCK_POS_W = $clog2(SAMPLES_PER_BLOCK);
@@ -62,6 +58,10 @@ module ngp_beam_lane
   localparam int PART_SUM_HIGH_W = PARTIAL_HIGH_W + 1;
   localparam int PART_SUM_LOW_W = PARTIAL_LOW_W + 1;
 
+  // Window half of a 4-bit lane
+  localparam int LANE_HALF = SLOT / (NUM_SLOT / BRANCH_HALVES);
+  localparam int HALF_SIGN_W = BRANCH_W - BRANCH_HALF_W - HALF_EXPAND_SHIFT;
+
   localparam logic [ANT_W-1:0] ANTENNA_ID = ANT_W'(ANTENNA);
   localparam logic [SLOT_W-1:0] SLOT_ID = SLOT_W'(SLOT);
   localparam logic [MU_W-1:0] MU_HALF = MU_W'(1) << (MU_W - 1);
@@ -84,6 +84,15 @@ module ngp_beam_lane
       return BRANCH_MIN;
     end
     return BRANCH_W'(rounded);
+  endfunction
+
+  // Branch value of a window field: its low 20 bits, or the lane's half times 256
+  function automatic logic signed [BRANCH_W-1:0] expand(
+      input logic [BRANCH_W-1:0] low, input logic [BRANCH_HALF_W-1:0] part, input logic select);
+    if (select) begin
+      return {{HALF_SIGN_W{part[BRANCH_HALF_W-1]}}, part, {HALF_EXPAND_SHIFT{1'b0}}};
+    end
+    return low;
   endfunction
 
   function automatic logic signed [LANE_OUT_W-1:0] weight_round(
@@ -254,27 +263,48 @@ module ngp_beam_lane
   window_t window[NUM_POL];
   logic in_range;
   logic running;
+  logic half_select;
   logic [INDEX_W-1:0] gather_index;
   logic gather_contrib_nxt;
   logic gather_contrib_r;
   logic clamp_nxt;
   logic clamp_r;
-  window_entry_t gather_entry_r[NUM_POL];
+  window_entry_t gather_entry[NUM_POL];
+  branch_t [NUM_BRANCH-1:0] gather_branch_nxt[NUM_POL];
+  branch_t [NUM_BRANCH-1:0] gather_branch_r[NUM_POL];
+  logic [NUM_POL-1:0] gather_flag_nxt;
+  logic [NUM_POL-1:0] gather_flag_r;
 
   always_comb begin
     window[0] = i_window_x;
     window[1] = i_window_y;
     in_range = count_offset_r >= -OFFSET_W'(MAX_OFFSET) && count_offset_r <= OFFSET_W'(MAX_OFFSET);
     running = i_tag.valid && i_tag.run && count_valid_r;
+    half_select = i_width == WIDTH_4BIT;
     gather_index = INDEX_W'(WINDOW_CENTRE) + count_offset_r[INDEX_W-1:0];
     gather_contrib_nxt = running && in_range;
     clamp_nxt = running && !in_range;
+    for (int pol = 0; pol < NUM_POL; pol++) begin
+      gather_entry[pol] = window[pol][gather_index];
+      if (half_select) begin
+        gather_flag_nxt[pol] = gather_entry[pol].flag[LANE_HALF];
+      end else begin
+        gather_flag_nxt[pol] = gather_entry[pol].flag[0];
+      end
+      for (int r = 0; r < NUM_BRANCH; r++) begin
+        branch_field_t field;
+        field = gather_entry[pol].branch[r];
+        gather_branch_nxt[pol][r].re = expand(
+            field.re[BRANCH_W-1:0], field.re[LANE_HALF*BRANCH_HALF_W+:BRANCH_HALF_W], half_select);
+        gather_branch_nxt[pol][r].im = expand(
+            field.im[BRANCH_W-1:0], field.im[LANE_HALF*BRANCH_HALF_W+:BRANCH_HALF_W], half_select);
+      end
+    end
   end
 
   always_ff @(posedge i_clk) begin
-    for (int pol = 0; pol < NUM_POL; pol++) begin
-      gather_entry_r[pol] <= window[pol][gather_index];
-    end
+    gather_branch_r <= gather_branch_nxt;
+    gather_flag_r   <= gather_flag_nxt;
   end
 
   // Probe capture
@@ -322,7 +352,7 @@ module ngp_beam_lane
   logic signed [MU_W:0] mu_r[STAGE_GATHER:STAGE_BEAM-2];
   weight_t weight_r[STAGE_GATHER:STAGE_BEAM][NUM_POL];
 
-  assign contrib = gather_contrib_r && !(gather_entry_r[0].flag[0] || gather_entry_r[1].flag[0]);
+  assign contrib = gather_contrib_r && gather_flag_r == '0;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -384,9 +414,9 @@ module ngp_beam_lane
 
     // Branches still to come, each held until its Horner step
     always_ff @(posedge i_clk) begin
-      v2_r <= branch_of(gather_entry_r[pol].branch[2]);
-      v1_r[1] <= branch_of(gather_entry_r[pol].branch[1]);
-      v0_r[1] <= branch_of(gather_entry_r[pol].branch[0]);
+      v2_r <= gather_branch_r[pol][2];
+      v1_r[1] <= gather_branch_r[pol][1];
+      v0_r[1] <= gather_branch_r[pol][0];
       for (int stage = 2; stage <= 3; stage++) begin
         v1_r[stage] <= v1_r[stage-1];
       end
@@ -397,8 +427,8 @@ module ngp_beam_lane
 
     // a3 * mu
     always_ff @(posedge i_clk) begin
-      product3_re_r <= gather_entry_r[pol].branch[3].re * mu_r[0];
-      product3_im_r <= gather_entry_r[pol].branch[3].im * mu_r[0];
+      product3_re_r <= gather_branch_r[pol][3].re * mu_r[0];
+      product3_im_r <= gather_branch_r[pol][3].im * mu_r[0];
     end
 
     // a2 = sat_20(v2 + rnd_16(a3 * mu))
@@ -531,6 +561,29 @@ module ngp_beam_lane
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     load_hit && tracking_now |-> loaded_now[i_load.ctx])
   else $error("shadow of context %0d written before it was loaded", i_load.ctx);
+
+  // With 8-bit input a field holds its branch value sign-extended. An entry
+  // that is not, yet contributes, was written by filters of the other width.
+  logic gather_extended;
+
+  always_comb begin
+    gather_extended = 1'b1;
+    for (int pol = 0; pol < NUM_POL; pol++) begin
+      for (int r = 0; r < NUM_BRANCH; r++) begin
+        gather_extended &= gather_entry[pol].branch[r].re == BRANCH_FIELD_W'($signed(
+            gather_entry[pol].branch[r].re[BRANCH_W-1:0]
+        ));
+        gather_extended &= gather_entry[pol].branch[r].im == BRANCH_FIELD_W'($signed(
+            gather_entry[pol].branch[r].im[BRANCH_W-1:0]
+        ));
+      end
+    end
+  end
+
+  a_field_8bit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !half_select && gather_contrib_nxt && gather_flag_nxt == '0 |-> gather_extended)
+  else $error("8-bit window field not sign-extended");
 `endif
 
   // Schedule

@@ -1,4 +1,4 @@
-"""Unit tests of the beam lane and the adder tree against the lane model."""
+"""Unit tests of the beam lane and the adder tree against the lane model, with either input width."""
 
 import os
 import random
@@ -21,12 +21,22 @@ WINDOW_DEPTH = 32
 WINDOW_CENTRE = 16
 NUM_BRANCH = 4
 BRANCH_W = 20
+HALF_W = 11
+HALF_EXPAND_SHIFT = 8
+FIELD_W = 2 * HALF_W
+FIELD_MASK = (1 << FIELD_W) - 1
+HALF_MASK = (1 << HALF_W) - 1
 WEIGHT_W = 18
 LANE_OUT_W = 16
 SUM_W = 24
-ENTRY_W = 1 + NUM_BRANCH * 2 * BRANCH_W
+ENTRY_W = 2 + NUM_BRANCH * 2 * FIELD_W
+WIDTH_8BIT = 0
+WIDTH_4BIT = 1
 FIRST_PAIR = (0, 0)
+SECOND_PAIR = (6, 1)
+THIRD_PAIR = (9, 2)
 LAST_PAIR = (NUM_ANT - 1, NUM_SLOT - 1)
+PAIRS = {"first": FIRST_PAIR, "second": SECOND_PAIR, "third": THIRD_PAIR, "last": LAST_PAIR}
 RESET_CYCLES = 6
 LEAD_CYCLES = 3
 
@@ -215,12 +225,18 @@ class DirectedEngine:
 
 
 class WindowSource:
-    """History windows of the X and Y AP of one antenna, shifted on sample ticks."""
+    """History windows of the X and Y AP of one antenna, shifted on sample ticks.
 
-    def __init__(self, rng, flag_rate=0.08, full_scale_rate=0.2):
+    An entry keeps its raw 22-bit fields and both flags. With 8-bit input a
+    field is a 20-bit value sign-extended and both flags are equal. With 4-bit
+    input a field holds two 11-bit halves, each with a flag of its own."""
+
+    def __init__(self, rng, flag_rate=0.08, full_scale_rate=0.2, width=WIDTH_8BIT):
         self.rng = rng
         self.flag_rate = flag_rate
         self.full_scale_rate = full_scale_rate
+        self.width = width
+        self.flag_plan = None
         self.history = deque(maxlen=WINDOW_DEPTH)
         for _ in range(WINDOW_DEPTH):
             self.history.append(self.random_entry())
@@ -231,11 +247,34 @@ class WindowSource:
             return self.rng.randint(-(1 << (BRANCH_W - 1)), (1 << (BRANCH_W - 1)) - 1)
         return self.rng.randint(-(1 << 15), 1 << 15)
 
+    def random_half(self):
+        """Mostly within 8 input steps, where the lane output does not saturate."""
+        limit = 1 << (HALF_W - 1)
+        roll = self.rng.random()
+        if roll < self.full_scale_rate:
+            return self.rng.choice([-limit, limit - 1])
+        if roll < 0.7:
+            return self.rng.randint(-128, 127)
+        return self.rng.randint(-limit, limit - 1)
+
+    def random_field(self):
+        if self.width == WIDTH_4BIT:
+            return ((self.random_half() & HALF_MASK) << HALF_W) | (self.random_half() & HALF_MASK)
+        return self.random_value() & FIELD_MASK
+
+    def random_flags(self):
+        if self.flag_plan is not None:
+            return self.flag_plan()
+        if self.width == WIDTH_4BIT:
+            return tuple(int(self.rng.random() < self.flag_rate) for _ in range(2))
+        flag = int(self.rng.random() < self.flag_rate)
+        return flag, flag
+
     def random_entry(self):
-        entry = {"flag": self.rng.random() < self.flag_rate}
+        entry = {"flags": self.random_flags()}
         for pol in ("x", "y"):
-            entry[pol] = ([self.random_value() for _ in range(NUM_BRANCH)],
-                          [self.random_value() for _ in range(NUM_BRANCH)])
+            entry[pol] = ([self.random_field() for _ in range(NUM_BRANCH)],
+                          [self.random_field() for _ in range(NUM_BRANCH)])
         return entry
 
     def pack(self):
@@ -243,10 +282,11 @@ class WindowSource:
         for pol in ("x", "y"):
             word = 0
             for index, entry in enumerate(self.history):
-                v_i, v_q = entry[pol]
-                packed = int(entry["flag"]) << (NUM_BRANCH * 2 * BRANCH_W)
+                f_i, f_q = entry[pol]
+                flags = entry["flags"]
+                packed = (flags[0] | (flags[1] << 1)) << (NUM_BRANCH * 2 * FIELD_W)
                 for branch in range(NUM_BRANCH):
-                    packed |= pack_complex(v_i[branch], v_q[branch], BRANCH_W) << (2 * BRANCH_W * branch)
+                    packed |= (f_i[branch] | (f_q[branch] << FIELD_W)) << (2 * FIELD_W * branch)
                 word |= packed << (ENTRY_W * index)
             words.append(word)
         return words
@@ -263,6 +303,27 @@ class WindowSource:
         return self.history[index]
 
 
+def lane_view(entry, pol, width, slot):
+    """Flag and branch values that the lane of `slot` takes from an entry.
+
+    With 4-bit input slots 0 and 1 take half 0 (antenna a) and slots 2 and 3
+    half 1 (antenna a + 16), each scaled by 256 to the 20-bit lane scale."""
+    f_i, f_q = entry[pol]
+    if width == WIDTH_4BIT:
+        half = slot // 2
+
+        def value(field):
+            return to_signed(field >> (HALF_W * half), HALF_W) << HALF_EXPAND_SHIFT
+
+        flag = entry["flags"][half]
+    else:
+        def value(field):
+            return to_signed(field, BRANCH_W)
+
+        flag = entry["flags"][0]
+    return flag, [value(f) for f in f_i], [value(f) for f in f_q]
+
+
 # Reference of one lane pair
 
 class LaneReference:
@@ -273,7 +334,7 @@ class LaneReference:
         self.shadow = [None] * NUM_CTX
         self.active = [None] * NUM_CTX
 
-    def step(self, tag, load, windows, probe):
+    def step(self, tag, load, windows, probe, width=WIDTH_8BIT):
         """Expected (out word, contrib, clamp, capture word) for one lane tag."""
         if not tag["valid"]:
             return 0, 0, 0, 0
@@ -296,13 +357,14 @@ class LaneReference:
             clamped = bool(lane.clamped(True, k))
             if not clamped:
                 entry = windows.entry(WINDOW_CENTRE + k)
-                contrib = lane.contributes(True, k, entry["flag"])
+                views = [lane_view(entry, pol, width, self.pair[1]) for pol in ("x", "y")]
+                contrib = lane.contributes(True, k, views[0][0])
         running = bool(tag["run"])
 
         out = 0
         if running and contrib:
             for pol, weight in enumerate((table["weight_x"], table["weight_y"])):
-                y_i, y_q = lane.horner(*entry["x" if pol == 0 else "y"], mu)
+                y_i, y_q = lane.horner(*views[pol][1:], mu)
                 z_i, z_q = lane.apply_weight(y_i, y_q, *weight)
                 out |= pack_complex(z_i, z_q, LANE_OUT_W) << (2 * LANE_OUT_W * pol)
 
@@ -352,6 +414,7 @@ async def reset(dut):
     Clock(dut.clk, CORE_PERIOD_PS, unit="ps").start()
     dut.rst_n.value = 0
     dut.tag_next.value = 0
+    dut.width.value = WIDTH_8BIT
     dut.load.value = 0
     dut.probe.value = 0
     dut.window_x.value = 0
@@ -366,18 +429,25 @@ def describe(tag, word):
     return f"tick {tag['tick']} mode {tag['mode']}: got {word}"
 
 
-async def run_lanes(dut, rng, schedule, engine, windows, probe_rate=0.0, probes=None):
-    """Drive one tag stream through both lanes and check every cycle."""
+async def run_lanes(dut, rng, schedule, engine, windows, probe_rate=0.0, probes=None,
+                    widths=None):
+    """Drive one tag stream through the lanes and check every cycle.
+
+    widths maps a tick to the input width from that tick on; the width is 8-bit
+    before the first entry."""
     await reset(dut)
     lane_lat = read(dut.lane_lat)
     tags = schedule.tags() + [INVALID_TAG] * (lane_lat + 2)
-    lanes = {"first": LaneReference(FIRST_PAIR), "last": LaneReference(LAST_PAIR)}
+    lanes = {name: LaneReference(pair) for name, pair in PAIRS.items()}
     # The netlist of a gate-level run is lane 0 alone
     if os.environ.get("NGP_GATE_UNIT") == "ngp_beam_lane":
-        del lanes["last"]
+        lanes = {"first": lanes["first"]}
+    width_plan = sorted((widths or {}).items())
+    width = WIDTH_8BIT
     control = ProbeControl(rng, probe_rate)
     expected = {name: deque() for name in lanes}
     stats = {"contrib": 0, "clamp": 0, "capture": 0, "idle": 0}
+    stats.update({f"contrib_{name}": 0 for name in lanes})
     probe = dict(IDLE_PROBE)
     previous_probe = dict(IDLE_PROBE)
 
@@ -397,6 +467,7 @@ async def run_lanes(dut, rng, schedule, engine, windows, probe_rate=0.0, probes=
                 assert got_out == out, (
                     f"{name} out at {describe(old_tag, hex(got_out))}, expected {hex(out)}")
                 stats["contrib" if contrib else "idle"] += 1
+                stats[f"contrib_{name}"] += contrib
             if queue:
                 _, _, clamp, capture, old_tag = queue[-1]
                 got_clamp = read(getattr(dut, f"{name}_clamp"))
@@ -414,10 +485,14 @@ async def run_lanes(dut, rng, schedule, engine, windows, probe_rate=0.0, probes=
                 queue.popleft()
 
         # Stimulus of this cycle
+        if tag["valid"]:
+            for tick, setting in width_plan:
+                if tick <= tag["tick"]:
+                    width = setting
         windows_changed = windows.advance(tag)
         load = engine.load(tag["tick"]) if tag["valid"] else None
         for name, reference in lanes.items():
-            result = reference.step(tag, load, windows, previous_probe)
+            result = reference.step(tag, load, windows, previous_probe, width)
             expected[name].append((*result, tag))
 
         if probes is not None:
@@ -433,6 +508,7 @@ async def run_lanes(dut, rng, schedule, engine, windows, probe_rate=0.0, probes=
             dut.window_y.value = windows.words[1]
         dut.load.value = pack_load(load)
         dut.probe.value = PROBE.pack(**probe)
+        dut.width.value = width
 
     dut._log.info("checked %d contributing and %d idle outputs, %d clamps, %d probe captures",
                   stats["contrib"], stats["idle"], stats["clamp"], stats["capture"])
@@ -597,3 +673,78 @@ async def test_adder_tree(dut):
         dut.tree_lane.value = word
         dut.tree_contrib.value = mask
         expected.append(((to_signed(total_i, SUM_W), to_signed(total_q, SUM_W)), bin(mask).count("1")))
+
+
+# 4-bit input
+
+@cocotb.test(timeout_time=TIMEOUT_MS, timeout_unit="ms")
+async def test_4bit_random_modes(dut):
+    """Random tables, half flags and full-scale halves in every mode with 4-bit input."""
+    rng = random.Random(6606)
+    start = 60 * EPOCH_ALIGN - 100
+    modes = [(0, 0), (61 * EPOCH_ALIGN, 2), (63 * EPOCH_ALIGN, 3), (66 * EPOCH_ALIGN, 1),
+             (68 * EPOCH_ALIGN, 0)]
+    runs = [(61 * EPOCH_ALIGN, 69 * EPOCH_ALIGN)]
+    schedule = Schedule(start, 69 * EPOCH_ALIGN - start, modes, runs)
+    engine = RandomEngine(rng, schedule)
+    windows = WindowSource(rng, flag_rate=0.1, full_scale_rate=0.3, width=WIDTH_4BIT)
+    stats = await run_lanes(dut, rng, schedule, engine, windows, probe_rate=0.02,
+                            widths={0: WIDTH_4BIT})
+    assert stats["contrib"] > 2000 and stats["clamp"] > 50 and stats["capture"] > 5, stats
+    for name in PAIRS:
+        assert stats[f"contrib_{name}"] > 200, stats
+
+
+async def run_half_flagged(dut, rng, flags):
+    """Every entry flagged in one half, so only the lanes of the other half contribute."""
+    start = 70 * EPOCH_ALIGN - 40
+    length = 1200
+    schedule = Schedule(start, length, [(0, 0)], [(70 * EPOCH_ALIGN, start + length)])
+    engine = RandomEngine(rng, schedule, skip_rate=0.0, invalid_rate=0.0, clamp_rate=0.0)
+    windows = WindowSource(rng, full_scale_rate=0.3, width=WIDTH_4BIT)
+    windows.flag_plan = lambda: flags
+    return await run_lanes(dut, rng, schedule, engine, windows, widths={0: WIDTH_4BIT})
+
+
+@cocotb.test(timeout_time=TIMEOUT_MS, timeout_unit="ms")
+async def test_4bit_half0_lanes(dut):
+    """Half 1 flagged throughout: slots 0 and 1 contribute, slots 2 and 3 never do."""
+    stats = await run_half_flagged(dut, random.Random(7707), (0, 1))
+    assert stats["contrib_first"] > 300 and stats["contrib_second"] > 300, stats
+    assert stats["contrib_third"] == 0 and stats["contrib_last"] == 0, stats
+
+
+@cocotb.test(timeout_time=TIMEOUT_MS, timeout_unit="ms")
+async def test_4bit_half1_lanes(dut):
+    """Half 0 flagged throughout: slots 2 and 3 contribute, slots 0 and 1 never do."""
+    stats = await run_half_flagged(dut, random.Random(7717), (1, 0))
+    assert stats["contrib_third"] > 300 and stats["contrib_last"] > 300, stats
+    assert stats["contrib_first"] == 0 and stats["contrib_second"] == 0, stats
+
+
+@cocotb.test(timeout_time=TIMEOUT_MS, timeout_unit="ms")
+async def test_width_changes(dut):
+    """8-bit, then 4-bit, then 8-bit input, each width set while the lanes are not running."""
+    rng = random.Random(8808)
+    base = 80 * EPOCH_ALIGN
+    start = base - 30
+    end = base + 3 * EPOCH_ALIGN
+    runs = [(base, base + 900), (base + 1000, base + 1900), (base + 2000, end)]
+    schedule = Schedule(start, end - start, [(0, 0), (base + EPOCH_ALIGN, 1)], runs)
+    engine = RandomEngine(rng, schedule, clamp_rate=0.05)
+    windows = WindowSource(rng, flag_rate=0.1, full_scale_rate=0.3)
+    plan = {base + 950: WIDTH_4BIT, base + 1950: WIDTH_8BIT}
+    advance = windows.advance
+
+    # New entries take the format of the width in force, and the older ones
+    # are flagged, as the filters' restart at the next start does
+    def advance_with_width(tag):
+        if tag["valid"] and tag["tick"] in plan:
+            windows.width = plan[tag["tick"]]
+            for entry in windows.history:
+                entry["flags"] = (1, 1)
+        return advance(tag)
+
+    windows.advance = advance_with_width
+    stats = await run_lanes(dut, rng, schedule, engine, windows, widths=plan)
+    assert stats["contrib"] > 2000, stats
