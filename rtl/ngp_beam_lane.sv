@@ -89,10 +89,7 @@ module ngp_beam_lane
   // Branch value of a window field: its low 20 bits, or the lane's half times 256
   function automatic logic signed [BRANCH_W-1:0] expand(
       input logic [BRANCH_W-1:0] low, input logic [BRANCH_HALF_W-1:0] part, input logic select);
-    if (select) begin
-      return {{HALF_SIGN_W{part[BRANCH_HALF_W-1]}}, part, {HALF_EXPAND_SHIFT{1'b0}}};
-    end
-    return low;
+    return select ? {{HALF_SIGN_W{part[BRANCH_HALF_W-1]}}, part, {HALF_EXPAND_SHIFT{1'b0}}} : low;
   endfunction
 
   function automatic logic signed [LANE_OUT_W-1:0] weight_round(

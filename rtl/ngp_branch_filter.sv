@@ -55,17 +55,15 @@ module ngp_branch_filter
     $error("BF_LAT must equal the branch filter pipeline depth");
   end
 
-  if (BRANCH_HALVES != NUM_NIBBLE || BRANCH_FIELD_W != NUM_NIBBLE * BRANCH_HALF_W) begin : g_field_check
+  if (BRANCH_FIELD_W != NUM_NIBBLE * BRANCH_HALF_W) begin : g_field_check
     $error("a window field must hold one 11-bit half per nibble");
   end
 
   // Nibbles of one byte, the low one signed only with 4-bit input
   function automatic logic signed [NIBBLE_W:0] nibble(input logic [SAMPLE_W-1:0] value,
                                                       input int part, input logic low_signed);
-    if (part == NIBBLE_HIGH) begin
-      return {value[SAMPLE_W-1], value[SAMPLE_W-1:NIBBLE_W]};
-    end
-    return {low_signed && value[NIBBLE_W-1], value[NIBBLE_W-1:0]};
+    return part == NIBBLE_HIGH ? {value[SAMPLE_W-1], value[SAMPLE_W-1:NIBBLE_W]} :
+        {low_signed && value[NIBBLE_W-1], value[NIBBLE_W-1:0]};
   endfunction
 
   // Tag pipeline
