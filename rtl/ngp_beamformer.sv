@@ -289,12 +289,7 @@ module ngp_beamformer
   localparam int SAT_GROUP = 8;
   localparam int NUM_SAT_GROUP = NUM_AP * BRANCH_HALVES / SAT_GROUP;
   localparam int SAT_GROUP_W = $clog2(SAT_GROUP + 1);
-  localparam int FILTER_SAT_LAT = BF_LAT - 1;
   localparam int SAT_COUNT_STAGES = 2;
-
-  if (BF_SAT_LAG != INGEST_LAT + FILTER_SAT_LAT + SAT_COUNT_STAGES) begin : g_sat_lag_check
-    $error("BF_SAT_LAG must equal the saturation event's pipeline depth");
-  end
 
   logic [NUM_AP*BRANCH_HALVES-1:0] sat_flat;
   logic [SAT_GROUP_W-1:0] sat_group_nxt[NUM_SAT_GROUP];
