@@ -336,6 +336,7 @@ module ngp_model_engine
         .WORD_W(WORD_W)
     ) u_bank (
         .i_clk        (i_clk),
+        .i_width      (i_width),
         .i_engine_sel (engine_sel),
         .i_engine_en  (eval_read),
         .i_engine_pair(eval_read_pair),

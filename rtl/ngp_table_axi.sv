@@ -51,7 +51,7 @@ module ngp_table_axi
 );
 
   localparam int BEAT_ADDR_W = TBL_ADDR_W + 1;
-  localparam logic [BEAT_ADDR_W-1:0] MAP_END = BEAT_ADDR_W'('h4100);
+  localparam logic [BEAT_ADDR_W-1:0] MAP_END = BEAT_ADDR_W'('h4200);
   localparam logic [2:0] SIZE_WORD = 3'd3;
   localparam logic [1:0] BURST_FIXED = 2'b00;
   localparam logic [1:0] BURST_INCR = 2'b01;

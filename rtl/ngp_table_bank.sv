@@ -2,34 +2,37 @@
 //
 // The engine reads a whole pair and the gains of its antenna in one cycle,
 // while the AXI4 side reads or writes one 64-bit word. i_engine_sel gives the
-// bank to one side for the cycle. Reserved fields are not stored and read as
-// zero.
+// bank to one side for the cycle. Pairs are held by lane context, so with
+// 4-bit input the decoder moves the antenna's high bit into the slot. Reserved
+// fields are not stored and read as zero.
 
 module ngp_table_bank
   import ngp_pkg::*;
 #(
     parameter int WORD_W = 12
 ) (
-    input  logic                         i_clk,
-    input  logic                         i_engine_sel,
-    input  logic                         i_engine_en,
-    input  logic  [$clog2(NUM_PAIR)-1:0] i_engine_pair,
-    output logic  [                31:0] o_c0,
-    output logic  [                31:0] o_c1,
-    output logic  [                31:0] o_c2,
-    output logic  [                31:0] o_p0,
-    output logic  [                31:0] o_p1,
-    output gain_t                        o_gain_x,
-    output gain_t                        o_gain_y,
-    input  logic                         i_acc_en,
-    input  logic                         i_acc_we,
-    input  logic  [          WORD_W-1:0] i_acc_word,
-    input  logic  [      TBL_DATA_W-1:0] i_acc_wdata,
-    output logic  [      TBL_DATA_W-1:0] o_acc_rdata
+    input  logic                          i_clk,
+    input  width_e                        i_width,
+    input  logic                          i_engine_sel,
+    input  logic                          i_engine_en,
+    input  logic   [$clog2(NUM_PAIR)-1:0] i_engine_pair,
+    output logic   [                31:0] o_c0,
+    output logic   [                31:0] o_c1,
+    output logic   [                31:0] o_c2,
+    output logic   [                31:0] o_p0,
+    output logic   [                31:0] o_p1,
+    output gain_t                         o_gain_x,
+    output gain_t                         o_gain_y,
+    input  logic                          i_acc_en,
+    input  logic                          i_acc_we,
+    input  logic   [          WORD_W-1:0] i_acc_word,
+    input  logic   [      TBL_DATA_W-1:0] i_acc_wdata,
+    output logic   [      TBL_DATA_W-1:0] o_acc_rdata
 );
 
   localparam int PAIR_W = $clog2(NUM_PAIR);
   localparam int ANT_W = $clog2(NUM_ANT);
+  localparam int AP_W = $clog2(NUM_AP_4BIT);
   localparam int FIELD_W = 32;
   localparam int GAIN_BITS = 2 * GAIN_W;
 
@@ -43,7 +46,9 @@ module ngp_table_bank
 
   logic [          2:0] acc_kind;
   logic [   PAIR_W-1:0] acc_pair;
-  logic [    ANT_W-1:0] acc_antenna;
+  logic [   PAIR_W-1:0] acc_axi_pair;
+  logic [      ANT_W:0] acc_antenna;
+  logic [      ANT_W:0] engine_antenna;
   logic [          2:0] read_kind_r;
 
   logic                 delay_en;
@@ -53,7 +58,7 @@ module ngp_table_bank
   logic                 gain_y_en;
   logic                 acc_write;
   logic [   PAIR_W-1:0] pair_addr;
-  logic [    ANT_W-1:0] antenna_addr;
+  logic [      ANT_W:0] antenna_addr;
 
   logic [2*FIELD_W-1:0] delay_rdata;
   logic [2*FIELD_W-1:0] phase_rdata;
@@ -61,10 +66,17 @@ module ngp_table_bank
   logic [GAIN_BITS-1:0] gain_x_rdata;
   logic [GAIN_BITS-1:0] gain_y_rdata;
 
-  // Word decode: pairs below 0x4000, gains from 0x4000
+  // Word decode: pairs below 0x4000, gains from 0x4000. A 4-bit pair
+  // 16a + beta is lane pair (a mod 16, 2*(a div 16) + beta mod 2) in context
+  // beta div 2, stored at 32*(a mod 16) + 4*(beta div 2) + slot.
   always_comb begin
-    acc_pair = i_acc_word[PAIR_W+1:2];
-    acc_antenna = i_acc_word[ANT_W:1];
+    acc_axi_pair = i_acc_word[PAIR_W+1:2];
+    if (i_width == WIDTH_4BIT) begin
+      acc_pair = {acc_axi_pair[PAIR_W-2:1], acc_axi_pair[PAIR_W-1], acc_axi_pair[0]};
+    end else begin
+      acc_pair = acc_axi_pair;
+    end
+    acc_antenna = i_acc_word[AP_W-1:1];
     if (i_acc_word[WORD_W-1]) begin
       acc_kind = i_acc_word[0] ? KIND_GAIN_Y : KIND_GAIN_X;
     end else begin
@@ -77,10 +89,14 @@ module ngp_table_bank
     end
   end
 
+  // Gains of the lane pair's antenna, a + 16 in slots 2 and 3 with 4-bit input
+  assign engine_antenna[ANT_W] = i_width == WIDTH_4BIT && i_engine_pair[1];
+  assign engine_antenna[ANT_W-1:0] = i_engine_pair[PAIR_W-1-:ANT_W];
+
   // Port sharing
   assign acc_write = i_acc_en && i_acc_we;
   assign pair_addr = i_engine_sel ? i_engine_pair : acc_pair;
-  assign antenna_addr = i_engine_sel ? i_engine_pair[PAIR_W-1-:ANT_W] : acc_antenna;
+  assign antenna_addr = i_engine_sel ? engine_antenna : acc_antenna;
   assign delay_en = i_engine_sel ? i_engine_en : i_acc_en && acc_kind == KIND_DELAY;
   assign phase_en = i_engine_sel ? i_engine_en : i_acc_en && acc_kind == KIND_PHASE;
   assign rate_en = i_engine_sel ? i_engine_en : i_acc_en && acc_kind == KIND_RATE;
@@ -126,7 +142,7 @@ module ngp_table_bank
 
   // Gains of the even and odd APs
   ngp_ram_1rw #(
-      .DEPTH(NUM_ANT),
+      .DEPTH(NUM_ANT_4BIT),
       .WIDTH(GAIN_BITS)
   ) u_gain_x_ram (
       .i_clk  (i_clk),
@@ -138,7 +154,7 @@ module ngp_table_bank
   );
 
   ngp_ram_1rw #(
-      .DEPTH(NUM_ANT),
+      .DEPTH(NUM_ANT_4BIT),
       .WIDTH(GAIN_BITS)
   ) u_gain_y_ram (
       .i_clk  (i_clk),
@@ -182,6 +198,6 @@ module ngp_table_bank
 
   a_acc_word_in_map :
   assert property (@(posedge i_clk) i_acc_en && i_acc_word[WORD_W-1] |->
-                   i_acc_word[WORD_W-2:5] == '0);
+                   i_acc_word[WORD_W-2:AP_W] == '0);
 
 endmodule

@@ -4,6 +4,7 @@ module ngp_tb_model_engine
 (
     input  logic                          clk,
     input  logic                          rst_n,
+    input  logic                          width,
     input  logic [          TBL_ID_W-1:0] tbl_awid,
     input  logic [        TBL_ADDR_W-1:0] tbl_awaddr,
     input  logic [                   7:0] tbl_awlen,
@@ -55,7 +56,7 @@ module ngp_tb_model_engine
   ngp_model_engine dut (
       .i_clk           (clk),
       .i_rst_n         (rst_n),
-      .i_width(WIDTH_8BIT),
+      .i_width         (width_e'(width)),
       .i_tbl_awid      (tbl_awid),
       .i_tbl_awaddr    (tbl_awaddr),
       .i_tbl_awlen     (tbl_awlen),

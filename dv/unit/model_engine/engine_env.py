@@ -17,9 +17,10 @@ CORE_PERIOD_PS = 2780
 MASK32 = (1 << 32) - 1
 MASK64 = (1 << 64) - 1
 NUM_PAIR = 512
-NUM_AP = 32
+NUM_AP = 64
 GAIN_BASE = 0x4000
-MAP_END = 0x4100
+MAP_END = 0x4200
+WIDTH_8BIT, WIDTH_4BIT = 0, 1
 RESP_OKAY, RESP_EXOKAY, RESP_SLVERR, RESP_DECERR = 0, 1, 2, 3
 
 # Window around the reference decision in which the design must flip its bank
@@ -88,20 +89,43 @@ def unpack_load(value):
     )
 
 
-class Banks:
-    """Contents of both table banks as the AXI4 map defines them."""
+def lane_pair(width, pair):
+    """Lane pair (antenna, slot, context) of table pair q under the input width."""
+    if width == WIDTH_4BIT:
+        antenna, beta = pair >> 4, pair & 15
+        return antenna % 16, beta % 2 + 2 * (antenna // 16), beta // 2
+    antenna, beam = pair >> 5, pair & 31
+    return antenna, beam % 4, beam // 4
 
-    def __init__(self):
-        self.pair = [[[0] * 5 for _ in range(NUM_PAIR)] for _ in range(2)]
+
+def gain_antenna(width, antenna, slot):
+    """Antenna whose gains weight lane pair (antenna, slot)."""
+    return antenna + 16 * (slot // 2) if width == WIDTH_4BIT else antenna
+
+
+class Banks:
+    """Contents of both table banks as the AXI4 map defines them.
+
+    Pairs are held by lane pair and context, and each access is mapped with the
+    width in force, so a table written with the other width reads back moved.
+    """
+
+    def __init__(self, width=WIDTH_8BIT):
+        self.width = width
+        self.pair = [{} for _ in range(2)]
         self.gain = [[0] * NUM_AP for _ in range(2)]
         self.written = [set(), set()]
 
+    def fields(self, bank, key):
+        return self.pair[bank].setdefault(key, [0] * 5)
+
     def write(self, bank, addr, data):
         word = addr >> 3
-        self.written[bank].add(word)
         if addr < GAIN_BASE:
-            fields = self.pair[bank][word >> 2]
+            key = lane_pair(self.width, word >> 2)
+            fields = self.fields(bank, key)
             kind = word & 3
+            self.written[bank].add((key, kind))
             if kind == 0:
                 fields[0], fields[1] = data & MASK32, data >> 32
             elif kind == 1:
@@ -109,12 +133,13 @@ class Banks:
             elif kind == 2:
                 fields[4] = data & MASK32
         else:
-            self.gain[bank][word & 31] = data & MASK32
+            self.written[bank].add(("gain", word % NUM_AP))
+            self.gain[bank][word % NUM_AP] = data & MASK32
 
     def read(self, bank, addr):
         word = addr >> 3
         if addr < GAIN_BASE:
-            fields = self.pair[bank][word >> 2]
+            fields = self.fields(bank, lane_pair(self.width, word >> 2))
             kind = word & 3
             if kind == 0:
                 return fields[0] | fields[1] << 32
@@ -123,20 +148,19 @@ class Banks:
             if kind == 2:
                 return fields[4]
             return 0
-        return self.gain[bank][word & 31]
+        return self.gain[bank][word % NUM_AP]
 
     def known(self, bank, addr):
         word = addr >> 3
         if addr < GAIN_BASE and word & 3 == 3:
             return True
         if addr < GAIN_BASE:
-            base = word & ~3
-            kind = word & 3
-            return base + kind in self.written[bank]
-        return word in self.written[bank]
+            return (lane_pair(self.width, word >> 2), word & 3) in self.written[bank]
+        return ("gain", word % NUM_AP) in self.written[bank]
 
     def snapshot(self, bank):
-        return [list(f) for f in self.pair[bank]], list(self.gain[bank])
+        pairs = {key: list(fields) for key, fields in self.pair[bank].items()}
+        return pairs, list(self.gain[bank])
 
 
 def gain_parts(raw):
@@ -245,23 +269,24 @@ class Reference:
         if not self.block.valid:
             return Load(1, tick, ctx, antenna, slot, 0, None, None, None, None, None)
         pairs, gains = self.block.table
-        c0, c1, c2, p0, p1 = pairs[32 * antenna + 4 * ctx + slot]
+        c0, c1, c2, p0, p1 = pairs.get((antenna, slot, ctx), [0] * 5)
         tau, delta, phi = engine.state(c0, c1, c2, p0, p1, self.block.k)
         k0, r0, w, theta = engine.lane_values(tau, delta, phi)
         cos, sin = phasor.cordic(theta)
-        weight_x = phasor.weight(cos, sin, *gain_parts(gains[2 * antenna]))
-        weight_y = phasor.weight(cos, sin, *gain_parts(gains[2 * antenna + 1]))
+        served = gain_antenna(self.banks.width, antenna, slot)
+        weight_x = phasor.weight(cos, sin, *gain_parts(gains[2 * served]))
+        weight_y = phasor.weight(cos, sin, *gain_parts(gains[2 * served + 1]))
         return Load(1, tick, ctx, antenna, slot, 1, k0, r0, w, tuple(weight_x), tuple(weight_y))
 
 
 class EngineBench:
     """Clock, reset, AXI4 master, tag driver and per-cycle checker."""
 
-    def __init__(self, dut, seed, base_mode=0, lead=SCHED_LEAD):
+    def __init__(self, dut, seed, base_mode=0, lead=SCHED_LEAD, width=WIDTH_8BIT):
         self.dut = dut
         self.rng = random.Random(seed)
         self.lead = lead
-        self.banks = Banks()
+        self.banks = Banks(width)
         self.ref = Reference(self.banks, base_mode)
         self.cycle = 0
         self.next_tick = None
@@ -293,6 +318,13 @@ class EngineBench:
                      "switch_tick", "switch_arm_tb"):
             getattr(dut, name).value = 0
         dut.mode_active.value = self.mode_active
+        dut.width.value = self.banks.width
+
+    def set_width(self, width):
+        """A new input width, set while no tag runs, for the design and the table model."""
+        assert self.next_tick is None, "width changed while tags run"
+        self.banks.width = width
+        self.dut.width.value = width
 
     async def reset(self, cycles=4, check_idle=True):
         """Hold reset and check that no ready or valid is high meanwhile."""

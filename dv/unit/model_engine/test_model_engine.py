@@ -8,7 +8,9 @@ from cocotb.triggers import Combine, FallingEdge, ReadOnly
 from cocotbext.axi import AxiBurstType
 
 from engine_env import (CORE_PERIOD_PS, GAIN_BASE, MAP_END, MASK32, NUM_PAIR, RESP_DECERR,
-                        RESP_OKAY, RESP_SLVERR, EngineBench, random_table, read)
+                        RESP_OKAY, RESP_SLVERR, WIDTH_4BIT, WIDTH_8BIT, EngineBench, gain_parts,
+                        random_table, read)
+from ngp_model import engine, phasor
 
 TIMEOUT_US = 3000
 
@@ -298,10 +300,10 @@ async def test_switch_on_time_and_late(dut):
     bench.finish()
 
 
-async def random_run(dut, seed, mode, switches, kind):
+async def random_run(dut, seed, mode, switches, kind, width=WIDTH_8BIT):
     """Random tables and switch times, with the start tick rebasing the first table."""
     length = 64 << mode
-    bench = await new_bench(dut, seed, base_mode=mode, lead=14)
+    bench = await new_bench(dut, seed, base_mode=mode, lead=14, width=width)
     rng = bench.rng
     bench.start_tag(rng.getrandbits(52) << 9 | rng.randrange(512))
     pairs, gains = random_table(rng, kind)
@@ -461,3 +463,100 @@ async def test_epoch_lowers_mode(dut):
     assert bench.ref.landings[-1][1] == epoch
     assert bench.skipped >= 448
     bench.finish()
+
+
+# 4-bit input
+
+
+def table_pair_4bit(antenna, slot, ctx):
+    """Table pair 16a + beta that lane pair (antenna, slot) serves in context ctx."""
+    return 16 * (antenna + 16 * (slot // 2)) + 2 * ctx + slot % 2
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_4bit_table_map(dut):
+    """4-bit input in mode 3: pair (a, beta) reaches lane pair (a mod 16, beta mod 2 + 2*(a div 16))
+    in context beta div 2, and slots 2 and 3 take the gains of APs 32 to 63."""
+    mode = 3
+    length = 64 << mode
+    bench = await new_bench(dut, 81, base_mode=mode, width=WIDTH_4BIT)
+    rng = bench.rng
+    bench.start_tag(rng.getrandbits(52) << 9 | rng.randrange(512))
+    pairs, gains = random_table(rng, "wild")
+    await bench.write_table(pairs, gains)
+    bank = bench.ref.active ^ 1
+    addresses = [8 * rng.randrange(0x800) for _ in range(32)]
+    addresses += [GAIN_BASE + 8 * ap for ap in (0, 1, 31, 32, 33, 62, 63)]
+    await bench.check_words(bank, addresses)
+
+    now = bench.current_tick()
+    bench.arm_switch(now + 8, now + 64)
+    await settle(bench)
+    landing = bench.ref.landings[-1][1]
+    bench.keep_loads = True
+    await run_blocks(bench, 3, length)
+    bench.finish()
+
+    # Loads against the table as written, mapped back by the test's own rule
+    checked = {0: 0, 1: 0}
+    for load in bench.loads:
+        block = (load.tick // length + 1) * length
+        if not load.table_valid or block < landing:
+            continue
+        k = (block - landing) // length
+        antenna = load.antenna + 16 * (load.slot // 2)
+        c0, c1, c2, p0, p1 = pairs[table_pair_4bit(load.antenna, load.slot, load.ctx)]
+        tau, delta, phi = engine.state(c0, c1, c2, p0, p1, k)
+        k0, r0, w, theta = engine.lane_values(tau, delta, phi)
+        cos, sin = phasor.cordic(theta)
+        want = (k0, r0, w, tuple(phasor.weight(cos, sin, *gain_parts(gains[2 * antenna]))),
+                tuple(phasor.weight(cos, sin, *gain_parts(gains[2 * antenna + 1]))))
+        got = (load.offset, load.residue, load.step, load.weight_x, load.weight_y)
+        assert got == want, (f"tick {load.tick:#x} lane pair ({load.antenna}, {load.slot}) "
+                             f"context {load.ctx}: {got}, expected {want}")
+        checked[load.slot // 2] += 1
+    assert min(checked.values()) >= 2 * 256, f"loads checked by slot half {checked}"
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_4bit_rewrite_and_map_end(dut):
+    """A table written with 8-bit input reads back by lane pair under 4-bit input, and the map
+    ends at 0x4200 with the gains of 64 APs under either width."""
+    bench = await new_bench(dut, 82)
+    rng = bench.rng
+    pairs, gains = random_table(rng, "wild")
+    await bench.write_table(pairs, gains)
+    bank = bench.ref.active ^ 1
+
+    # 8-bit pair (3, 6) is lane pair (3, 2) in context 1, which is 4-bit pair (19, 2)
+    bench.set_width(WIDTH_4BIT)
+    for kind in range(3):
+        result = await bench.axi.read(32 * (16 * 19 + 2) + 8 * kind, 8)
+        got = int.from_bytes(result.data, "little")
+        c0, c1, c2, p0, p1 = pairs[32 * 3 + 6]
+        want = [c0 | c1 << 32, c2 | p0 << 32, p1][kind]
+        assert result.resp == RESP_OKAY and got == want, (
+            f"word {kind} of 4-bit pair (19, 2): {got:#x}, expected {want:#x}")
+    await bench.check_words(bank, [8 * rng.randrange(0x800) for _ in range(32)])
+
+    for width in (WIDTH_4BIT, WIDTH_8BIT):
+        bench.set_width(width)
+        for address in (0x4100, 0x41F8):
+            word = rng.getrandbits(64)
+            result = await bench.axi.write(address, word.to_bytes(8, "little"))
+            assert result.resp == RESP_OKAY, f"write {address:#x} answered {result.resp}"
+            bench.banks.write(bank, address, word)
+        await bench.check_words(bank, [0x4100, 0x41F8, GAIN_BASE + 8 * 40])
+        for address in (0x4200, 0x4208, 0x4FF8):
+            result = await bench.axi.write(address, bytes(8))
+            assert result.resp == RESP_DECERR, f"write {address:#x} answered {result.resp}"
+            result = await bench.axi.read(address, 8)
+            assert result.resp == RESP_DECERR, f"read {address:#x} answered {result.resp}"
+    bench.finish()
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_random_4bit_mode1(dut):
+    """4-bit input in mode 1, random tables and switch times."""
+    bench = await random_run(dut, 83, 1, 2, "physical", width=WIDTH_4BIT)
+    assert bench.checked_valid > 2000
