@@ -202,6 +202,7 @@ module ngp_aligner
       .i_base_tick       (base_tick),
       .i_readout         (readout),
       .i_readout_mode    (tag_r[READOUT_STAGE].mode),
+      .i_readout_width   (i_width),
       .o_match           (up_match),
       .o_row             (up_row),
       .o_chips           (up_chips),
@@ -308,7 +309,8 @@ module ngp_aligner
   a_add_mode :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       add_match && add_tag.run && add_tag.tick[5:0] == 6'd0 |->
-      u_upstream.mode_r[u_upstream.read_slot_r] == add_tag.mode);
+      u_upstream.mode_r[u_upstream.read_slot_r] == add_tag.mode &&
+      u_upstream.width_r[u_upstream.read_slot_r] == i_width);
 
   a_no_add_outside_up_role :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) add_match |-> up_role);

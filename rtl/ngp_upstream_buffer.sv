@@ -19,10 +19,11 @@ module ngp_upstream_buffer
     output logic     o_up_ready,
 
     // Readout schedule
-    input logic              i_base_valid,
-    input logic [TICK_W-1:0] i_base_tick,
-    input logic              i_readout,
-    input logic [MODE_W-1:0] i_readout_mode,
+    input logic                i_base_valid,
+    input logic   [TICK_W-1:0] i_base_tick,
+    input logic                i_readout,
+    input logic   [MODE_W-1:0] i_readout_mode,
+    input width_e              i_readout_width,
 
     // Matched frame
     output logic                                 o_match,
@@ -72,7 +73,8 @@ module ngp_upstream_buffer
 
   // Header column fields
   typedef struct packed {
-    logic [COLUMN_W-1:77] reserved;
+    logic [COLUMN_W-1:LINK_WIDTH_BIT+1] reserved;
+    width_e width;
     logic [3:0] position;
     logic input_missing;
     logic upstream_missing;
@@ -119,6 +121,7 @@ module ngp_upstream_buffer
   slot_e   [                 UP_SLOTS-1:0]                  slot_state_r;
   logic    [                 UP_SLOTS-1:0][     TICK_W-1:0] stamp_r;
   logic    [                 UP_SLOTS-1:0][     MODE_W-1:0] mode_r;
+  width_e  [                 UP_SLOTS-1:0]                  width_r;
   logic    [                 UP_SLOTS-1:0][            4:0] chips_r;
   logic    [                 UP_SLOTS-1:0]                  upstream_missing_r;
   logic    [                 UP_SLOTS-1:0]                  input_missing_r;
@@ -142,6 +145,8 @@ module ngp_upstream_buffer
   logic                                                     head_out_class;
   logic                                                     head_equal_class;
   logic    [                   MODE_W-1:0]                  head_mode;
+  width_e                                                   head_width;
+  logic                                                     head_kind;
   logic                                                     head_valid;
   logic                                                     head_out;
   logic                                                     head_equal;
@@ -284,6 +289,7 @@ module ngp_upstream_buffer
     if (allocate) begin
       stamp_r[free_slot] <= header.stamp;
       mode_r[free_slot] <= header.mode;
+      width_r[free_slot] <= header.width;
       chips_r[free_slot] <= header.chips;
       upstream_missing_r[free_slot] <= header.upstream_missing;
       input_missing_r[free_slot] <= header.input_missing;
@@ -327,11 +333,13 @@ module ngp_upstream_buffer
     head_out_class = 1'b0;
     head_equal_class = 1'b0;
     head_mode = '0;
+    head_width = WIDTH_8BIT;
     for (int slot = 0; slot < UP_SLOTS; slot++) begin
       if (head_slot == slot_t'(slot)) begin
         head_out_class = class_out_r[slot];
         head_equal_class = class_equal_r[slot];
         head_mode = mode_r[slot];
+        head_width = width_r[slot];
       end
     end
   end
@@ -340,14 +348,17 @@ module ngp_upstream_buffer
   assign head_out = head_valid && head_out_class;
   assign head_equal = head_valid && head_equal_class;
 
+  // A frame of the other input width is dropped as a mode mismatch
+  assign head_kind = head_mode == i_readout_mode && head_width == i_readout_width;
+
   // Readout start: the head is taken when it is stamped with the frame, and
   // also when it is out of the window. The purge has emptied the queue of
   // such frames except for one committed in the previous cycle to an empty
   // queue, so dropping it and going out local-only is the specification's
   // outcome of discarding it and finding nothing behind it.
   assign readout_take = i_readout && (head_equal || head_out);
-  assign readout_match = i_readout && head_equal && head_mode == i_readout_mode;
-  assign readout_mode = i_readout && head_equal && head_mode != i_readout_mode;
+  assign readout_match = i_readout && head_equal && head_kind;
+  assign readout_mode = i_readout && head_equal && !head_kind;
   assign readout_stale = i_readout && head_out;
 
   // Background purge, one head per cycle outside readout starts

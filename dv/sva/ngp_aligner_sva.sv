@@ -169,6 +169,7 @@ module ngp_aligner_sva
     input tag_t                        add_tag,
     input logic                        i_readout,
     input logic                        i_running,
+    input width_e                      i_width,
     input tag_t                        skew_tag,
     input tag_t                        o_row_tag,
     input logic                        o_frame_out
@@ -177,14 +178,17 @@ module ngp_aligner_sva
   localparam int SLOT_W = $clog2(UP_SLOTS);
   localparam int FRAME_W = TICK_W - 6;
 
-  // Stamp and mode of each slot, taken from the header word it was given
+  // Stamp, mode and input width of each slot, taken from the header word it
+  // was given
   logic [UP_SLOTS-1:0][TICK_W-1:0] stamp_r;
   logic [UP_SLOTS-1:0][MODE_W-1:0] mode_r;
+  logic [UP_SLOTS-1:0]             width_r;
 
   always_ff @(posedge i_clk) begin
     if (allocate) begin
       stamp_r[free_slot] <= i_up_word.data[TICK_W-1:0];
       mode_r[free_slot]  <= i_up_word.data[TICK_W+:MODE_W];
+      width_r[free_slot] <= i_up_word.data[77];
     end
   end
 
@@ -232,7 +236,8 @@ module ngp_aligner_sva
   a_add_first_row :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       add_match && add_tag.run && add_tag.tick[5:0] == 6'd0 |->
-      stamp_r[read_slot] == add_tag.tick && mode_r[read_slot] == add_tag.mode);
+      stamp_r[read_slot] == add_tag.tick && mode_r[read_slot] == add_tag.mode &&
+      width_r[read_slot] == i_width);
 
   a_add_same_frame :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -297,6 +302,7 @@ bind ngp_aligner ngp_aligner_sva u_aligner_sva (
     .add_tag    (add_tag),
     .i_readout  (readout),
     .i_running  (i_running),
+    .i_width    (i_width),
     .skew_tag   (skew_tag),
     .o_row_tag  (o_row_tag),
     .o_frame_out(o_frame_out)

@@ -9,6 +9,7 @@ module ngp_aligner_frames_formal
     input logic              i_rst_n,
     input role_e             i_role,
     input logic        [3:0] i_position,
+    input width_e            i_width,
     input logic              i_running,
     input tag_t              i_row_tag,
     input row_t              i_row,
@@ -37,7 +38,7 @@ module ngp_aligner_frames_formal
   ngp_aligner u_dut (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
-      .i_width(WIDTH_8BIT),
+      .i_width          (i_width),
       .i_role           (i_role),
       .i_position       (i_position),
       .i_running        (i_running),
@@ -73,18 +74,20 @@ module ngp_aligner_frames_formal
     end
   end
 
-  // Role and position change only while the datapath is stopped
-  role_e       role_r;
-  logic  [3:0] position_r;
+  // Role, position and width change only while the datapath is stopped
+  role_e        role_r;
+  logic   [3:0] position_r;
+  width_e       width_r;
 
   always_ff @(posedge i_clk) begin
     role_r <= i_role;
     position_r <= i_position;
+    width_r <= i_width;
   end
 
   always_comb begin
     if (started_r && i_running) begin
-      assume (i_role == role_r && i_position == position_r);
+      assume (i_role == role_r && i_position == position_r && i_width == width_r);
     end
   end
 

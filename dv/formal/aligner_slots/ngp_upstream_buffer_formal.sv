@@ -1,7 +1,8 @@
 // Proof harness of the upstream buffer. Words, flushes and the readout
 // schedule are free, and a shadow owner per slot follows the buffer's own
 // allocate, commit, release, dequeue and readout-end strobes. With
-// STAMP_PROOF defined it also checks the stamp and mode of every match.
+// STAMP_PROOF defined it also checks the stamp, mode and input width of
+// every match.
 
 module ngp_upstream_buffer_formal
   import ngp_pkg::*;
@@ -14,7 +15,8 @@ module ngp_upstream_buffer_formal
     input logic                  i_base_valid,
     input logic [TICK_W-1:0]     i_base_tick,
     input logic                  i_readout,
-    input logic [MODE_W-1:0]     i_readout_mode
+    input logic [MODE_W-1:0]     i_readout_mode,
+    input width_e                i_readout_width
 );
 
   localparam int SLOT_COLUMNS = PAYLOAD_COLUMNS + 1;
@@ -53,6 +55,7 @@ module ngp_upstream_buffer_formal
       .i_base_tick       (i_base_tick),
       .i_readout         (i_readout),
       .i_readout_mode    (i_readout_mode),
+      .i_readout_width   (i_readout_width),
       .o_match           (match),
       .o_row             (row),
       .o_chips           (chips),
@@ -275,10 +278,11 @@ module ngp_upstream_buffer_formal
     end
   end
 
-  // Stamp and mode of each slot, as the header word gave them
+  // Stamp, mode and width of each slot, as the header word gave them
   link_header_t                      header;
   logic [UP_SLOTS-1:0][TICK_W-1:0]   stamp_r;
   logic [UP_SLOTS-1:0][MODE_W-1:0]   mode_r;
+  width_e [UP_SLOTS-1:0]             width_r;
   logic [TICK_W-1:0]                 read_stamp_r;
 
   assign header = link_header_t'(i_up_word.data);
@@ -287,6 +291,7 @@ module ngp_upstream_buffer_formal
     if (allocate) begin
       stamp_r[free_slot] <= header.stamp;
       mode_r[free_slot]  <= header.mode;
+      width_r[free_slot] <= header.width;
     end
     if (readout_match) begin
       read_stamp_r <= stamp_r[head_slot];
@@ -296,11 +301,12 @@ module ngp_upstream_buffer_formal
   always_comb begin
     if (i_rst_n && started_r) begin
       a_match_stamp : assert (!readout_match || (stamp_r[head_slot] == base_tick_r[1] &&
-          mode_r[head_slot] == i_readout_mode));
+          mode_r[head_slot] == i_readout_mode && width_r[head_slot] == i_readout_width));
       a_read_stamp_kept : assert (!u_dut.read_active_r || stamp_r[read_slot] == read_stamp_r);
       for (int slot = 0; slot < UP_SLOTS; slot++) begin
         assert (owner_r[slot] == OWNER_NONE ||
-            (u_dut.stamp_r[slot] == stamp_r[slot] && u_dut.mode_r[slot] == mode_r[slot]));
+            (u_dut.stamp_r[slot] == stamp_r[slot] && u_dut.mode_r[slot] == mode_r[slot] &&
+            u_dut.width_r[slot] == width_r[slot]));
       end
     end
   end

@@ -4,7 +4,7 @@ import os
 import random
 import re
 from collections import Counter, deque
-from dataclasses import dataclass, field
+from dataclasses import dataclass, field, replace
 from pathlib import Path
 
 import numpy as np
@@ -26,6 +26,7 @@ UP_HEADER, UP_PAYLOAD, UP_TRAILER, UP_VERDICT = 0, 1, 2, 3
 READOUT_LAG = 7
 
 TICK_MASK = (1 << 64) - 1
+LINK_WIDTH_BIT = 77
 COUNT_SUM_BITS = 15
 
 # A netlist keeps its ports only, so at gate level the bench leaves out the
@@ -118,6 +119,7 @@ class Upstream:
     commits: bool
     start: int
     gaps: float = 0.0
+    width: int = 0
     commit_cycle: int = None
     first_cycle: int = None
     done: bool = False
@@ -146,8 +148,9 @@ class AlignerBench:
     EVENTS = ("o_up_missing", "o_up_stale", "o_up_full", "o_up_mode", "o_up_match",
               "o_frame_out")
 
-    def __init__(self, dut, role, position, seed):
+    def __init__(self, dut, role, position, seed, width=0):
         self.dut = dut
+        self.width = width
         self.rng = random.Random(seed)
         self.np_rng = np.random.default_rng(seed)
         self.role = role
@@ -190,6 +193,7 @@ class AlignerBench:
         dut = self.dut
         dut.i_role.value = self.role
         dut.i_position.value = self.position
+        dut.i_width.value = self.width
         dut.i_running.value = 1
         dut.i_row_tag.value = 0
         dut.i_row.value = 0
@@ -263,19 +267,23 @@ class AlignerBench:
                      position=max(self.position - 1, 0), rows=rows, count_sums=counts)
 
     def send(self, frame, start, seq=None, verdict=True, verdict_seq=None, gaps=0.0,
-             columns=None):
+             columns=None, width=None):
         """Queue a frame's words from cycle start. It commits only with a good verdict
-        for its own sequence number after all its columns."""
+        for its own sequence number after all its columns. The header carries the input
+        width in bit 77, the chip's own unless width is given."""
         seq = self.rng.randrange(256) if seq is None else seq
         verdict_seq = seq if verdict_seq is None else verdict_seq
+        width = self.width if width is None else width
         data = link.pack_frame(frame)
+        data[0] |= width << LINK_WIDTH_BIT
         kinds = [UP_HEADER] + [UP_PAYLOAD] * 48 + [UP_TRAILER]
         words = [pack_word(kind, seq, column) for kind, column in zip(kinds, data)]
         if columns is not None:
             words = columns(words)
         words.append(pack_word(UP_VERDICT, verdict_seq, 0, commit=int(verdict)))
         complete = len(words) == 51 and [w >> 521 for w in words[:50]] == kinds
-        item = Upstream(frame, words, verdict and verdict_seq == seq and complete, start, gaps)
+        item = Upstream(frame, words, verdict and verdict_seq == seq and complete, start, gaps,
+                        width)
         self.upstream.append(item)
         return item
 
@@ -475,17 +483,26 @@ class AlignerBench:
 
     def reference(self, segment, frames, spans=False):
         """Expected frames and counters from the chip model's aligner, for one segment. With
-        spans, each frame takes its slot at its first column rather than at its commit."""
+        spans, each frame takes its slot at its first column rather than at its commit.
+
+        A frame of the other input width is handled as one of another mode, so the model
+        is given the pair of mode and width where it compares modes."""
         model = chip.ChipModel(role=self.role, position=self.position,
                                readout_lag=segment.offset + READOUT_LAG)
-        model.local_frames = [self.local_frame(tick, segment) for tick in frames]
-        model.upstream = [(item.commit_cycle, item.frame) for item in self.sent
-                          if item.commits and segment.first_cycle <= item.commit_cycle
-                          and (segment.last_cycle is None
-                               or item.commit_cycle <= segment.last_cycle)]
+        model.local_frames = [replace(frame, mode=(frame.mode, self.width))
+                              for frame in (self.local_frame(tick, segment) for tick in frames)]
+        items = [item for item in self.sent
+                 if item.commits and segment.first_cycle <= item.commit_cycle
+                 and (segment.last_cycle is None or item.commit_cycle <= segment.last_cycle)]
         if spans:
-            model.upstream = [chip.Upstream(commit, frame, self.first_cycle_of(frame), True)
-                              for commit, frame in model.upstream]
+            model.upstream = [chip.Upstream(item.commit_cycle,
+                                            replace(item.frame, mode=(item.frame.mode,
+                                                                      item.width)),
+                                            item.first_cycle, True) for item in items]
+        else:
+            model.upstream = [(item.commit_cycle,
+                               replace(item.frame, mode=(item.frame.mode, item.width)))
+                              for item in items]
         model.irq_status = set()
         counters = Counter()
         out = model._align(counters)

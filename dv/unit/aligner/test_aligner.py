@@ -21,12 +21,12 @@ TIMEOUT_US = 4000
 FIRST_TICK = 0x0000_1234_5678_9000
 
 
-async def started(dut, role=ROLE_MIDDLE, position=1, seed=1, clock=True):
+async def started(dut, role=ROLE_MIDDLE, position=1, seed=1, clock=True, width=0):
     if clock:
         await start_clock(dut)
     else:
         await FallingEdge(dut.i_clk)
-    bench = AlignerBench(dut, role, position, seed)
+    bench = AlignerBench(dut, role, position, seed, width)
     await bench.start()
     return bench
 
@@ -101,15 +101,18 @@ async def test_match(dut):
     assert counters["CNT_UP_MATCH"] == 4 and counters["CNT_UP_MISSING"] == 0
 
 
-async def mixed_run(dut, seed, position, local_mode, frames, clock=True):
-    """Random upstream outcomes on every frame, checked against the model."""
-    bench = await started(dut, ROLE_MIDDLE, position, seed=seed, clock=clock)
+async def mixed_run(dut, seed, position, local_mode, frames, clock=True, width=0):
+    """Random upstream outcomes on every frame, checked against the model. With 4-bit
+    input upstream frames of the other width are mixed in."""
+    bench = await started(dut, ROLE_MIDDLE, position, seed=seed, clock=clock, width=width)
     bench.expect_protocol(False)
     rng = bench.rng
     start = begin(bench, mode=local_mode)
     wrong = []
     kinds = ["match"] * 6 + ["none", "bad", "wrong_seq", "mode", "stale", "far", "future",
                              "misaligned", "huge", "zero"]
+    if width:
+        kinds += ["width", "width_stale"]
     chosen = []
     for index in range(frames):
         tick = start + 64 * index
@@ -128,6 +131,8 @@ async def mixed_run(dut, seed, position, local_mode, frames, clock=True):
             "misaligned": tick + rng.randint(1, 63),
             "huge": tick + (1 << 40),
             "zero": 0,
+            "width": tick,
+            "width_stale": tick - 64 * rng.randint(1, 4),
         }
         if kind == "none":
             continue
@@ -135,7 +140,7 @@ async def mixed_run(dut, seed, position, local_mode, frames, clock=True):
         seq = rng.randrange(256)
         item = bench.send(frame, begin_cycle, seq=seq, verdict=kind != "bad",
                           verdict_seq=(seq + 1) % 256 if kind == "wrong_seq" else seq,
-                          gaps=0.05)
+                          gaps=0.05, width=1 - width if kind.startswith("width") else width)
         if kind == "wrong_seq":
             wrong.append(item)
     await run_frames(bench, start, frames)
@@ -375,6 +380,36 @@ async def test_window_edges(dut):
     expected, counters = check_all(bench)
     assert [matched(frame) for frame in expected] == [0] * 8 + [1]
     assert counters["CNT_UP_STALE"] == 2
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_input_width(dut):
+    """An upstream frame stamped f of the other input width is discarded like a mode
+    mismatch and f goes out local-only, while frames of the chip's own width are added,
+    with either width in force."""
+    for width in (0, 1):
+        bench = await started(dut, ROLE_MIDDLE, 2, seed=30 + width, clock=width == 0,
+                              width=width)
+        f = frames_from(begin(bench, mode=1), 4)
+        for index, tick in enumerate(f):
+            other = index == 2
+            bench.send(bench.make_frame(tick, mode=1), bench.readout_cycle(tick) - 90,
+                       width=1 - width if other else width)
+        await run_frames(bench, f[0], 4)
+        expected, counters = check_all(bench)
+        assert [matched(frame) for frame in expected] == [1, 1, 0, 1], (
+            f"width {width}: matched {[matched(frame) for frame in expected]}")
+        assert (bench.count("o_up_mode"), bench.count("o_up_missing"),
+                bench.count("o_up_match")) == (1, 1, 3), f"width {width}: events"
+        assert bench.event_cycles["o_up_mode"][0] > bench.readout_cycle(f[2]), (
+            "mismatch counted before its readout")
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_random_outcomes_4bit(dut):
+    """Random outcomes with 4-bit input, upstream frames of 8-bit input among them."""
+    totals = await mixed_run(dut, seed=7, position=2, local_mode=1, frames=32, width=1)
+    assert totals["CNT_UP_MATCH"] > 3 and totals["CNT_UP_MODE"] > 1
 
 
 # Cases from the matching protocol document. Stamps in the names are in frames.
