@@ -77,7 +77,7 @@ module ngp_link_rx_frame
   assign header_ok = header.reserved == '0 && header.chips != '0 && header.chips <= 5'd15 &&
       5'(header.position) + 5'd1 == 5'(i_position);
   assign unused_header = ^{header.stamp, header.mode, header.upstream_missing,
-      header.input_missing};
+      header.input_missing, header.width};
 
   always_ff @(posedge i_clk) begin
     if (i_column_valid && i_column_align) begin

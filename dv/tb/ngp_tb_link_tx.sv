@@ -7,6 +7,7 @@ module ngp_tb_link_tx
     input  logic                                 rst_n,
     input  logic [                          1:0] role,
     input  logic [                          3:0] position,
+    input  logic                                 width,
     input  logic [             $bits(tag_t)-1:0] row_tag,
     input  logic [                    ROW_W-1:0] row,
     input  logic [      $bits(frame_info_t)-1:0] frame,
@@ -21,8 +22,8 @@ module ngp_tb_link_tx
   ngp_link_tx dut (
       .i_clk     (clk),
       .i_rst_n   (rst_n),
-      .i_width(WIDTH_8BIT),
       .i_role    (role_e'(role)),
+      .i_width   (width_e'(width)),
       .i_position(position),
       .i_row_tag (row_tag),
       .i_row     (row),

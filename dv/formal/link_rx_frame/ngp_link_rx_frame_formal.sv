@@ -108,7 +108,7 @@ module ngp_link_rx_frame_formal
 
   assign chips = i_column_data[70:66];
   assign sender = i_column_data[76:73];
-  assign header_good = i_column_data[COLUMN_W-1:77] == '0 && chips >= 5'd1 && chips <= 5'd15 &&
+  assign header_good = i_column_data[COLUMN_W-1:78] == '0 && chips >= 5'd1 && chips <= 5'd15 &&
       5'(sender) + 5'd1 == 5'(i_position);
 
   // Expected words: the frame's number and header verdict as the columns

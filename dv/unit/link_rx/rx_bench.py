@@ -35,10 +35,11 @@ SYNC_CYCLES = 3
 
 # frames, from the Link section of the interface specification
 
-def header_column(stamp, mode=0, chips=1, up_missing=0, in_missing=0, position=0, reserved=0):
+def header_column(stamp, mode=0, chips=1, up_missing=0, in_missing=0, position=0, reserved=0,
+                  width=0):
     return ((stamp & ((1 << 64) - 1)) | (mode & 3) << 64 | (chips & 0x1F) << 66
             | (up_missing & 1) << 71 | (in_missing & 1) << 72 | (position & 0xF) << 73
-            | reserved << 77)
+            | (width & 1) << 77 | reserved << 78)
 
 
 def frame_bytes(columns):
@@ -47,11 +48,11 @@ def frame_bytes(columns):
     return data + int(columns[-1]).to_bytes(64, "little")[:60]
 
 
-def build_frame(rng, stamp, sender, chips=None, mode=0, reserved=0, crc_error=False):
+def build_frame(rng, stamp, sender, chips=None, mode=0, reserved=0, crc_error=False, width=0):
     """The 50 data columns of one frame, with a CRC from zlib."""
     chips = rng.randint(1, 15) if chips is None else chips
     columns = [header_column(stamp, mode, chips, rng.getrandbits(1), rng.getrandbits(1), sender,
-                             reserved)]
+                             reserved, width)]
     columns += [rng.getrandbits(COLUMN_BITS) for _ in range(PAYLOAD_COLUMNS)]
     trailer = 0
     for beam in range(32):
@@ -72,7 +73,7 @@ def frame_good(columns, position):
     chips = (header >> 66) & 0x1F
     sender = (header >> 73) & 0xF
     crc_ok = zlib.crc32(frame_bytes(columns)) == (columns[-1] >> CRC_SHIFT) & 0xFFFFFFFF
-    return crc_ok and header >> 77 == 0 and 1 <= chips <= 15 and sender + 1 == position
+    return crc_ok and header >> 78 == 0 and 1 <= chips <= 15 and sender + 1 == position
 
 
 class ScriptedSource:

@@ -252,13 +252,14 @@ async def test_bad_crc(dut):
 @cocotb.test()
 async def test_bad_header(dut):
     """Frames with a good CRC and a reserved bit set, no chips, 16 chips, or a sender that is
-    not the chip one position up are released and counted. Chips of 1 and 15 pass."""
+    not the chip one position up are released and counted. Chips of 1 and 15 pass, and so
+    does the input width bit."""
     bench = RxBench(dut, position=5)
     await bench.start()
     bad = []
     cases = [dict(chips=1), dict(reserved=1), dict(chips=15), dict(chips=0),
-             dict(reserved=1 << 434), dict(chips=16), dict(sender=5), dict(sender=3),
-             dict(sender=4, chips=7)]
+             dict(reserved=1 << 433), dict(chips=16), dict(sender=5), dict(sender=3),
+             dict(sender=4, chips=7), dict(width=1), dict(width=1, reserved=1)]
     for options in cases:
         stamp = bench.send(**options)
         if options.get("reserved") or options.get("chips") in (0, 16) \
@@ -267,6 +268,22 @@ async def test_bad_header(dut):
         await ClockCycles(dut.rx_clk, FRAME_PERIOD_LINK)
     await bench.drain()
     bench.check(lost=bad, crc=len(bad), align=0, lane_ovf=0)
+
+
+@cocotb.test()
+async def test_width_bit(dut):
+    """Frames of either input width are committed with header bit 77 as it was sent, and
+    the collector compares every committed column with the frame sent."""
+    bench = RxBench(dut, position=3, skew=(2, 0, 5, 1))
+    await bench.start()
+    widths = [1, 0, 1, 1, 0, 1]
+    for width in widths:
+        bench.send(width=width)
+        await ClockCycles(dut.rx_clk, FRAME_PERIOD_LINK)
+    await bench.drain()
+    bench.check(crc=0, align=0, lane_ovf=0)
+    headers = [bench.collector.sent[stamp][0] for stamp in bench.collector.committed]
+    assert [(header >> 77) & 1 for header in headers] == widths
 
 
 # backpressure from the core

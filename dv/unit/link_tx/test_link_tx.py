@@ -80,6 +80,7 @@ class TxFrame:
     position: int
     rows: np.ndarray
     count_sums: list
+    width: int = 0
     columns: list = field(default_factory=list)
 
     def __post_init__(self):
@@ -87,7 +88,8 @@ class TxFrame:
 
     def header(self):
         return (self.tick & TICK_MASK | self.mode << 64 | self.chips << 66
-                | int(self.up_missing) << 71 | int(self.in_missing) << 72 | self.position << 73)
+                | int(self.up_missing) << 71 | int(self.in_missing) << 72 | self.position << 73
+                | self.width << 77)
 
     def expected_columns(self):
         columns = [self.header()]
@@ -240,8 +242,9 @@ class Slot:
 
 class LinkTxBench:
     def __init__(self, dut, seed, role=ROLE_HEAD, position=3, link_period=LINK_PERIOD_PS,
-                 core_period=CORE_PERIOD_PS):
+                 core_period=CORE_PERIOD_PS, width=0):
         self.dut = dut
+        self.width = width
         self.rng = random.Random(seed)
         self.np_rng = np.random.default_rng(seed)
         self.role = role
@@ -276,7 +279,8 @@ class LinkTxBench:
         return TxFrame(tick=tick, mode=self.rng.randrange(4) if mode is None else mode,
                        chips=self.rng.randint(1, 16), up_missing=self.rng.random() < 0.5,
                        in_missing=self.rng.random() < 0.5, position=self.position, rows=rows,
-                       count_sums=[self.rng.getrandbits(15) for _ in range(BEAMS)])
+                       count_sums=[self.rng.getrandbits(15) for _ in range(BEAMS)],
+                       width=self.width)
 
     def add_frames(self, count, mode=None, idle_every=0):
         for index in range(count):
@@ -305,6 +309,7 @@ class LinkTxBench:
         dut.tx_rst_n.value = 0
         dut.role.value = self.role
         dut.position.value = self.position
+        dut.width.value = self.width
         dut.row_tag.value = 0
         dut.row.value = 0
         dut.frame.value = 0
@@ -528,6 +533,25 @@ async def test_head_frames_every_mode(dut):
     assert bench.monitor.align_columns > len(frames)
     dut._log.info(f"{len(sent)} frames, {bench.monitor.align_columns} ALIGN columns, "
                   f"longest ALIGN gap {bench.monitor.longest_gap}")
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_width_bit(dut):
+    """With 4-bit input every header carries bit 77 set, under the CRC, in the head and
+    middle roles, and 8-bit input leaves it clear."""
+    for offset, (role, position, width) in enumerate(((ROLE_HEAD, 0, 1), (ROLE_MIDDLE, 6, 1),
+                                                      (ROLE_MIDDLE, 6, 0))):
+        bench = LinkTxBench(dut, SEED + 20 + offset, role=role, position=position, width=width)
+        await bench.start()
+        bench.add_frames(4, mode=offset)
+        await bench.run()
+        await bench.stop()
+        sent, dropped = bench.check()
+        assert len(sent) == 4 and not dropped
+        headers = [columns[0] for _, columns in bench.monitor.frames]
+        assert headers and all((header >> 77) & 1 == width for header in headers), (
+            f"role {role} width {width}: bit 77 of the headers {[h >> 77 for h in headers]}")
+        assert all(header >> 78 == 0 for header in headers), "reserved header bits set"
 
 
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
