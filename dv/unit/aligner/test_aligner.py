@@ -131,9 +131,10 @@ async def mixed_run(dut, seed, position, local_mode, frames, clock=True, width=0
             "misaligned": tick + rng.randint(1, 63),
             "huge": tick + (1 << 40),
             "zero": 0,
-            "width": tick,
-            "width_stale": tick - 64 * rng.randint(1, 4),
         }
+        # Drawn only with 4-bit input, so the 8-bit runs keep their random stream
+        if width:
+            stamps.update(width=tick, width_stale=tick - 64 * rng.randint(1, 4))
         if kind == "none":
             continue
         frame = bench.make_frame(stamps[kind], mode=other_mode if kind == "mode" else local_mode)
