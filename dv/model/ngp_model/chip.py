@@ -18,12 +18,15 @@ from .frame import Frame
 from .link import check_frame, combine, pack_frame
 from .packet import build_packet
 from .tables import Bank
-from .tail import RESET_SCALE, output_fifo
+from .tail import RESET_SCALE, narrow_tail, output_fifo
 
 ROLE_SINGLE, ROLE_HEAD, ROLE_MIDDLE, ROLE_TAIL = 0, 1, 2, 3
 
 ANTENNAS = 16
 APS = 32
+NARROW_ANTENNAS = 32
+NARROW_APS = 64
+FLAG_BITS = 32
 SLOTS = 4
 BUFFER_SAMPLES = 512
 INPUT_LEAD = 256
@@ -41,7 +44,7 @@ COUNTER_NAMES = [
     "CNT_IN_LATE", "CNT_IN_EARLY", "CNT_IN_TS", "CNT_UNDERRUN", "CNT_CLAMP",
     "CNT_RX_CRC", "CNT_RX_ALIGN", "CNT_RX_LANE_OVF", "CNT_UP_MISSING", "CNT_UP_STALE",
     "CNT_UP_FULL", "CNT_UP_MODE", "CNT_UP_MATCH", "CNT_TX_DROP", "CNT_PKT_DROP",
-    "CNT_PKT_SENT", "CNT_FRAMES",
+    "CNT_PKT_SENT", "CNT_FRAMES", "CNT_BF_SAT", "CNT_UP_WIDTH",
 ]
 
 
@@ -58,18 +61,59 @@ class Beat:
     last: bool = False
 
 
-def samples_from_tdata(tdata):
-    raw = np.frombuffer(int(tdata).to_bytes(64, "little"), dtype=np.int8)
-    return raw.astype(np.int64).reshape(APS, 2)
+def antennas_of(width):
+    return NARROW_ANTENNAS if width == 4 else ANTENNAS
 
 
-def tdata_from_samples(samples):
-    raw = np.asarray(samples, dtype=np.int64).reshape(APS * 2).astype(np.int8)
+def samples_from_tdata(tdata, width=8):
+    """[ap, I/Q] of one beat: 32 APs of 8 bits, or 64 APs with I and Q in the nibbles of a byte."""
+    raw = np.frombuffer(int(tdata).to_bytes(64, "little"), dtype=np.uint8).astype(np.int64)
+    if width == 4:
+        nibbles = np.stack([raw & 0xF, raw >> 4], axis=-1)
+        return nibbles - ((nibbles & 8) << 1)
+    return (raw - ((raw & 0x80) << 1)).reshape(APS, 2)
+
+
+def tdata_from_samples(samples, width=8):
+    samples = np.asarray(samples, dtype=np.int64)
+    if width == 4:
+        samples = samples.reshape(NARROW_APS, 2) & 0xF
+        raw = (samples[:, 0] | samples[:, 1] << 4).astype(np.uint8)
+    else:
+        raw = samples.reshape(APS * 2).astype(np.int8)
     return int.from_bytes(raw.tobytes(), "little")
 
 
-def tuser(ts, flags):
-    return (int(ts) & ((1 << 64) - 1)) | (int(flags) & 0xFFFF) << 64
+def width_of_samples(samples):
+    return 4 if np.asarray(samples).size == 2 * NARROW_APS else 8
+
+
+def tuser(ts, flags, width=8):
+    """TUSER of a beat. Flags of antennas 16 to 31 are carried with 8-bit input too, which ignores them."""
+    return (int(ts) & ((1 << 64) - 1)) | (int(flags) & ((1 << FLAG_BITS) - 1)) << 64
+
+
+# lane pairs
+
+def lane_sources(width):
+    """Antenna served by lane pair (a, s): a, or with 4-bit input a + 16 for slots 2 and 3."""
+    source = np.repeat(np.arange(ANTENNAS)[:, None], SLOTS, axis=1)
+    if width == 4:
+        source[:, 2:] += ANTENNAS
+    return source
+
+
+def lane_beams(width, n):
+    """Beam of lane pair (a, s) in context j, indexed [j, a, s]."""
+    contexts = np.arange(n)[:, None, None]
+    slots = np.arange(SLOTS)[None, None, :]
+    if width == 4:
+        return 2 * contexts + slots % 2
+    return 4 * contexts + slots
+
+
+def beams_of(width, mode):
+    return (2 if width == 4 else 4) << mode
 
 
 # staged settings and events
@@ -80,15 +124,31 @@ class Settings:
     coarse: np.ndarray = field(default_factory=lambda: np.zeros(ANTENNAS, dtype=np.int64))
     coefs: np.ndarray = field(default_factory=lambda: np.array(farrow.RESET_COEFS, dtype=np.int64))
     scales: np.ndarray = field(default_factory=lambda: np.full(2 * 32, RESET_SCALE, dtype=np.int64))
+    width: int = 8
 
     @property
     def n(self):
         return 1 << self.mode
 
-    def updated(self, mode=None, coarse=None, coefs=None, scales=None):
+    @property
+    def antennas(self):
+        return antennas_of(self.width)
+
+    @property
+    def delays(self):
+        """Coarse delays of the antennas of this width; entries never written are 0."""
+        out = np.zeros(NARROW_ANTENNAS, dtype=np.int64)
+        out[:len(self.coarse)] = self.coarse[:NARROW_ANTENNAS]
+        return out[:self.antennas]
+
+    def updated(self, mode=None, coarse=None, coefs=None, scales=None, width=None):
         out = replace(self)
         if mode is not None:
             out.mode = int(mode) & 3
+        if width is not None:
+            if width not in (4, 8):
+                raise ValueError(f"input width {width}")
+            out.width = width
         if coarse is not None:
             out.coarse = np.asarray(coarse, dtype=np.int64) & 0xFF
         if coefs is not None:
@@ -149,6 +209,7 @@ class BlockState:
     r0: np.ndarray
     w: np.ndarray
     weights: np.ndarray
+    source: np.ndarray = None
 
 
 class UpstreamBuffer:
@@ -227,7 +288,7 @@ class UpstreamBuffer:
             cycle = max(cycle + 1, min(upcoming))
         self.cycle = until
 
-    def readout(self, tick, cycle, mode):
+    def readout(self, tick, cycle, mode, width=8):
         """Readout start of local frame tick in cycle. Returns the matched frame or None."""
         if self.cycle is None:
             first = [item.start_tb for item in self.starts[:1]]
@@ -241,7 +302,10 @@ class UpstreamBuffer:
             head = self.queue[0]
             if head.frame.tick == tick:
                 self.queue.pop(0)
-                if head.frame.mode == mode:
+                if head.frame.width != width:
+                    head.free_tb = cycle + 1
+                    self.counters["CNT_UP_WIDTH"] += 1
+                elif head.frame.mode == mode:
                     matched = head.frame
                     head.free_tb = cycle + 64
                     self.counters["CNT_UP_MATCH"] += 1
@@ -261,10 +325,10 @@ class UpstreamBuffer:
 class ChipModel:
     def __init__(self, role=ROLE_SINGLE, position=0, mode=0, coarse=None, coefs=None,
                  tail_scales=None, pwr_samples=1024, read_lag=0, tail_lag=64, readout_lag=64,
-                 align_lag=None, out_lag=None):
+                 align_lag=None, out_lag=None, width=8):
         self.role = role
         self.position = position
-        self.initial = Settings().updated(mode, coarse, coefs, tail_scales)
+        self.initial = Settings().updated(mode, coarse, coefs, tail_scales, width)
         self.pwr_samples = pwr_samples
 
         # Latencies that the specification leaves to the design. They decide only
@@ -312,6 +376,9 @@ class ChipModel:
 
     def set_mode(self, mode):
         self.initial = self.initial.updated(mode=mode)
+
+    def set_width(self, width):
+        self.initial = self.initial.updated(width=width)
 
     def set_coarse_delays(self, delays):
         self.initial = self.initial.updated(coarse=delays)
@@ -403,14 +470,14 @@ class ChipModel:
                 return epoch
         return None
 
-    def arm_epoch(self, arm_tb, tick, mode=None, coarse=None, coefs=None, tail_scales=None):
+    def arm_epoch(self, arm_tb, tick, mode=None, coarse=None, coefs=None, tail_scales=None, width=None):
         """Arms an epoch with the given shadow values and returns whether the arm was accepted."""
         if tick % 512 or tick < arm_tb + EPOCH_MIN_LEAD or self._pending_epoch(arm_tb):
             return False
         if self.epochs and arm_tb < self.epochs[-1].arm_tb:
             raise ValueError("epochs must be armed in time order")
         previous = self.epochs[-1].settings if self.epochs else self.initial
-        settings = previous.updated(mode, coarse, coefs, tail_scales)
+        settings = previous.updated(mode, coarse, coefs, tail_scales, width)
         self.epochs.append(Epoch(arm_tb, tick, settings, tick + self.hold + self.tail_lag))
         return True
 
@@ -553,10 +620,10 @@ class ChipModel:
     def _process_input(self):
         counters = dict.fromkeys(["CNT_IN_LATE", "CNT_IN_EARLY", "CNT_IN_TS"], 0)
         writes = []
-        power_sum = np.zeros(APS, dtype=np.int64)
+        power_sum = np.zeros(NARROW_APS, dtype=np.int64)
         power_count = 0
-        self.power = np.zeros(APS, dtype=np.int64)
-        self.flagcnt = np.zeros(ANTENNAS, dtype=np.int64)
+        self.power = np.zeros(NARROW_APS, dtype=np.int64)
+        self.flagcnt = np.zeros(NARROW_ANTENNAS, dtype=np.int64)
         if self.previous is not None:
             power_sum, power_count = self.previous.power_state
             power_sum = power_sum.copy()
@@ -591,8 +658,11 @@ class ChipModel:
             elif self._lead_entries(tb, stamp, stride, pending) >= INPUT_LEAD:
                 counters["CNT_IN_EARLY"] += 1
             else:
-                samples = np.asarray(beat.samples, dtype=np.int64).reshape(APS, 2)
-                flags = np.array([(beat.flags >> a) & 1 for a in range(ANTENNAS)], dtype=bool)
+                width = self.settings_at(stamp).width
+                samples = np.zeros((NARROW_APS, 2), dtype=np.int64)
+                samples[:2 * antennas_of(width)] = self._decode(beat.samples, width)
+                flags = np.array([(beat.flags >> a) & 1 for a in range(NARROW_ANTENNAS)], dtype=bool)
+                flags[antennas_of(width):] = False
                 index = self._index(stamp, self._segment_starts(known_at=tb))
                 writes.append((tb, index, stamp, samples, flags))
 
@@ -600,11 +670,19 @@ class ChipModel:
                 power_count += 1
                 if power_count == period:
                     self.power = np.minimum(power_sum, COUNTER_MASK)
-                    power_sum = np.zeros(APS, dtype=np.int64)
+                    power_sum = np.zeros(NARROW_APS, dtype=np.int64)
                     power_count = 0
                 self.flagcnt += flags
         self.power_state = (power_sum, power_count)
         return counters, writes
+
+    @staticmethod
+    def _decode(samples, width):
+        """Samples of a beat as the given width reads its TDATA."""
+        given = width_of_samples(samples)
+        if given == width:
+            return np.asarray(samples, dtype=np.int64).reshape(2 * antennas_of(width), 2)
+        return samples_from_tdata(tdata_from_samples(samples, given), width)
 
     def _lead_entries(self, tb, stamp, stride, pending):
         """Lead of a beat in buffer entries, old-mode samples up to a pending epoch."""
@@ -617,10 +695,8 @@ class ChipModel:
         """Coarse delay reads on every sample tick: values [ap, I/Q], flags and misses per antenna."""
         tags = np.full(BUFFER_SAMPLES, -1, dtype=np.int64)
         written = np.zeros(BUFFER_SAMPLES, dtype=bool)
-        data = np.zeros((BUFFER_SAMPLES, APS, 2), dtype=np.int64)
-        flagged = np.zeros((BUFFER_SAMPLES, ANTENNAS), dtype=bool)
-        antenna_of_ap = np.repeat(np.arange(ANTENNAS), 2)
-        aps = np.arange(APS)
+        data = np.zeros((BUFFER_SAMPLES, NARROW_APS, 2), dtype=np.int64)
+        flagged = np.zeros((BUFFER_SAMPLES, NARROW_ANTENNAS), dtype=bool)
         position = 0
         for _, index, stamp, samples, beat_flags in self.carried_writes:
             tags[index], written[index] = stamp, True
@@ -630,10 +706,13 @@ class ChipModel:
         for segment in segments:
             n = segment.settings.n
             count = (segment.end - segment.start) // n
-            values = np.zeros((count, APS, 2), dtype=np.int64)
-            flags = np.zeros((count, ANTENNAS), dtype=bool)
-            missing = np.zeros((count, ANTENNAS), dtype=bool)
-            offsets = n * segment.settings.coarse
+            antennas = segment.settings.antennas
+            antenna_of_ap = np.repeat(np.arange(antennas), 2)
+            aps = np.arange(2 * antennas)
+            values = np.zeros((count, 2 * antennas, 2), dtype=np.int64)
+            flags = np.zeros((count, antennas), dtype=bool)
+            missing = np.zeros((count, antennas), dtype=bool)
+            offsets = n * segment.settings.delays
             for i in range(count):
                 tick = segment.start + i * n
                 while position < len(writes) and writes[position][0] <= tick + self.read_lag:
@@ -646,55 +725,63 @@ class ChipModel:
                 index = (segment.base + (stamps - segment.start) // n) % BUFFER_SAMPLES
                 present = written[index] & (tags[index] == stamps) & (stamps >= segment.start)
                 missing[i] = ~present
-                flags[i] = ~present | flagged[index, np.arange(ANTENNAS)]
+                flags[i] = ~present | flagged[index, np.arange(antennas)]
                 values[i] = np.where(present[antenna_of_ap, None], data[index[antenna_of_ap], aps], 0)
             reads.append((values, flags, missing))
         return reads
 
     @staticmethod
-    def _filter(values, flags, coefs):
+    def _filter(values, flags, coefs, width=8):
+        """Branch outputs [sample, ap, I/Q, branch] on the 20-bit scale, their flags per antenna,
+        and the saturated 4-bit outputs per sample."""
         count = values.shape[0]
         padded = np.concatenate([np.zeros((7,) + values.shape[1:], dtype=np.int64), values])
         taps = np.stack([padded[7 - k:7 - k + count] for k in range(8)], axis=-1)
-        results = farrow.filter_array(coefs, taps)
-        padded_flags = np.concatenate([np.ones((7, ANTENNAS), dtype=bool), flags])
+        padded_flags = np.concatenate([np.ones((7, flags.shape[1]), dtype=bool), flags])
         result_flags = np.zeros_like(flags)
         for k in range(8):
             result_flags |= padded_flags[7 - k:7 - k + count]
-        return results, result_flags
+        if width != 4:
+            return farrow.filter_array(coefs, taps), result_flags, np.zeros(count, dtype=np.int64)
+
+        narrow, saturated = farrow.narrow_array(coefs, taps)
+        ap_flags = np.repeat(result_flags, 2, axis=1)
+        counted = saturated.any(axis=(2, 3)) & ~ap_flags
+        return farrow.expand(narrow), result_flags, counted.sum(axis=1)
 
     # engine and lanes
 
     def _block_state(self, segment, block):
         n = segment.settings.n
+        width = segment.settings.width
         switch = self._bank_for(block)
         shape = (n, ANTENNAS, SLOTS)
+        source = lane_sources(width)
         if switch is None:
             zeros = np.zeros(shape, dtype=np.int64)
             return BlockState(np.zeros(shape, dtype=bool), zeros, zeros, zeros,
-                              np.zeros(shape + (2, 2), dtype=np.int64))
+                              np.zeros(shape + (2, 2), dtype=np.int64), source)
 
-        bank = switch.bank
+        bank = switch.bank.as_width(width)
         origin = max(switch.landing, segment.start)
         k_block = (block - origin) // (64 * n)
-        beams = 4 * np.arange(n)[:, None, None] + np.arange(SLOTS)[None, None, :]
-        antennas = np.broadcast_to(np.arange(ANTENNAS)[None, :, None], shape)
-        beams = np.broadcast_to(beams, shape)
+        beams = np.broadcast_to(lane_beams(width, n), shape)
+        antennas = np.broadcast_to(source[None], shape)
         fields = [getattr(bank, name)[antennas, beams] for name in ("c0", "c1", "c2", "p0", "p1")]
         tau, delta, phi = engine.state_array(*fields, np.full(shape, k_block))
         k0, r0, w, theta = engine.lane_values_array(tau, delta, phi)
 
         cos, sin = phasor.cordic(theta)
-        gains = bank.gains.reshape(ANTENNAS, 2, 2)
-        g_re = gains[None, :, None, :, 0]
-        g_im = gains[None, :, None, :, 1]
+        gains = bank.gains.reshape(-1, 2, 2)[source]
+        g_re = gains[None, ..., 0]
+        g_im = gains[None, ..., 1]
         w_re, w_im = phasor.weight(cos[..., None], sin[..., None], g_re, g_im)
         weights = np.stack([w_re, w_im], axis=-1)
 
         # an epoch that raises N leaves the later contexts of its first block unevaluated
         evaluated = np.arange(n) < (segment.previous_n if block == segment.start and segment.epoch else n)
         valid = np.broadcast_to(evaluated[:, None, None], shape).copy()
-        return BlockState(valid, k0, r0, w, weights)
+        return BlockState(valid, k0, r0, w, weights, source)
 
     def _lanes(self, state, results, result_flags, first_sample):
         """Rows [tick, element, I/Q], counts [tick, slot] and clamps [tick] for one block."""
@@ -705,11 +792,11 @@ class ChipModel:
         clamped = state.valid[None] & ~inside
 
         entry = first_sample + mb - WINDOW_CENTRE - np.clip(k, -15, 15)
-        antennas = np.arange(ANTENNAS)[None, None, :, None]
+        antennas = state.source[None, None]
         entry_flag = (entry < 0) | result_flags[np.maximum(entry, 0), antennas]
         contributing = state.valid[None] & inside & ~entry_flag
 
-        per_antenna = results.reshape(results.shape[0], ANTENNAS, 2, 2, 4)
+        per_antenna = results.reshape(results.shape[0], -1, 2, 2, 4)
         v = per_antenna[np.maximum(entry, 0), antennas]
         mu = mu[..., None, None]
         a2 = sat(v[..., 2] + rnd(v[..., 3] * mu, 16), 20)
@@ -758,13 +845,16 @@ class ChipModel:
         counts = np.zeros((span, SLOTS), dtype=np.int64)
         clamps = np.zeros(span, dtype=np.int64)
         underrun = np.zeros(span, dtype=np.int64)
+        bf_sat = np.zeros(span, dtype=np.int64)
         self.blocks = {}
 
         for segment, (values, flags, missing) in zip(segments, reads):
             n = segment.settings.n
             offset = segment.start - self.t_start
             underrun[offset:offset + missing.shape[0] * n:n] = missing.sum(axis=1)
-            results, result_flags = self._filter(values, flags, segment.settings.coefs)
+            results, result_flags, saturated = self._filter(values, flags, segment.settings.coefs,
+                                                            segment.settings.width)
+            bf_sat[offset:offset + missing.shape[0] * n:n] = saturated
             for block in range(segment.start, segment.end, 64 * n):
                 state = self._block_state(segment, block)
                 first_sample = (block - segment.start) // n
@@ -776,6 +866,7 @@ class ChipModel:
 
         if self.stop_tb is not None:
             underrun[max(0, self.stop_tb - self.read_lag - self.t_start):] = 0
+            bf_sat[max(0, self.stop_tb - self.read_lag - self.t_start):] = 0
             clamps[max(0, self.stop_tb - self.readout_lag - self.t_start):] = 0
 
         self.tick_counts = counts
@@ -789,10 +880,12 @@ class ChipModel:
             beams = 4 * (np.arange(f, f + 64) % n)[:, None] + np.arange(SLOTS)[None, :]
             count_sums = np.bincount(beams.ravel(), weights=counts[here].ravel(), minlength=32).astype(np.int64)
             self.local_frames.append(Frame(
-                tick=f, mode=settings.mode, chips=1, position=self.position,
+                tick=f, mode=settings.mode, chips=1, position=self.position, width=settings.width,
                 in_missing=bool(underrun[here].any()), rows=rows[here].copy(), count_sums=count_sums))
-            self.frame_stats[f] = {"underrun": int(underrun[here].sum()), "clamp": int(clamps[here].sum())}
+            self.frame_stats[f] = {"underrun": int(underrun[here].sum()), "clamp": int(clamps[here].sum()),
+                                   "bf_sat": int(bf_sat[here].sum())}
             counters["CNT_UNDERRUN"] += int(underrun[here].sum())
+            counters["CNT_BF_SAT"] += int(bf_sat[here].sum())
             counters["CNT_CLAMP"] += int(clamps[here].sum())
         if counters["CNT_CLAMP"]:
             self.irq_status.add("CLAMP")
@@ -876,7 +969,7 @@ class ChipModel:
             readout = self.readout_tb(f)
             if self.stop_tb is not None and readout >= self.stop_tb:
                 break
-            matched = buffer.readout(f, readout, local.mode)
+            matched = buffer.readout(f, readout, local.mode, local.width)
 
             if matched is None:
                 counters["CNT_UP_MISSING"] += 1
@@ -893,6 +986,8 @@ class ChipModel:
 
     def _tail(self, frame):
         settings = self.settings_at(frame.tick)
+        if frame.width == 4:
+            return narrow_tail(frame.rows, frame.tick, settings.n, settings.scales)
         n = settings.n
         ticks = np.arange(frame.tick, frame.tick + 64)
         slots = np.arange(8) // 2
@@ -923,7 +1018,10 @@ class ChipModel:
         context = tick % n
         mb = (tick - context - segment_block) // n
         valid = bool(state.valid[context, antenna, slot])
-        out = {"context": context, "valid": valid, "clamped": bool(clamped[mb, context, antenna, slot])}
+        width = segment.settings.width
+        out = {"context": context, "valid": valid, "clamped": bool(clamped[mb, context, antenna, slot]),
+               "source": int(state.source[antenna, slot]),
+               "beam": int(lane_beams(width, n)[context, 0, slot])}
         if valid:
             weights = state.weights[context, antenna, slot]
             out.update(offset=int(k[mb, context, antenna, slot]), mu=int(mu[mb, context, antenna, slot]),

@@ -31,3 +31,41 @@ def filter_array(coefs, taps):
     h = np.asarray(coefs, dtype=np.int64)
     acc = np.tensordot(np.asarray(taps, dtype=np.int64), h.T, axes=([-1], [0]))
     return sat(rnd(acc, 8), 20)
+
+
+# 4-bit input
+
+NARROW_SHIFT = 12
+NARROW_BITS = 11
+NARROW_SCALE = 8
+
+
+def narrow_branch(coefs_row, taps):
+    """One branch on 4-bit taps: (value in 1/16 of an input step, saturated)."""
+    acc = sum(int(h) * int(x) for h, x in zip(coefs_row, taps))
+    rounded = rnd(acc, NARROW_SHIFT)
+    value = sat(rounded, NARROW_BITS)
+    return value, value != rounded
+
+
+def narrow_array(coefs, taps):
+    """Vector form of narrow_branch: the values and where they saturated."""
+    h = np.asarray(coefs, dtype=np.int64)
+    acc = np.tensordot(np.asarray(taps, dtype=np.int64), h.T, axes=([-1], [0]))
+    rounded = rnd(acc, NARROW_SHIFT)
+    value = sat(rounded, NARROW_BITS)
+    return value, value != rounded
+
+
+def expand(value):
+    """A 4-bit branch output on the 20-bit scale of an 8-bit sample whose high nibble it is."""
+    return np.asarray(value, dtype=np.int64) << NARROW_SCALE
+
+
+def split_array(coefs, taps):
+    """8-bit filter built from the signed high and unsigned low nibbles of each tap."""
+    taps = np.asarray(taps, dtype=np.int64)
+    h = np.asarray(coefs, dtype=np.int64)
+    high = np.tensordot(taps >> 4, h.T, axes=([-1], [0]))
+    low = np.tensordot(taps & 0xF, h.T, axes=([-1], [0]))
+    return sat(rnd((high << 4) + low, 8), 20)

@@ -24,6 +24,7 @@ class Frame:
     up_missing: bool = False
     in_missing: bool = False
     position: int = 0
+    width: int = 8
     rows: Optional[np.ndarray] = None
     count_sums: np.ndarray = field(default_factory=lambda: np.zeros(BEAMS, dtype=np.int64))
     samples: Optional[np.ndarray] = None
@@ -44,6 +45,7 @@ class Frame:
                 and bool(self.up_missing) == bool(other.up_missing)
                 and bool(self.in_missing) == bool(other.in_missing)
                 and self.position == other.position
+                and self.width == other.width
                 and equal(self.rows, other.rows)
                 and np.array_equal(self.count_sums, other.count_sums)
                 and equal(self.samples, other.samples))

@@ -18,6 +18,10 @@ IDLE_CODE = 0x07
 ALIGN_CODE = 0x78
 IDLE_WORD = IDLE_CODE
 
+# header bit that marks a frame of 4-bit input, and the first reserved bit
+WIDTH_BIT = 77
+RESERVED_FROM = 78
+
 
 def _crc_table():
     table = []
@@ -87,7 +91,8 @@ def pack_header(frame):
             | (int(frame.chips) & 0x1F) << 66
             | int(bool(frame.up_missing)) << 71
             | int(bool(frame.in_missing)) << 72
-            | (int(frame.position) & 0xF) << 73)
+            | (int(frame.position) & 0xF) << 73
+            | int(frame.width == 4) << WIDTH_BIT)
 
 
 def pack_rows(rows, bits, row_bits):
@@ -97,7 +102,7 @@ def pack_rows(rows, bits, row_bits):
     out = 0
     for r in range(rows.shape[0]):
         row = 0
-        for e in range(ELEMENTS):
+        for e in range(rows.shape[1]):
             i_value = int(rows[r, e, 0]) & mask
             q_value = int(rows[r, e, 1]) & mask
             row |= (i_value | q_value << bits) << (2 * bits * e)
@@ -105,12 +110,12 @@ def pack_rows(rows, bits, row_bits):
     return out
 
 
-def unpack_rows(value, count, bits, row_bits):
+def unpack_rows(value, count, bits, row_bits, elements=ELEMENTS):
     mask = (1 << bits) - 1
-    rows = np.zeros((count, ELEMENTS, 2), dtype=np.int64)
+    rows = np.zeros((count, elements, 2), dtype=np.int64)
     for r in range(count):
         row = value >> (row_bits * r)
-        for e in range(ELEMENTS):
+        for e in range(elements):
             field = row >> (2 * bits * e)
             rows[r, e, 0] = to_signed(field & mask, bits)
             rows[r, e, 1] = to_signed((field >> bits) & mask, bits)
@@ -152,6 +157,7 @@ def unpack_frame(columns):
         up_missing=bool((header >> 71) & 1),
         in_missing=bool((header >> 72) & 1),
         position=(header >> 73) & 0xF,
+        width=4 if (header >> WIDTH_BIT) & 1 else 8,
         rows=rows,
         count_sums=np.array([(trailer >> (15 * b)) & 0x7FFF for b in range(BEAMS)], dtype=np.int64),
         crc_ok=crc == crc32(data),
@@ -167,7 +173,7 @@ def header_error(columns, position):
     header = int(columns[0])
     chips = (header >> 66) & 0x1F
     sender = (header >> 73) & 0xF
-    if header >> 77:
+    if header >> RESERVED_FROM:
         return "reserved bits set"
     if not 1 <= chips <= 15:
         return f"chips summed {chips}"

@@ -72,3 +72,28 @@ def output_fifo(arrivals, ready, present_lag, until=None, depth=FIFO_PACKETS):
     for tick in queue:
         out[tick] = (first if tick == queue[0] and beat else None, None)
     return {tick: (None if value == "drop" else value) for tick, value in out.items()}
+
+
+# 4-bit input
+
+NARROW_SUM_BITS = 25
+
+
+def narrow_tail(rows, first_tick, n, scales):
+    """Samples [row, 2s' + pol, I/Q] and saturation counts per scale index of a 4-bit frame.
+
+    Beam 2j + s' adds the 24-bit sums of slots s' and s' + 2 and takes the scale of
+    TAIL_SCALE[2(2j + s') + pol].
+    """
+    rows = to_signed(np.asarray(rows, dtype=np.int64), 24)
+    sums = rows[:, 0:4] + rows[:, 4:8]
+    ticks = np.arange(first_tick, first_tick + rows.shape[0])
+    beams = 2 * (ticks % n)[:, None] + (np.arange(4) // 2)[None, :]
+    scale_index = 2 * beams + (np.arange(4) % 2)[None, :]
+    words = np.asarray(scales, dtype=np.int64)[scale_index][..., None]
+    multiplier, shift = words & 0xFFFF, (words >> 16) & 0x1F
+    scaled = rnd(sums * multiplier, shift)
+    samples = sat(scaled, 8)
+    saturated = (samples != scaled).any(axis=-1)
+    per_index = np.bincount(scale_index.ravel(), weights=saturated.ravel(), minlength=64)
+    return samples, per_index.astype(np.int64)
