@@ -1217,3 +1217,389 @@ def test_buffer_discard_while_stopped_follows_the_readout_grid():
         counts.append(chip.counters["CNT_UP_STALE"])
     # frame f + 64 is the next scheduled readout up to its readout cycle, and stale after it
     assert counts == [0, 1]
+
+
+# 4-bit input
+
+from ngp_model.chip import beams_of, lane_beams, lane_sources, tuser
+from ngp_model.tables import pair_index
+
+
+def test_narrow_tdata_nibbles():
+    rng = np.random.default_rng(60)
+    samples = rng.integers(-8, 8, (64, 2))
+    tdata = tdata_from_samples(samples, 4)
+    for p in (0, 17, 63):
+        byte = (tdata >> (8 * p)) & 0xFF
+        assert byte & 0xF == samples[p, 0] & 0xF
+        assert byte >> 4 == samples[p, 1] & 0xF
+    assert np.array_equal(samples_from_tdata(tdata, 4), samples)
+    assert samples_from_tdata(0x8F, 4)[0].tolist() == [-1, -8]
+    assert tuser(5, 1 << 31) == 5 | 1 << 95
+
+
+def test_narrow_lane_map():
+    source = lane_sources(4)
+    assert source[3].tolist() == [3, 3, 19, 19]
+    assert lane_sources(8)[3].tolist() == [3, 3, 3, 3]
+    beams = lane_beams(4, 8)
+    assert beams[5, 0].tolist() == [10, 11, 10, 11]
+    assert beams_of(4, 3) == 16 and beams_of(8, 3) == 32
+    assert pair_index(31, 15, 4) == 511 and pair_index(15, 31, 8) == 511
+
+
+def direct_branch(coefs_row, taps, shift, bits):
+    """rnd and sat written out with exact fractions."""
+    from fractions import Fraction
+    value = math.floor(Fraction(sum(int(h) * int(x) for h, x in zip(coefs_row, taps)), 1 << shift) + Fraction(1, 2))
+    high = (1 << (bits - 1)) - 1
+    return min(max(value, -high - 1), high), not -high - 1 <= value <= high
+
+
+def test_split_filter_equals_release_formula():
+    rng = np.random.default_rng(61)
+    coefs = rng.integers(-(1 << 17), 1 << 17, (4, 8))
+    coefs[0] = (1 << 17) - 1
+    coefs[1] = -(1 << 17)
+    taps = rng.integers(-128, 128, (4000, 8))
+    taps[:4] = [[-128] * 8, [127] * 8, [-128, 127] * 4, [15, -16] * 4]
+    split = farrow.split_array(coefs, taps)
+    assert np.array_equal(split, farrow.filter_array(coefs, taps))
+    for row in range(0, 4000, 97):
+        direct = [direct_branch(coefs[r], taps[row], 8, 20)[0] for r in range(4)]
+        assert split[row].tolist() == direct
+        # the nibbles rebuild the sample
+        assert ((taps[row] >> 4) * 16 + (taps[row] & 0xF)).tolist() == taps[row].tolist()
+
+
+def test_narrow_filter_against_direct_computation():
+    rng = np.random.default_rng(62)
+    coefs = reference.quantize_coefs(reference.design_farrow_cubic(0.8))
+    coefs[3] = rng.integers(1 << 16, 1 << 17, 8) * rng.choice([-1, 1], 8)
+    taps = rng.integers(-8, 8, (3000, 8))
+    taps[:100:2] = np.where(coefs[3] >= 0, 7, -8)
+    taps[1:100:2] = np.where(coefs[3] >= 0, -8, 7)
+    values, saturated = farrow.narrow_array(coefs, taps)
+    for row in range(3000):
+        for r in range(4):
+            value, clipped = direct_branch(coefs[r], taps[row], 12, 11)
+            assert values[row, r] == value and saturated[row, r] == clipped
+            assert farrow.narrow_branch(coefs[r], taps[row]) == (value, clipped)
+    assert 0 < saturated.sum() < saturated.size
+    # a 4-bit sample counts as the high nibble of an 8-bit one
+    wide = farrow.filter_array(coefs, taps * 16)
+    unsaturated = ~saturated
+    assert np.all(np.abs(farrow.expand(values) - wide)[unsaturated] <= 128)
+
+
+def test_narrow_filter_saturates_at_64_steps():
+    low, high = [-8] * 8, [7] * 8
+    near_two = [(1 << 17) - 1] * 8
+    assert farrow.narrow_branch(near_two, low) == (-1024, True)
+    assert farrow.narrow_branch(near_two, high) == (1023, True)
+
+    # exactly -64 steps fits, and exactly +64 steps is one past the top
+    assert farrow.narrow_branch([65536] * 8, low) == (-1024, False)
+    assert farrow.narrow_branch([-(1 << 17)] * 4 + [0] * 4, low) == (1023, True)
+
+    # rounding comes first: -64 steps less half a unit rounds back in, a little more does not
+    assert farrow.narrow_branch([65536] * 7 + [65536 + 256], low) == (-1024, False)
+    assert farrow.narrow_branch([65536] * 7 + [65536 + 257], low) == (-1024, True)
+    values, saturated = farrow.narrow_array([near_two, [65536] * 8, [-(1 << 17)] * 4 + [0] * 4, [0] * 8],
+                                            np.array([low, high]))
+    assert values.tolist() == [[-1024, -1024, 1023, 0], [1023, 896, -896, 0]]
+    assert saturated.tolist() == [[True, False, True, False], [True, False, False, False]]
+    assert np.abs(farrow.expand(values)).max() <= 1 << 18
+
+
+class NarrowScalarChip(ScalarChip):
+    """The scalar restatement with 4-bit input: lane pair (a, s) reads antenna a or a + 16."""
+
+    def tap(self, read_tick, antenna, start, n, coarse):
+        return super().tap(read_tick, antenna, start, n, coarse)
+
+    def lane(self, tick, antenna, slot):
+        index, (start, mode, coarse, coefs) = self.segment(tick)
+        n = 1 << mode
+        context = tick % n
+        sample = tick - context
+        block = start + (sample - start) // (64 * n) * 64 * n
+        mb = (sample - block) // n
+        landed = [s for s in self.switches if s[0] <= block]
+        if not landed:
+            return None
+        landing, bank = landed[-1]
+        source = antenna + 16 * (slot >= 2)
+        beam = 2 * context + slot % 2
+        k_block = (block - max(landing, start)) // (64 * n)
+        fields = [int(getattr(bank, f)[source, beam]) for f in ("c0", "c1", "c2", "p0", "p1")]
+        k0, r0, w, theta = engine.lane_values(*engine.state(*fields, k_block))
+        k, mu = lane.counter(k0, r0, w, mb)
+        if not -15 <= k <= 15:
+            return "clamp", k, mu
+        entry = sample - (16 + k) * n
+        taps = [self.tap(entry - kk * n, source, start, n, coarse) for kk in range(8)]
+        if any(t is None or (t.flags >> source) & 1 for t in taps):
+            return "flagged", k, mu
+        cos, sin = phasor.cordic(theta)
+        out = []
+        for pol in range(2):
+            p = 2 * source + pol
+            v = [[farrow.narrow_branch(coefs[r], [int(t.samples[p, iq]) for t in taps])[0] << 8 for r in range(4)]
+                 for iq in range(2)]
+            y_i, y_q = lane.horner(v[0], v[1], mu)
+            w_re, w_im = phasor.weight(cos, sin, int(bank.gains[p, 0]), int(bank.gains[p, 1]))
+            out.append(lane.apply_weight(y_i, y_q, w_re, w_im))
+        return "sum", k, mu, out
+
+
+def narrow_bank(rng, offset=(-2, 6), drift=1 << 26):
+    return Bank(width=4, c0=rng.integers(offset[0] << 16, offset[1] << 16, (32, 16)),
+                c1=rng.integers(-drift, drift, (32, 16)),
+                c2=rng.integers(-1 << 20, 1 << 20, (32, 16)),
+                p0=rng.integers(0, 1 << 32, (32, 16)),
+                p1=rng.integers(-1 << 24, 1 << 24, (32, 16)),
+                gains=rng.integers(-20000, 20000, (64, 2)))
+
+
+def narrow_beats(rng, stamps, lead=4, flag_rate=0.0):
+    beats = {}
+    for stamp in stamps:
+        flags = sum(1 << a for a in range(32) if rng.random() < flag_rate)
+        beats[stamp] = Beat(tb=stamp - lead, samples=rng.integers(-8, 8, (64, 2)), ts=stamp, flags=flags, last=True)
+    return beats
+
+
+def narrow_chip(mode, seed, ticks=2048, flag_rate=0.02, gaps=10, coefs=None):
+    rng = np.random.default_rng(seed)
+    coarse = rng.integers(0, 4, 32)
+    coefs = reference.quantize_coefs(reference.design_farrow_cubic(0.7)) if coefs is None else coefs
+    chip = ChipModel(mode=mode, coarse=coarse, coefs=coefs, width=4)
+    t_start = chip.enable(5000)
+    bank = narrow_bank(rng)
+    chip.arm_switch(5000, 0, bank)
+    n = 1 << mode
+    beats = narrow_beats(rng, range(t_start - 256, t_start + ticks, n), flag_rate=flag_rate)
+    for stamp in rng.choice(list(beats), gaps, replace=False):
+        del beats[int(stamp)]
+    chip.add_beats(sorted(beats.values(), key=lambda b: b.tb))
+    chip.run(t_start + ticks)
+    landing = chip.switches[0].landing
+    scalar = NarrowScalarChip(beats, [(t_start, mode, coarse, coefs.tolist())], [(landing, bank)])
+    return chip, scalar, rng
+
+
+@pytest.mark.parametrize("mode", [0, 3])
+def test_narrow_rows_match_scalar_restatement(mode):
+    chip, scalar, rng = narrow_chip(mode, seed=70 + mode)
+    rows = model_rows(chip)
+    landing = chip.switches[0].landing
+    first = max(landing, chip.t_start)
+    ticks = list(rng.integers(first, chip.t_start + 2048, 30)) + [first, first + 1]
+    checked = 0
+    for tick in ticks:
+        sums, counts, clamps = scalar.row(int(tick))
+        assert np.array_equal(rows(int(tick)), sums), tick
+        assert chip.tick_counts[int(tick) - chip.t_start].tolist() == counts
+        assert chip.tick_clamps[int(tick) - chip.t_start] == clamps
+        checked += sum(counts)
+    assert checked > 300
+    assert all(frame.width == 4 for frame in chip.frames)
+
+
+def test_narrow_halves_have_their_own_delays():
+    for mode in (0, 2):
+        n = 1 << mode
+        coarse = np.zeros(32, dtype=np.int64)
+        coarse[5], coarse[21] = 0, 255
+        chip = ChipModel(mode=mode, coarse=coarse, width=4)
+        t_start = chip.enable(1000)
+        chip.arm_switch(1000, 0, Bank(width=4))
+        span = 640 * n
+        stamps = range(t_start - 256 * n, t_start + span, n)
+        beats = {s: Beat(tb=s - 2, samples=np.zeros((64, 2), dtype=np.int64), ts=s, last=True) for s in stamps}
+        impulse = t_start + 10 * n
+        beats[impulse].samples[2 * 21, 0] = 7
+        later = t_start + 20 * n
+        beats[later].samples[2 * 5 + 1, 1] = -8
+        chip.add_beats(list(beats.values()))
+        chip.run(t_start + span)
+        rows = model_rows(chip)
+        # antenna 21 reaches slots 2 and 3 of polarization X after 19 + 255 samples
+        at = impulse + (19 + 255) * n
+        assert rows(at)[[4, 6], 0].tolist() == [7 * 16 * 128] * 2
+        assert rows(at)[:4].sum() == 0 and rows(at)[[5, 7]].sum() == 0
+        # antenna 5 reaches slots 0 and 1 of polarization Y after 19 samples
+        at = later + 19 * n
+        assert rows(at)[[1, 3], 1].tolist() == [-8 * 16 * 128] * 2
+        assert rows(at)[4:].sum() == 0
+        nonzero = [t for t in range(t_start, t_start + span) if rows(t).any()]
+        assert len(nonzero) == 2 * n
+
+
+def test_narrow_filter_saturation_counter():
+    coefs = np.zeros((4, 8), dtype=np.int64)
+    coefs[0, 3] = 65536
+    coefs[1] = (1 << 17) - 1
+    chip, _, _ = narrow_chip(0, seed=75, ticks=1024, flag_rate=0.0, gaps=0, coefs=coefs)
+    rng = np.random.default_rng(75)
+    # recount from the accepted samples
+    expected = 0
+    n = 1
+    beats = {b.ts: b for b in chip.beats}
+    coarse = chip.initial.delays
+    for t in range(chip.t_start, chip.t_start + 1024):
+        for a in range(32):
+            stamps = [t - n * (coarse[a] + k) for k in range(8)]
+            if any(s < chip.t_start for s in stamps):
+                continue
+            for pol in range(2):
+                taps = [[int(beats[s].samples[2 * a + pol, iq]) for s in stamps] for iq in range(2)]
+                expected += any(farrow.narrow_branch(coefs[r], taps[iq])[1] for r in range(4) for iq in range(2))
+    assert chip.counters["CNT_BF_SAT"] == expected > 1000
+
+
+def test_narrow_tail_adds_slot_pairs():
+    rng = np.random.default_rng(76)
+    scales = [(int(m) | int(r) << 16) for m, r in zip(rng.integers(0, 1 << 16, 64), rng.integers(0, 32, 64))]
+    scales[2] = 1 << 16 | 100
+    chip = ChipModel(mode=2, tail_scales=scales, width=4)
+    t_start = chip.enable(0)
+    chip.arm_switch(0, 0, narrow_bank(rng))
+    chip.add_beats(narrow_beats(rng, range(t_start, t_start + 1024, 4)).values())
+    chip.run(t_start + 1024)
+    saturated = np.zeros(64, dtype=np.int64)
+    for f in chip.frames:
+        assert f.samples.shape == (64, 4, 2)
+        for r in range(64):
+            j = (f.tick + r) % 4
+            for s in range(2):
+                for pol in range(2):
+                    index = 2 * (2 * j + s) + pol
+                    m, shift = scales[index] & 0xFFFF, scales[index] >> 16
+                    outs = []
+                    for iq in range(2):
+                        total = int(f.rows[r, 2 * s + pol, iq]) + int(f.rows[r, 2 * (s + 2) + pol, iq])
+                        outs.append(tail.quantize(0, m, shift) if False else
+                                    (arith.sat(arith.rnd(total * m, shift), 8),
+                                     arith.sat(arith.rnd(total * m, shift), 8) != arith.rnd(total * m, shift)))
+                    assert [o[0] for o in outs] == f.samples[r, 2 * s + pol].tolist()
+                    saturated[index] += outs[0][1] or outs[1][1]
+    assert np.array_equal(chip.sat_cnt, saturated)
+    assert saturated.sum() > 0 and saturated[32:].sum() == 0
+    back = packet.parse_packet(chip.packets[-1])
+    assert back.width == 4 and back.mode == 2 and len(chip.packets[-1]) == 10
+    assert np.array_equal(back.samples, chip.frames[-1].samples)
+    cs = chip.frames[-1].count_sums
+    assert back.count_sums.tolist() == [cs[4 * (b // 2) + b % 2] + cs[4 * (b // 2) + b % 2 + 2] for b in range(16)]
+
+
+def test_narrow_tail_sum_needs_25_bits():
+    rows = np.zeros((64, 8, 2), dtype=np.int64)
+    rows[:, 0, 0] = (1 << 23) - 1
+    rows[:, 4, 0] = (1 << 23) - 1
+    rows[:, 1, 1] = -(1 << 23)
+    rows[:, 5, 1] = -(1 << 23)
+    samples, saturated = tail.narrow_tail(rows, 0, 1, np.full(64, 24 << 16 | 1))
+    # (2^24 - 2) / 2^24 and -2^24 / 2^24 after a shift of 24: a sum wrapped to 24 bits would give 0 and 0
+    assert samples[0, 0, 0] == 1 and samples[0, 1, 1] == -1
+    assert not saturated.any()
+
+
+def test_narrow_packet_layout():
+    rng = np.random.default_rng(77)
+    frame = random_frame(rng)
+    frame.width = 4
+    frame.samples = rng.integers(-128, 128, (64, 4, 2))
+    frame.count_sums = rng.integers(0, 1 << 15, 32)
+    beats = packet.build_packet(frame)
+    assert len(beats) == 10
+    assert beats[0] & 0xFFFFFFFFFF == 0x014E475042
+    assert (beats[0] >> packet.WIDTH_BIT) & 1 == 1
+    assert (beats[0] >> 128) & ((1 << 64) - 1) == frame.tick
+    # row 13 is row 5 of beat 1, element 3 Q at 64*5 + 16*3 + 8
+    assert arith.to_signed((beats[3] >> (64 * 5 + 16 * 3 + 8)) & 0xFF, 8) == frame.samples[13, 3, 1]
+    n = 1 << frame.mode
+    sums = packet.narrow_count_sums(frame.count_sums, frame.mode)
+    assert sums[2 * n:].sum() == 0
+    assert (beats[1] >> 16 * 1) & 0xFFFF == frame.count_sums[1] + frame.count_sums[3]
+    assert beats[1] >> 256 == 0
+    back = packet.parse_packet(beats)
+    assert back.width == 4 and back.reserved_zero and np.array_equal(back.samples, frame.samples)
+    assert np.array_equal(back.count_sums, sums)
+    wide = packet.build_packet(replace_width(frame, 8, rng))
+    assert len(wide) == 18 and (wide[0] >> packet.WIDTH_BIT) & 1 == 0
+
+
+def replace_width(frame, width, rng):
+    from dataclasses import replace
+    return replace(frame, width=width, samples=rng.integers(-128, 128, (64, 8, 2)))
+
+
+def test_narrow_count_sums_fill_16_bits():
+    sums = packet.narrow_count_sums(np.full(32, 64 * 256), 3)
+    assert sums.tolist() == [1 << 15] * 16
+    frame = Frame(tick=0, mode=3, width=4, count_sums=np.full(32, 64 * 256),
+                  samples=np.zeros((64, 4, 2), dtype=np.int64))
+    assert packet.parse_packet(packet.build_packet(frame)).count_sums.tolist() == [1 << 15] * 16
+
+
+def test_link_header_width_and_mismatch():
+    rng = np.random.default_rng(78)
+    frame = random_frame(rng)
+    frame.width = 4
+    frame.chips = 3
+    columns = link.pack_frame(frame)
+    assert (columns[0] >> link.WIDTH_BIT) & 1 == 1 and columns[0] >> link.RESERVED_FROM == 0
+    back = link.unpack_frame(columns)
+    assert back.crc_ok and back.width == 4
+    assert link.header_valid(columns, frame.position + 1)
+
+    chip = ChipModel(role=ROLE_TAIL, position=1, mode=0, width=4)
+    t_start = chip.enable(0)
+    f = [t_start + 64 * i for i in range(4)]
+
+    def upstream(tick, width):
+        return Frame(tick=tick, mode=0, width=width, chips=1, rows=np.ones((64, 8, 2), dtype=np.int64),
+                     count_sums=np.ones(32, dtype=np.int64))
+
+    early = chip.readout_tb(f[0]) - 100
+    chip.add_upstream(upstream(f[0], 4), early)
+    chip.add_upstream(upstream(f[1], 8), early)
+    chip.add_upstream(upstream(f[2], 4), early)
+    chip.run(f[3])
+    assert [frame.up_missing for frame in chip.frames] == [False, True, False]
+    assert chip.counters["CNT_UP_WIDTH"] == 1 and chip.counters["CNT_UP_MODE"] == 0
+    assert chip.counters["CNT_UP_MATCH"] == 2 and chip.counters["CNT_UP_MISSING"] == 1
+
+
+def test_wide_input_ignores_the_upper_flags():
+    rng = np.random.default_rng(79)
+    runs = []
+    for upper in (0, 0xFFFF << 16):
+        chip = ChipModel(mode=1, coarse=rng.integers(0, 4, 16) * 0 + 2)
+        t_start = chip.enable(0)
+        chip.arm_switch(0, 0, random_bank(np.random.default_rng(5)))
+        beats = timely_beats(np.random.default_rng(6), range(t_start - 64, t_start + 1024, 2), flag_rate=0.05)
+        for beat in beats.values():
+            beat.flags |= upper
+        chip.add_beats(beats.values())
+        chip.run(t_start + 1024)
+        runs.append(chip)
+    for one, other in zip(*(run.frames for run in runs)):
+        assert one.same_content(other)
+    assert np.array_equal(runs[0].flagcnt, runs[1].flagcnt) and runs[1].flagcnt[16:].sum() == 0
+
+
+def test_wide_bank_reads_as_narrow_through_memory():
+    rng = np.random.default_rng(80)
+    bank = narrow_bank(rng)
+    image = bank.words()
+    assert max(image) == 0x4000 + 8 * 63
+    assert image[32 * (16 * 20 + 7)] & 0xFFFFFFFF == int(bank.c0[20, 7]) & 0xFFFFFFFF
+    wide = bank.as_width(8)
+    assert wide.c0[10, 7] == bank.c0[20, 7]
+    again = wide.as_width(4)
+    for name in ("c0", "c1", "c2", "p0", "p1"):
+        assert np.array_equal(getattr(again, name), getattr(bank, name))
+    assert np.array_equal(again.gains[:32], bank.gains[:32])
