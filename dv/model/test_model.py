@@ -1569,7 +1569,7 @@ def test_link_header_width_and_mismatch():
     chip.add_upstream(upstream(f[2], 4), early)
     chip.run(f[3])
     assert [frame.up_missing for frame in chip.frames] == [False, True, False]
-    assert chip.counters["CNT_UP_WIDTH"] == 1 and chip.counters["CNT_UP_MODE"] == 0
+    assert chip.counters["CNT_UP_MODE"] == 1
     assert chip.counters["CNT_UP_MATCH"] == 2 and chip.counters["CNT_UP_MISSING"] == 1
 
 
@@ -1591,15 +1591,106 @@ def test_wide_input_ignores_the_upper_flags():
     assert np.array_equal(runs[0].flagcnt, runs[1].flagcnt) and runs[1].flagcnt[16:].sum() == 0
 
 
-def test_wide_bank_reads_as_narrow_through_memory():
+def test_narrow_table_map():
     rng = np.random.default_rng(80)
     bank = narrow_bank(rng)
     image = bank.words()
     assert max(image) == 0x4000 + 8 * 63
     assert image[32 * (16 * 20 + 7)] & 0xFFFFFFFF == int(bank.c0[20, 7]) & 0xFFFFFFFF
+    assert Bank.from_words(image, 4).c1.tolist() == bank.c1.tolist()
+
+    # pair (20, 7) is lane pair (4, 3) in context 3, which 8-bit input calls pair (4, 15)
     wide = bank.as_width(8)
-    assert wide.c0[10, 7] == bank.c0[20, 7]
+    assert wide.c0[4, 15] == bank.c0[20, 7] and wide.p1[4, 12] == bank.p1[4, 6]
     again = wide.as_width(4)
     for name in ("c0", "c1", "c2", "p0", "p1"):
         assert np.array_equal(getattr(again, name), getattr(bank, name))
     assert np.array_equal(again.gains[:32], bank.gains[:32])
+
+
+def test_window_entry_layout():
+    rng = np.random.default_rng(81)
+    v = rng.integers(-(1 << 19), 1 << 19, (4, 2))
+    entry = farrow.window_entry(farrow.wide_fields(v), (1, 1))
+    fields, flags = farrow.entry_fields(entry)
+    assert flags == (1, 1) and entry >> 178 == 0
+    assert [[arith.to_signed(f, 22) for f in row] for row in fields] == v.tolist()
+    assert arith.to_signed((entry >> (44 * 2 + 22)) & 0x3FFFFF, 22) == v[2, 1]
+
+    u0 = rng.integers(-1024, 1024, (4, 2))
+    u1 = rng.integers(-1024, 1024, (4, 2))
+    entry = farrow.window_entry(farrow.narrow_fields(u0, u1), (0, 1))
+    fields, flags = farrow.entry_fields(entry)
+    assert flags == (0, 1)
+    assert [[arith.to_signed(f & 0x7FF, 11) for f in row] for row in fields] == u0.tolist()
+    assert [[arith.to_signed(f >> 11, 11) for f in row] for row in fields] == u1.tolist()
+
+
+def test_split_form_serves_both_widths():
+    rng = np.random.default_rng(82)
+    coefs = rng.integers(-(1 << 17), 1 << 17, (4, 8))
+    low = rng.integers(-8, 8, (500, 8))
+    high = rng.integers(-8, 8, (500, 8))
+    high_sum, low_sum = farrow.split_sums(coefs, high, low)
+    # 4-bit: the low nibble is antenna a, the high nibble antenna a + 16
+    assert np.array_equal(farrow.narrow_half(low_sum)[0], farrow.narrow_array(coefs, low)[0])
+    assert np.array_equal(farrow.narrow_half(high_sum)[0], farrow.narrow_array(coefs, high)[0])
+    # 8-bit: the same sums of a byte whose low nibble is unsigned
+    byte = 16 * high + (low & 0xF)
+    assert np.array_equal(farrow.nibbles(byte)[0], high)
+    assert np.array_equal(farrow.split_array(coefs, byte), farrow.filter_array(coefs, byte))
+
+
+def test_narrow_power_and_flag_counts():
+    chip = ChipModel(mode=0, pwr_samples=1, width=4)
+    t_start = chip.enable(0)
+    samples = np.zeros((64, 2), dtype=np.int64)
+    samples[40] = (-8, 7)
+    samples[1] = (3, 0)
+    chip.add_beats([Beat(tb=t_start + k, samples=samples, ts=t_start + k + 2, flags=1 << 30 | 1, last=True)
+                    for k in range(3)])
+    chip.run(t_start + 64)
+    assert chip.power[40] == 113 and chip.power[1] == 9 and chip.power.sum() == 113 + 9
+    assert chip.flagcnt[30] == 3 and chip.flagcnt[0] == 3 and chip.flagcnt.sum() == 6
+
+    # with 8-bit input the registers of APs 32 to 63 and antennas 16 to 31 keep their values
+    chip.stop(t_start + 100)
+    chip.run(t_start + 128)
+    wide = chip.restarted(t_start + 200, width=8)
+    wide_samples = np.ones((32, 2), dtype=np.int64)
+    wide.add_beats([Beat(tb=wide.t_start + k, samples=wide_samples, ts=wide.t_start + k + 2,
+                         flags=0xFFFFFFFF, last=True) for k in range(2)])
+    wide.run(wide.t_start + 64)
+    assert wide.power[:32].tolist() == [2] * 32 and wide.power[40] == 113
+    assert wide.flagcnt[:16].tolist() == [5] + [2] * 15
+    assert wide.flagcnt[30] == 3 and wide.flagcnt[16:30].sum() == 0
+
+
+def test_width_change_leaves_entries_missing():
+    rng = np.random.default_rng(83)
+    chip = ChipModel(mode=3, coarse=np.zeros(16, dtype=np.int64), readout_lag=26, align_lag=36, out_lag=110)
+    t_start = chip.enable(100)
+    chip.arm_switch(100, 0, random_bank(rng))
+    lead = 2000
+    stop = t_start + 2048 + 100
+    again = stop + 300
+    beats = timely_beats(rng, range(t_start - 512, stop + lead, 8), lead)
+    chip.add_beats(beats.values())
+    chip.stop(stop)
+    chip.run(stop + 64)
+    kept = chip.restarted(again)
+    narrow = chip.restarted(again, width=4)
+    for model in (kept, narrow):
+        model.run(model.t_start + 512)
+    # the same beats written before the stop are read by an 8-bit run and missing for a 4-bit one
+    assert kept.counters["CNT_UNDERRUN"] - chip.counters["CNT_UNDERRUN"] < 16 * 64
+    assert narrow.counters["CNT_UNDERRUN"] - chip.counters["CNT_UNDERRUN"] == 32 * 64
+    assert all(frame.in_missing and frame.width == 4 for frame in narrow.frames)
+
+
+def test_narrow_probe_names_the_lane_pair():
+    chip, _, _ = narrow_chip(2, seed=84, ticks=1024)
+    captured = chip.probe(6, 3, chip.t_start + 4 * 70 + 3)
+    assert (captured["source"], captured["beam"], captured["context"]) == (22, 7, 3)
+    state = chip.blocks[chip.t_start + 256][1]
+    assert captured["wx"] == tuple(state.weights[3, 6, 3, 0])

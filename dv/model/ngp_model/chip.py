@@ -44,7 +44,7 @@ COUNTER_NAMES = [
     "CNT_IN_LATE", "CNT_IN_EARLY", "CNT_IN_TS", "CNT_UNDERRUN", "CNT_CLAMP",
     "CNT_RX_CRC", "CNT_RX_ALIGN", "CNT_RX_LANE_OVF", "CNT_UP_MISSING", "CNT_UP_STALE",
     "CNT_UP_FULL", "CNT_UP_MODE", "CNT_UP_MATCH", "CNT_TX_DROP", "CNT_PKT_DROP",
-    "CNT_PKT_SENT", "CNT_FRAMES", "CNT_BF_SAT", "CNT_UP_WIDTH",
+    "CNT_PKT_SENT", "CNT_FRAMES", "CNT_BF_SAT",
 ]
 
 
@@ -302,10 +302,7 @@ class UpstreamBuffer:
             head = self.queue[0]
             if head.frame.tick == tick:
                 self.queue.pop(0)
-                if head.frame.width != width:
-                    head.free_tb = cycle + 1
-                    self.counters["CNT_UP_WIDTH"] += 1
-                elif head.frame.mode == mode:
+                if head.frame.mode == mode and head.frame.width == width:
                     matched = head.frame
                     head.free_tb = cycle + 64
                     self.counters["CNT_UP_MATCH"] += 1
@@ -378,6 +375,7 @@ class ChipModel:
         self.initial = self.initial.updated(mode=mode)
 
     def set_width(self, width):
+        """CTRL.WIDTH, which only changes while the datapath is stopped."""
         self.initial = self.initial.updated(width=width)
 
     def set_coarse_delays(self, delays):
@@ -406,16 +404,17 @@ class ChipModel:
         self.stop_tb = tb
         self.idle_until = idle_until
 
-    def restarted(self, tb):
+    def restarted(self, tb, width=None):
         """The next run after stop(): same role, active settings, bank and counters, enabled at tb.
 
         Call it after run(). The returned model adds this run's counters to its own. The
         coarse delay buffers keep their entries. An epoch that was pending at the stop ends
         by the schedule, whether or not the chip was started again by then, and so does a
         pending table switch, which the start then rebases. The upstream buffer is not carried.
+        A new width applies to the next run, and buffer entries of the other width read as missing.
         """
         assert self.stop_tb is not None and hasattr(self, "counters"), "stop and run the model first"
-        settings = self.active_settings(self.stop_tb)
+        settings = self.active_settings(self.stop_tb).updated(width=width)
         model = ChipModel(role=self.role, position=self.position, pwr_samples=self.pwr_samples,
                           read_lag=self.read_lag, tail_lag=self.tail_lag, readout_lag=self.readout_lag,
                           align_lag=self.align_lag, out_lag=self.out_lag)
@@ -434,7 +433,7 @@ class ChipModel:
         # active values are those at the stop, and data from tag E on uses the shadows.
         for epoch in self.epochs:
             if epoch.arm_tb <= self.stop_tb < epoch.done_tb:
-                model.epochs.append(replace(epoch))
+                model.epochs.append(replace(epoch, settings=epoch.settings.updated(width=settings.width)))
 
         # The engine follows the schedule while stopped, so a switch not landed by the stop
         # keeps its block. One that lands before T_START is rebased there by _block_state.
@@ -470,14 +469,14 @@ class ChipModel:
                 return epoch
         return None
 
-    def arm_epoch(self, arm_tb, tick, mode=None, coarse=None, coefs=None, tail_scales=None, width=None):
+    def arm_epoch(self, arm_tb, tick, mode=None, coarse=None, coefs=None, tail_scales=None):
         """Arms an epoch with the given shadow values and returns whether the arm was accepted."""
         if tick % 512 or tick < arm_tb + EPOCH_MIN_LEAD or self._pending_epoch(arm_tb):
             return False
         if self.epochs and arm_tb < self.epochs[-1].arm_tb:
             raise ValueError("epochs must be armed in time order")
         previous = self.epochs[-1].settings if self.epochs else self.initial
-        settings = previous.updated(mode, coarse, coefs, tail_scales, width)
+        settings = previous.updated(mode, coarse, coefs, tail_scales)
         self.epochs.append(Epoch(arm_tb, tick, settings, tick + self.hold + self.tail_lag))
         return True
 
@@ -658,18 +657,20 @@ class ChipModel:
             elif self._lead_entries(tb, stamp, stride, pending) >= INPUT_LEAD:
                 counters["CNT_IN_EARLY"] += 1
             else:
-                width = self.settings_at(stamp).width
+                width = self.initial.width
                 samples = np.zeros((NARROW_APS, 2), dtype=np.int64)
                 samples[:2 * antennas_of(width)] = self._decode(beat.samples, width)
                 flags = np.array([(beat.flags >> a) & 1 for a in range(NARROW_ANTENNAS)], dtype=bool)
                 flags[antennas_of(width):] = False
                 index = self._index(stamp, self._segment_starts(known_at=tb))
-                writes.append((tb, index, stamp, samples, flags))
+                writes.append((tb, index, stamp, samples, flags, width))
 
                 power_sum += (samples ** 2).sum(axis=1)
                 power_count += 1
                 if power_count == period:
-                    self.power = np.minimum(power_sum, COUNTER_MASK)
+                    # POWER of the APs that only 4-bit input has keeps its value with 8-bit input
+                    aps = 2 * antennas_of(width)
+                    self.power[:aps] = np.minimum(power_sum[:aps], COUNTER_MASK)
                     power_sum = np.zeros(NARROW_APS, dtype=np.int64)
                     power_count = 0
                 self.flagcnt += flags
@@ -697,9 +698,10 @@ class ChipModel:
         written = np.zeros(BUFFER_SAMPLES, dtype=bool)
         data = np.zeros((BUFFER_SAMPLES, NARROW_APS, 2), dtype=np.int64)
         flagged = np.zeros((BUFFER_SAMPLES, NARROW_ANTENNAS), dtype=bool)
+        widths = np.zeros(BUFFER_SAMPLES, dtype=np.int64)
         position = 0
-        for _, index, stamp, samples, beat_flags in self.carried_writes:
-            tags[index], written[index] = stamp, True
+        for _, index, stamp, samples, beat_flags, width in self.carried_writes:
+            tags[index], written[index], widths[index] = stamp, True, width
             data[index], flagged[index] = samples, beat_flags
 
         reads = []
@@ -716,14 +718,15 @@ class ChipModel:
             for i in range(count):
                 tick = segment.start + i * n
                 while position < len(writes) and writes[position][0] <= tick + self.read_lag:
-                    _, index, stamp, samples, beat_flags = writes[position]
-                    tags[index], written[index] = stamp, True
+                    _, index, stamp, samples, beat_flags, width = writes[position]
+                    tags[index], written[index], widths[index] = stamp, True, width
                     data[index], flagged[index] = samples, beat_flags
                     position += 1
 
                 stamps = tick - offsets
                 index = (segment.base + (stamps - segment.start) // n) % BUFFER_SAMPLES
-                present = written[index] & (tags[index] == stamps) & (stamps >= segment.start)
+                present = written[index] & (tags[index] == stamps) & (stamps >= segment.start) \
+                    & (widths[index] == segment.settings.width)
                 missing[i] = ~present
                 flags[i] = ~present | flagged[index, np.arange(antennas)]
                 values[i] = np.where(present[antenna_of_ap, None], data[index[antenna_of_ap], aps], 0)
@@ -744,7 +747,10 @@ class ChipModel:
         if width != 4:
             return farrow.filter_array(coefs, taps), result_flags, np.zeros(count, dtype=np.int64)
 
-        narrow, saturated = farrow.narrow_array(coefs, taps)
+        # APs 2a + pol and 2a + pol + 32 are the low and high nibbles of filter 2a + pol
+        half = values.shape[1] // 2
+        high_sum, low_sum = farrow.split_sums(coefs, taps[:, half:], taps[:, :half])
+        narrow, saturated = farrow.narrow_half(np.concatenate([low_sum, high_sum], axis=1))
         ap_flags = np.repeat(result_flags, 2, axis=1)
         counted = saturated.any(axis=(2, 3)) & ~ap_flags
         return farrow.expand(narrow), result_flags, counted.sum(axis=1)

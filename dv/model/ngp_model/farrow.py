@@ -35,37 +35,82 @@ def filter_array(coefs, taps):
 
 # 4-bit input
 
-NARROW_SHIFT = 12
-NARROW_BITS = 11
-NARROW_SCALE = 8
+HALF_BITS = 11
+HALF_ROUND = 12
+EXPAND_SHIFT = 8
+FIELD_BITS = 22
+ENTRY_BITS = 178
 
 
-def narrow_branch(coefs_row, taps):
-    """One branch on 4-bit taps: (value in 1/16 of an input step, saturated)."""
-    acc = sum(int(h) * int(x) for h, x in zip(coefs_row, taps))
-    rounded = rnd(acc, NARROW_SHIFT)
-    value = sat(rounded, NARROW_BITS)
+def nibbles(x):
+    """High nibble (signed) and low nibble (unsigned) of 8-bit samples, x = 16*high + low."""
+    x = np.asarray(x, dtype=np.int64)
+    return x >> 4, x & 0xF
+
+
+def split_sums(coefs, high, low):
+    """H_r and L_r: the tap sums of the high and the low nibbles, with a branch axis last."""
+    h = np.asarray(coefs, dtype=np.int64).T
+    high_sum = np.tensordot(np.asarray(high, dtype=np.int64), h, axes=([-1], [0]))
+    low_sum = np.tensordot(np.asarray(low, dtype=np.int64), h, axes=([-1], [0]))
+    return high_sum, low_sum
+
+
+def split_array(coefs, taps):
+    """8-bit filter in the split form, sat_20(rnd_8((H << 4) + L))."""
+    high_sum, low_sum = split_sums(coefs, *nibbles(taps))
+    return sat(rnd((high_sum << 4) + low_sum, 8), 20)
+
+
+def narrow_half(sums):
+    """u_r of one half from its tap sum, and where sat_11 clamped it."""
+    rounded = rnd(np.asarray(sums, dtype=np.int64), HALF_ROUND)
+    value = sat(rounded, HALF_BITS)
     return value, value != rounded
 
 
 def narrow_array(coefs, taps):
-    """Vector form of narrow_branch: the values and where they saturated."""
+    """4-bit filter of one half: u_r for each tap row, and where it saturated."""
     h = np.asarray(coefs, dtype=np.int64)
-    acc = np.tensordot(np.asarray(taps, dtype=np.int64), h.T, axes=([-1], [0]))
-    rounded = rnd(acc, NARROW_SHIFT)
-    value = sat(rounded, NARROW_BITS)
-    return value, value != rounded
+    return narrow_half(np.tensordot(np.asarray(taps, dtype=np.int64), h.T, axes=([-1], [0])))
+
+
+def narrow_branch(coefs_row, taps):
+    value, clamped = narrow_half(sum(int(h) * int(x) for h, x in zip(coefs_row, taps)))
+    return int(value), bool(clamped)
 
 
 def expand(value):
-    """A 4-bit branch output on the 20-bit scale of an 8-bit sample whose high nibble it is."""
-    return np.asarray(value, dtype=np.int64) << NARROW_SCALE
+    """A half's output on the 20-bit lane scale, where 4-bit x counts as 8-bit 16x."""
+    return np.asarray(value, dtype=np.int64) << EXPAND_SHIFT
 
 
-def split_array(coefs, taps):
-    """8-bit filter built from the signed high and unsigned low nibbles of each tap."""
-    taps = np.asarray(taps, dtype=np.int64)
-    h = np.asarray(coefs, dtype=np.int64)
-    high = np.tensordot(taps >> 4, h.T, axes=([-1], [0]))
-    low = np.tensordot(taps & 0xF, h.T, axes=([-1], [0]))
-    return sat(rnd((high << 4) + low, 8), 20)
+# window entry
+
+def window_entry(fields, flags):
+    """Bits of one window entry from fields [branch, I/Q] of 22 bits and the flags of halves 0 and 1."""
+    entry = 0
+    for r in range(BRANCHES):
+        for part in range(2):
+            entry |= (int(fields[r][part]) & ((1 << FIELD_BITS) - 1)) << (2 * FIELD_BITS * r + FIELD_BITS * part)
+    return entry | int(bool(flags[0])) << 176 | int(bool(flags[1])) << 177
+
+
+def wide_fields(v):
+    """Fields of an 8-bit entry: v_r sign-extended."""
+    return [[int(v[r][part]) for part in range(2)] for r in range(BRANCHES)]
+
+
+def narrow_fields(u0, u1):
+    """Fields of a 4-bit entry: u1_r in bits [21:11] and u0_r in bits [10:0]."""
+    mask = (1 << HALF_BITS) - 1
+    return [[(int(u1[r][part]) & mask) << HALF_BITS | (int(u0[r][part]) & mask) for part in range(2)]
+            for r in range(BRANCHES)]
+
+
+def entry_fields(entry):
+    """[branch][I/Q] fields of an entry, unsigned, and its two flags."""
+    mask = (1 << FIELD_BITS) - 1
+    fields = [[(entry >> (2 * FIELD_BITS * r + FIELD_BITS * part)) & mask for part in range(2)]
+              for r in range(BRANCHES)]
+    return fields, ((entry >> 176) & 1, (entry >> 177) & 1)

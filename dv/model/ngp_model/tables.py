@@ -21,6 +21,13 @@ def pair_index(antenna, beam, width=8):
     return beams * antenna + beam
 
 
+def lane_slot(antenna, beam, width=8):
+    """Lane pair (a, s) and context j that hold pair (antenna, beam) in the banks."""
+    if width == 4:
+        return antenna % 16, beam % 2 + 2 * (antenna // 16), beam // 2
+    return antenna, beam % 4, beam // 4
+
+
 def gain_address(ap):
     return GAIN_BASE + 8 * ap
 
@@ -90,7 +97,20 @@ class Bank:
         return bank
 
     def as_width(self, width):
-        """The same memory read with the pair map of the other width."""
+        """The pairs as the other width reads the same lane storage. Gains are held by AP."""
         if width == self.width:
             return self
-        return Bank.from_words(self.words(), width)
+        out = Bank(width=width)
+        out.gains[:] = 0
+        count = min(out.gains.shape[0], self.gains.shape[0])
+        out.gains[:count] = self.gains[:count]
+        stored = {}
+        for a in range(self.antennas):
+            for b in range(self.beams):
+                stored[lane_slot(a, b, self.width)] = (a, b)
+        for a in range(out.antennas):
+            for b in range(out.beams):
+                source = stored[lane_slot(a, b, width)]
+                for name in ("c0", "c1", "c2", "p0", "p1"):
+                    getattr(out, name)[a, b] = getattr(self, name)[source]
+        return out
