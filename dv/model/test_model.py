@@ -1694,3 +1694,54 @@ def test_narrow_probe_names_the_lane_pair():
     assert (captured["source"], captured["beam"], captured["context"]) == (22, 7, 3)
     state = chip.blocks[chip.t_start + 256][1]
     assert captured["wx"] == tuple(state.weights[3, 6, 3, 0])
+
+
+# 4-bit accuracy against float64
+
+def test_narrow_rounding_noise_at_the_lane_output():
+    quantized = reference.quantize_coefs(reference.design_farrow_cubic(0.9))
+    rng = np.random.default_rng(90)
+    x = rng.integers(-8, 8, 8192) + 1j * rng.integers(-8, 8, 8192)
+    noise = []
+    for step in range(16):
+        mu = (step * 65536) // 16 + 2048
+        fixed = reference.fixed_farrow(quantized, x, mu, width=4)
+        floating = reference.farrow_float(quantized / 65536, x, mu / 65536)
+        noise.append(np.mean(np.abs(fixed - floating) ** 2))
+    print(f"4-bit rounding noise at the lane output: {np.mean(noise):.2e} step^2 per complex sample")
+    assert 0.9e-3 < np.mean(noise) < 1.3e-3
+    # 22 dB below the quantization noise of the input itself, 1/6 step^2
+    assert 21 < 10 * np.log10((1 / 6) / np.mean(noise)) < 23
+
+
+def test_narrow_fractional_delay_error_fixed_vs_float():
+    quantized = reference.quantize_coefs(reference.design_farrow_cubic(BAND))
+    floating = reference.fd_error_db(quantized, BAND, fixed=False, width=4)
+    fixed = reference.fd_error_db(quantized, BAND, fixed=True, width=4)
+    print(f"4-bit fractional-delay error over 0.8 of Nyquist: float64 {floating:.2f} dB, fixed point {fixed:.2f} dB")
+    assert floating < -30
+    assert abs(fixed - floating) < 1.5
+
+    narrow_band = reference.quantize_coefs(reference.design_farrow_cubic(0.5))
+    floating = reference.fd_error_db(narrow_band, 0.5, fixed=False, width=4)
+    fixed = reference.fd_error_db(narrow_band, 0.5, fixed=True, width=4)
+    print(f"4-bit fractional-delay error over 0.5 of Nyquist: float64 {floating:.2f} dB, fixed point {fixed:.2f} dB")
+    assert floating < -60 and -50 < fixed < -42
+
+
+def test_narrow_beam_snr_fixed_vs_float():
+    quantized = reference.quantize_coefs(reference.design_farrow_cubic(BAND))
+    figures = reference.beam_snr(quantized, BAND, width=4)
+    print("4-bit beam SNR over 32 antennas: fixed {fixed:.3f} dB, float64 same set {float:.3f} dB, ideal delay "
+          "{ideal:.3f} dB, fixed against float64 beam {fixed_vs_float_error_db:.1f} dB".format(**figures))
+    assert abs(figures["fixed"] - figures["float"]) < 0.1
+    assert figures["fixed_vs_float_error_db"] < -40
+    assert figures["fixed"] > 12
+
+
+def test_reference_runs_on_the_same_4bit_samples():
+    x = reference.multitone(0.5, 1024, seed=3, width=4)
+    assert np.abs(x.real).max() <= 8 and x.real.min() >= -8 and x.real.max() <= 7
+    assert np.array_equal(x, np.round(x))
+    # an integer delay of the float64 reference is the same samples moved
+    assert np.allclose(reference.fractional_delay(x, 7), np.roll(x, 7))

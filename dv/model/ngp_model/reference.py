@@ -86,8 +86,20 @@ def quantize_coefs(coefs):
 
 # fractional-delay error
 
-def multitone(band, length=4096, rms=32.0, seed=1):
-    """Complex int8 test signal of equal tones on the FFT bins inside the band."""
+# full scale and lane output of one input step, by input width
+LIMITS = {8: (-128, 127), 4: (-8, 7)}
+STEP_GAIN = {8: 128, 4: 2048}
+RMS = {8: 32.0, 4: 2.5}
+
+
+def quantize_samples(signal, width=8):
+    low, high = LIMITS[width]
+    return np.clip(np.round(signal.real), low, high) + 1j * np.clip(np.round(signal.imag), low, high)
+
+
+def multitone(band, length=4096, rms=None, seed=1, width=8):
+    """Complex test signal of equal tones on the FFT bins inside the band, in 8-bit or 4-bit samples."""
+    rms = RMS[width] if rms is None else rms
     rng = np.random.default_rng(seed)
     edge = int(band / 2 * length)
     spectrum = np.zeros(length, dtype=complex)
@@ -95,18 +107,24 @@ def multitone(band, length=4096, rms=32.0, seed=1):
     spectrum[bins] = np.exp(2j * np.pi * rng.random(bins.size))
     signal = np.fft.ifft(spectrum)
     signal *= rms / np.sqrt(np.mean(signal.real ** 2))
-    return (np.clip(np.round(signal.real), -128, 127) + 1j * np.clip(np.round(signal.imag), -128, 127))
+    return quantize_samples(signal, width)
 
 
-def fixed_farrow(coefs_int, x, mu_int):
-    """Lane arithmetic of one AP with unit weight, circular in n, in input units."""
+def fixed_farrow(coefs_int, x, mu_int, width=8):
+    """Lane arithmetic of one AP with unit weight, circular in n, in input steps."""
     x = np.asarray(x)
     taps = np.stack([np.roll(x, k) for k in range(8)], axis=-1)
-    v_i = farrow.filter_array(coefs_int, taps.real.astype(np.int64))
-    v_q = farrow.filter_array(coefs_int, taps.imag.astype(np.int64))
+    parts = []
+    for component in (taps.real, taps.imag):
+        component = component.astype(np.int64)
+        if width == 4:
+            parts.append(farrow.expand(farrow.narrow_array(coefs_int, component)[0]))
+        else:
+            parts.append(farrow.filter_array(coefs_int, component))
+    v_i, v_q = parts
     y_i, y_q = lane.horner([v_i[:, r] for r in range(4)], [v_q[:, r] for r in range(4)], mu_int)
     z_i, z_q = lane.apply_weight(y_i, y_q, 1 << 16, 0)
-    return (z_i + 1j * z_q) / 128
+    return (z_i + 1j * z_q) / STEP_GAIN[width]
 
 
 def _band_error(output, ideal, band):
@@ -118,16 +136,19 @@ def _band_error(output, ideal, band):
     return np.sum(np.abs(error) ** 2), np.sum(np.abs(reference) ** 2)
 
 
-def fd_error_db(coefs_int, band, fixed, mu_steps=16, length=4096, seed=1):
-    """In-band error power of the delayed multitone relative to its power, over a grid of mu."""
-    x = multitone(band, length, seed=seed)
+def fd_error_db(coefs_int, band, fixed, mu_steps=16, length=4096, seed=1, width=8):
+    """In-band error power of the delayed multitone relative to its power, over a grid of mu.
+
+    The ideal delay and the float64 Farrow act on the very samples the fixed point takes.
+    """
+    x = multitone(band, length, seed=seed, width=width)
     error_total = 0.0
     reference_total = 0.0
     for step in range(mu_steps):
         mu_int = (step * COEF_SCALE) // mu_steps + COEF_SCALE // (2 * mu_steps)
         ideal = fractional_delay(x, CENTRE + mu_int / COEF_SCALE)
         if fixed:
-            output = fixed_farrow(coefs_int, x, mu_int)
+            output = fixed_farrow(coefs_int, x, mu_int, width)
         else:
             output = farrow_float(np.asarray(coefs_int) / COEF_SCALE, x, mu_int / COEF_SCALE)
         error, reference = _band_error(output, ideal, band)
@@ -153,14 +174,15 @@ def _snr_db(output, reference):
     return 10 * np.log10(np.abs(scale) ** 2 * np.vdot(reference, reference).real / np.vdot(noise, noise).real)
 
 
-def beam_snr(coefs_int, band, antenna_snr_db=0.0, length=2048, seed=5):
+def beam_snr(coefs_int, band, antenna_snr_db=0.0, length=2048, seed=5, width=8):
     """Beam SNR of a noise-like point source through the chip model and in float64.
 
     Returns the SNR in dB of the fixed-point beam, of the float64 delay-and-sum that uses
-    the same Farrow set, and of the ideal delay-and-sum.
+    the same Farrow set, and of the ideal delay-and-sum. With 4-bit input the chip beams
+    32 antennas, and beam 0 is the sum of slots 0 and 2.
     """
     rng = np.random.default_rng(seed)
-    antennas = 16
+    antennas = 32 if width == 4 else 16
     frequency = np.abs(np.fft.fftfreq(length))
     shape = (frequency <= band / 2).astype(float)
     source = np.fft.ifft(shape * (rng.standard_normal(length) + 1j * rng.standard_normal(length)))
@@ -176,21 +198,20 @@ def beam_snr(coefs_int, band, antenna_snr_db=0.0, length=2048, seed=5):
     received = fractional_delay(np.tile(source, (antennas, 1)), geometric)
     received += noise_scale * (rng.standard_normal((antennas, length))
                                + 1j * rng.standard_normal((antennas, length))) / np.sqrt(2)
-    amplitude = 20.0 / np.sqrt(np.mean(np.abs(received) ** 2) / 2)
-    samples = np.clip(np.round(received.real * amplitude), -128, 127) \
-        + 1j * np.clip(np.round(received.imag * amplitude), -128, 127)
+    amplitude = RMS[width] * 20.0 / 32.0 / np.sqrt(np.mean(np.abs(received) ** 2) / 2)
+    samples = quantize_samples(received * amplitude, width)
 
-    # fixed point, mode 0, beam 0 of slot 0
-    chip = ChipModel(mode=0, coefs=coefs_int)
+    # fixed point, mode 0, beam 0 of slot 0 (and slot 2 with 4-bit input)
+    chip = ChipModel(mode=0, coefs=coefs_int, width=width)
     t_start = chip.enable(0)
-    bank = Bank(c0=np.repeat(c0[:, None], 32, axis=1))
+    bank = Bank(width=width, c0=np.repeat(c0[:, None], 32 if width == 8 else 16, axis=1))
     chip.arm_switch(0, t_start, bank)
     settle = 256
     end = t_start + settle + length
     beats = []
     for stamp in range(t_start, end):
         n = (stamp - t_start) % length
-        data = np.zeros((32, 2), dtype=np.int64)
+        data = np.zeros((2 * antennas, 2), dtype=np.int64)
         data[0::2, 0] = samples[:, n].real
         data[0::2, 1] = samples[:, n].imag
         beats.append(Beat(tb=stamp - 8, samples=data, ts=stamp, last=True))
@@ -198,7 +219,8 @@ def beam_snr(coefs_int, band, antenna_snr_db=0.0, length=2048, seed=5):
     chip.run(-(-end // 64) * 64)
     rows = np.concatenate([frame.rows for frame in chip.local_frames])
     window = np.arange(t_start + settle, end)
-    fixed = rows[window - t_start, 0, 0] + 1j * rows[window - t_start, 0, 1]
+    beam_rows = rows[window - t_start, 0] + (rows[window - t_start, 4] if width == 4 else 0)
+    fixed = beam_rows[:, 0] + 1j * beam_rows[:, 1]
     n_window = (window - t_start) % length
 
     # float64 with the same set: total delay 19 + k + mu on every antenna
@@ -218,5 +240,5 @@ def beam_snr(coefs_int, band, antenna_snr_db=0.0, length=2048, seed=5):
         "float": _snr_db(floating, reference),
         "ideal": _snr_db(ideal_beam, reference),
         "fixed_vs_float_error_db": 10 * np.log10(
-            np.mean(np.abs(fixed / 128 - floating) ** 2) / np.mean(np.abs(floating) ** 2)),
+            np.mean(np.abs(fixed / STEP_GAIN[width] - floating) ** 2) / np.mean(np.abs(floating) ** 2)),
     }
