@@ -64,7 +64,7 @@ def chain_frames(models, roles, lost=()):
     """Frames sent by each chip, from each chip's model run alone.
 
     lost holds (link, tick) for every upstream frame that must not be added: link l
-    joins chip l to chip l + 1. Frames whose modes differ are not added either.
+    joins chip l to chip l + 1. Frames whose modes or input widths differ are not added either.
     """
     lost = set(lost)
     sent = []
@@ -76,7 +76,8 @@ def chain_frames(models, roles, lost=()):
                 out = replace(local, rows=local.rows.copy(), count_sums=local.count_sums.copy())
             else:
                 partner = upstream.get(local.tick)
-                if partner is not None and (partner.mode != local.mode or (index - 1, local.tick) in lost):
+                if partner is not None and (partner.mode != local.mode or partner.width != local.width
+                                           or (index - 1, local.tick) in lost):
                     partner = None
                 out = combine(local, partner)
             frames.append(out)

@@ -11,8 +11,9 @@ import numpy as np
 
 import ngp_cover
 from ngp_model import farrow, reference
-from ngp_model.chip import OUT_LATENCY, ROLE_SINGLE, Beat, ChipModel, tdata_from_samples
-from ngp_model.tables import Bank
+from ngp_model.chip import OUT_LATENCY, ROLE_SINGLE, Beat, ChipModel, antennas_of, beams_of, tdata_from_samples
+from ngp_model.packet import WIDTH_BIT, beats_of, narrow_count_sums
+from ngp_model.tables import Bank, pair_index
 from ngp_model.tail import RESET_SCALE
 
 ROOT = Path(__file__).resolve().parents[2]
@@ -25,6 +26,10 @@ ANTENNAS = 16
 APS = 32
 BEAMS = 32
 PACKET_BEATS = 18
+NARROW_ANTENNAS = 32
+NARROW_APS = 64
+NARROW_BEAMS = 16
+TUSER_BITS = 96
 MASK32 = (1 << 32) - 1
 MASK64 = (1 << 64) - 1
 
@@ -101,7 +106,7 @@ def register_table(regs=REGS):
 
     add(regs.ID, "RO", regs.ID_VALUE)
     add(regs.VERSION, "RO", regs.VERSION_VALUE)
-    add(regs.CTRL, "RW", 0, regs.CTRL_ENABLE | regs.CTRL_ROLE_MASK | regs.CTRL_POSITION_MASK)
+    add(regs.CTRL, "RW", 0, regs.CTRL_ENABLE | regs.CTRL_ROLE_MASK | regs.CTRL_POSITION_MASK | regs.CTRL_WIDTH_MASK)
     add(regs.STATUS, "RO")
     add(regs.IRQ_STATUS, "W1C")
     add(regs.IRQ_ENABLE, "RW", 0, regs.IRQ_ALL)
@@ -120,9 +125,9 @@ def register_table(regs=REGS):
     for name, value in regs.values.items():
         if name.startswith("CNT_"):
             add(value, "RO")
-    for p in range(regs.NUM_AP):
-        add(regs.POWER(p), "RO")
-    for a in range(regs.NUM_ANT):
+    for p in range(regs.NUM_AP_4BIT):
+        add(power_address(p, regs), "RO")
+    for a in range(regs.NUM_ANT_4BIT):
         add(regs.FLAGCNT(a), "RO")
         add(regs.COARSE_DELAY(a), "RW", 0, 0xFF)
     for i, value in enumerate(np.asarray(farrow.RESET_COEFS).ravel()):
@@ -131,6 +136,10 @@ def register_table(regs=REGS):
         add(regs.TAIL_SCALE(i), "RW", regs.TAIL_SCALE_RESET, regs.TAIL_SCALE_MULT_MASK | regs.TAIL_SCALE_SHIFT_MASK)
         add(regs.SAT_CNT(i), "RO")
     return table
+
+
+def power_address(ap, regs=REGS):
+    return regs.POWER(ap) if ap < regs.NUM_AP else regs.POWER_UPPER(ap)
 
 
 def read_latencies(path=PACKAGE):
@@ -206,10 +215,25 @@ class Config:
     scales: np.ndarray = field(default_factory=lambda: np.full(2 * BEAMS, RESET_SCALE, dtype=np.int64))
     pwr_samples: int = 1024
     irq_enable: int = 0
+    width: int = 8
 
     @property
     def n(self):
         return 1 << self.mode
+
+    @property
+    def antennas(self):
+        return antennas_of(self.width)
+
+    @property
+    def beams(self):
+        return beams_of(self.width, self.mode)
+
+    @property
+    def ctrl(self):
+        """CTRL without ENABLE."""
+        return (self.role << REGS.CTRL_ROLE_SHIFT | self.position << REGS.CTRL_POSITION_SHIFT
+                | int(self.width == 4) << REGS.CTRL_WIDTH_SHIFT)
 
     @property
     def hold(self):
@@ -218,17 +242,19 @@ class Config:
     def model(self):
         return ChipModel(role=self.role, position=self.position, mode=self.mode, coarse=self.coarse,
                          coefs=self.coefs, tail_scales=self.scales, pwr_samples=self.pwr_samples,
-                         **model_lags())
+                         width=self.width, **model_lags())
 
 
-def random_bank(rng, c0_samples=10.0, c1_limit=1 << 26, c2_limit=1 << 29, gain_limit=24000):
-    shape = (ANTENNAS, BEAMS)
-    return Bank(c0=rng.integers(-int(c0_samples * 65536), int(c0_samples * 65536) + 1, shape),
+def random_bank(rng, c0_samples=10.0, c1_limit=1 << 26, c2_limit=1 << 29, gain_limit=24000, width=8):
+    shape = (NARROW_ANTENNAS, NARROW_BEAMS) if width == 4 else (ANTENNAS, BEAMS)
+    aps = NARROW_APS if width == 4 else APS
+    return Bank(width=width,
+                c0=rng.integers(-int(c0_samples * 65536), int(c0_samples * 65536) + 1, shape),
                 c1=rng.integers(-c1_limit, c1_limit + 1, shape),
                 c2=rng.integers(-c2_limit, c2_limit + 1, shape),
                 p0=rng.integers(0, 1 << 32, shape),
                 p1=rng.integers(-(1 << 31), 1 << 31, shape),
-                gains=rng.integers(-gain_limit, gain_limit + 1, (APS, 2)))
+                gains=rng.integers(-gain_limit, gain_limit + 1, (aps, 2)))
 
 
 def random_coefs(rng, spread=1 << 15):
@@ -249,25 +275,31 @@ def random_scales(rng, low=9.0, high=14.0):
 # input stimulus
 
 class InBeat:
-    """One input beat, presented when the timebase reads tb (or in core cycle cycle)."""
+    """One input beat, presented when the timebase reads tb (or in core cycle cycle).
 
-    __slots__ = ("stamp", "tb", "cycle", "samples", "ts", "flags", "last", "first", "tdata", "tuser")
+    With 8-bit input, TUSER bits 95 to 80 carry junk taken from junk, which the chip must ignore.
+    """
 
-    def __init__(self, stamp, tb, samples, ts, flags=0, last=True, first=True, cycle=None, junk=0):
+    __slots__ = ("stamp", "tb", "cycle", "samples", "ts", "flags", "last", "first", "tdata", "tuser", "width")
+
+    def __init__(self, stamp, tb, samples, ts, flags=0, last=True, first=True, cycle=None, junk=0, width=8):
         self.stamp = stamp
         self.tb = tb
         self.cycle = cycle
-        self.samples = np.asarray(samples, dtype=np.int64).reshape(APS, 2)
+        self.width = width
+        self.samples = np.asarray(samples, dtype=np.int64).reshape(2 * antennas_of(width), 2)
         self.ts = ts
-        self.flags = flags
+        if width == 8:
+            flags = int(flags) & 0xFFFF | ((int(junk) >> 17) & 0xFFFF) << 16
+        self.flags = int(flags) & MASK32
         self.last = last
         self.first = first
-        self.tdata = tdata_from_samples(self.samples)
+        self.tdata = tdata_from_samples(self.samples, width)
         timestamp = ts if first else junk
-        self.tuser = (int(timestamp) & MASK64) | (int(flags) & 0xFFFF) << 64
+        self.tuser = (int(timestamp) & MASK64) | self.flags << 64
 
 
-def stream(rng, stamps, n, lead, samples, flags=None, frame_lengths=(1, 64)):
+def stream(rng, stamps, n, lead, samples, flags=None, frame_lengths=(1, 64), width=8):
     """Input beats for sorted sample stamps, in frames of random length that end at every gap."""
     stamps = [int(s) for s in stamps]
     flags = [0] * len(stamps) if flags is None else [int(f) for f in flags]
@@ -281,18 +313,20 @@ def stream(rng, stamps, n, lead, samples, flags=None, frame_lengths=(1, 64)):
         ts = stamps[index]
         for k in range(index, end):
             beats.append(InBeat(stamps[k], stamps[k] - lead, samples[k], ts, flags[k], last=k == end - 1,
-                                first=k == index, junk=int(rng.integers(0, 1 << 63))))
+                                first=k == index, junk=int(rng.integers(0, 1 << 63)), width=width))
         index = end
     return beats
 
 
-def random_samples(rng, count):
+def random_samples(rng, count, width=8):
+    if width == 4:
+        return rng.integers(-8, 8, (count, NARROW_APS, 2))
     return rng.integers(-128, 128, (count, APS, 2))
 
 
-def sparse_flags(rng, count, probability):
+def sparse_flags(rng, count, probability, width=8):
     hits = rng.random(count) < probability
-    return np.where(hits, rng.integers(1, 1 << 16, count), 0)
+    return np.where(hits, rng.integers(1, 1 << antennas_of(width), count), 0)
 
 
 # packets
@@ -307,23 +341,51 @@ class Packet:
     def tick(self):
         return (self.beats[0] >> 128) & MASK64
 
+    @property
+    def width(self):
+        return packet_width(self.beats[0])
 
-HEADER_FIELDS = (("magic", 0, 32), ("version", 32, 8), ("mode", 40, 2), ("reserved [47:42]", 42, 6),
+
+def packet_width(beat0):
+    return 4 if (int(beat0) >> WIDTH_BIT) & 1 else 8
+
+
+HEADER_FIELDS = (("magic", 0, 32), ("version", 32, 8), ("mode", 40, 2), ("input width", 42, 1),
+                 ("reserved [47:43]", 43, 5),
                  ("chips summed", 48, 5), ("reserved [55:53]", 53, 3), ("upstream missing", 56, 1),
                  ("input missing", 57, 1), ("reserved [63:58]", 58, 6), ("position", 64, 4),
                  ("reserved [127:68]", 68, 60), ("timestamp", 128, 64), ("reserved [511:192]", 192, 320))
 
 
-def describe_beat(tick, index, expected, actual, n):
+def describe_beat(tick, index, expected, actual, n, width=8):
     """Names every field of one packet beat that differs, with the expected and actual values."""
     def bits(value, low, width):
         return (value >> low) & ((1 << width) - 1)
 
     problems = []
     if index == 0:
-        for name, low, width in HEADER_FIELDS:
-            if bits(expected, low, width) != bits(actual, low, width):
-                problems.append(f"{name}: expected {bits(expected, low, width):#x}, got {bits(actual, low, width):#x}")
+        for name, low, size in HEADER_FIELDS:
+            if bits(expected, low, size) != bits(actual, low, size):
+                problems.append(f"{name}: expected {bits(expected, low, size):#x}, got {bits(actual, low, size):#x}")
+    elif index == 1 and width == 4:
+        for beam in range(NARROW_BEAMS):
+            if bits(expected, 16 * beam, 16) != bits(actual, 16 * beam, 16):
+                problems.append(f"count sum of beam {beam}: expected {bits(expected, 16 * beam, 16)}, "
+                                f"got {bits(actual, 16 * beam, 16)}")
+        if bits(actual, 256, 256):
+            problems.append(f"reserved [511:256]: got {bits(actual, 256, 256):#x}")
+    elif width == 4:
+        for i in range(8):
+            row = 8 * (index - 2) + i
+            for element in range(4):
+                slot, pol = element // 2, element % 2
+                beam = 2 * ((tick + row) % n) + slot
+                for part, name in ((0, "I"), (1, "Q")):
+                    low = 64 * i + 16 * element + 8 * part
+                    want, got = signed(bits(expected, low, 8), 8), signed(bits(actual, low, 8), 8)
+                    if want != got:
+                        problems.append(f"row {row} element {element} (beam {beam} pol {'XY'[pol]}) {name}: "
+                                        f"expected {want}, got {got}")
     elif index == 1:
         for beam in range(BEAMS):
             if bits(expected, 16 * beam, 16) != bits(actual, 16 * beam, 16):
@@ -350,9 +412,10 @@ def compare_packet(tick, expected, actual, n):
     """Returns a message for the first differing beat, or None."""
     if len(actual) != len(expected):
         return f"frame {tick}: {len(actual)} beats, expected {len(expected)}"
+    width = packet_width(expected[0])
     for index, (want, got) in enumerate(zip(expected, actual)):
         if int(want) != int(got):
-            return describe_beat(tick, index, int(want), int(got), n)
+            return describe_beat(tick, index, int(want), int(got), n, width)
     return None
 
 
@@ -452,10 +515,20 @@ def snr_db(output, reference_signal):
 
 
 def packet_rows(packets):
-    """Output samples [tick, element] as complex values, from packets keyed by frame."""
+    """Output samples [tick, element] as complex values, from packets keyed by frame.
+
+    A 4-bit packet gives 4 elements per row (e = 2s' + pol), an 8-bit one 8.
+    """
     rows = {}
     for packet in packets:
         beats = packet.beats
+        if packet_width(beats[0]) == 4:
+            for k in range(8):
+                for i in range(8):
+                    row = (beats[2 + k] >> (64 * i)) & MASK64
+                    values = [signed((row >> (8 * b)) & 0xFF, 8) for b in range(8)]
+                    rows[packet.tick + 8 * k + i] = np.array(values[0::2]) + 1j * np.array(values[1::2])
+            continue
         for k in range(16):
             for i in range(4):
                 row = (beats[2 + k] >> (128 * i)) & ((1 << 128) - 1)
@@ -526,6 +599,14 @@ async def release_reset(clock, reset, count):
     reset.value = 1
 
 
+def tuser_bits(dut):
+    """Width of the TUSER port: 96, or 80 on a bench that has not grown it yet."""
+    try:
+        return len(dut.in_tuser)
+    except TypeError:
+        return TUSER_BITS
+
+
 def _bit(handle):
     text = str(handle.value)
     return 1 if text == "1" else 0 if text == "0" else None
@@ -579,6 +660,7 @@ class Bench:
         self.release_cycle = None
         self.watch = []
         self.cover = ngp_cover.ChipCover(self, REGS)
+        self.tuser_mask = (1 << tuser_bits(self.dut)) - 1
 
     # time
 
@@ -796,7 +878,7 @@ class Bench:
                     self.pending_index += 1
                     self.presented = beat
                     dut.in_tdata.value = beat.tdata
-                    dut.in_tuser.value = beat.tuser
+                    dut.in_tuser.value = beat.tuser & self.tuser_mask
                     dut.in_tlast.value = int(beat.last)
                     dut.in_tvalid.value = 1
                     self.valid_driven = True
@@ -823,15 +905,18 @@ class Bench:
         last = _bit(dut.out_tlast)
         self.partial.append(word)
         if last:
-            if len(self.partial) != PACKET_BEATS:
-                self.error(f"cycle {cycle}: packet of {len(self.partial)} beats, expected {PACKET_BEATS}")
+            expected = beats_of(packet_width(self.partial[0]))
+            if len(self.partial) != expected:
+                self.error(f"cycle {cycle}: packet of {len(self.partial)} beats, expected {expected} "
+                           f"for {packet_width(self.partial[0])}-bit input")
             else:
                 self.packets.append(Packet(self.partial, self.partial_first, self.tb_of(self.partial_first)))
                 self.cover.packet(self.partial)
             self.partial = []
             self.partial_first = None
-        elif len(self.partial) >= PACKET_BEATS:
-            self.error(f"cycle {cycle}: no o_out_tlast on beat {PACKET_BEATS - 1} of a packet")
+        elif len(self.partial) >= beats_of(packet_width(self.partial[0])):
+            expected = beats_of(packet_width(self.partial[0]))
+            self.error(f"cycle {cycle}: no o_out_tlast on beat {expected - 1} of a packet")
             self.partial = []
             self.partial_first = None
 
@@ -922,12 +1007,14 @@ class Bench:
         Only the tail scales and table pairs of beams below beams (4N unless given) are
         written, and the other scales are left at, and set in config to, their reset value.
         """
-        beams = 4 * config.n if beams is None else beams
+        beams = config.beams if beams is None else beams
         config.scales = np.where(np.arange(2 * BEAMS) < 2 * beams, config.scales, RESET_SCALE)
-        writes = [(REGS.CTRL, config.role << REGS.CTRL_ROLE_SHIFT | config.position << REGS.CTRL_POSITION_SHIFT),
+        writes = [(REGS.CTRL, config.ctrl),
                   (REGS.MODE, config.mode), (REGS.PWR_SAMPLES, config.pwr_samples),
                   (REGS.IRQ_ENABLE, config.irq_enable)]
-        writes += [(REGS.COARSE_DELAY(a), int(config.coarse[a])) for a in range(ANTENNAS)]
+        coarse = np.zeros(config.antennas, dtype=np.int64)
+        coarse[:len(config.coarse)] = np.asarray(config.coarse)[:config.antennas]
+        writes += [(REGS.COARSE_DELAY(a), int(coarse[a])) for a in range(config.antennas)]
         writes += [(REGS.FARROW(i), int(value) & 0x3FFFF) for i, value in enumerate(np.ravel(config.coefs))]
         writes += [(REGS.TAIL_SCALE(i), int(value)) for i, value in enumerate(config.scales[:2 * beams])]
         await self.write_many(writes)
@@ -1005,9 +1092,12 @@ class Bench:
             start = end
 
     async def write_bank(self, bank, beams=BEAMS):
-        """Writes the pairs of beams 0 to beams - 1 and the gains; the other pairs are never evaluated."""
+        """Writes the pairs of beams 0 to beams - 1 and the gains; the other pairs are never evaluated.
+
+        The bank's width picks the pair map, which must be the width the chip runs with.
+        """
         image = {address: word for address, word in bank.words().items()
-                 if address >= REGS.TBL_GAIN(0) or (address // 32) % BEAMS < beams}
+                 if address >= REGS.TBL_GAIN(0) or (address // 32) % bank.beams < beams}
         await self.write_table(image)
 
     async def write_table_raw(self, address, data, size=3):
