@@ -70,7 +70,8 @@ chain.no_coverage := yes
 # take about a tenth of the time. The simulator still builds these benches and
 # runs their other tests. ALL_SIMS=1 or a test filter of your own runs them on both.
 top.long := test_full_rate_bitexact test_full_rate_mode1 test_full_rate_mode2 test_full_rate_mode3 \
-  test_mode_change_epoch test_stop_and_restart test_timebase_load_while_running
+  test_mode_change_epoch test_stop_and_restart test_timebase_load_while_running \
+  test_width4_full_rate_mode0 test_width4_full_rate_mode1 test_width4_full_rate_mode2 test_width4_full_rate_mode3
 chain.long := test_full_rate_mode0 test_full_rate_mode1 test_full_rate_mode2 test_full_rate_mode3 \
   test_full_rate_far_mode0 test_full_rate_far_mode3 test_chain_beam_snr test_chain_fractional_delay_accuracy \
   test_mu_wrap_switch_mode0 test_mu_wrap_switch_mode3 test_mode_changes_from_0 test_mode_changes_from_3 \

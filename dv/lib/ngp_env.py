@@ -543,14 +543,20 @@ FD_LENGTH = 1024
 FD_SCALE = 15 | 15 << 16
 
 
-def fd_error_of_rows(rows, x, mu, origin, n, settle, antennas=ANTENNAS, scale=FD_SCALE):
-    """In-band error of beams 0 to len(mu) - 1 over one period, against the ideal delay of 19 + mu samples."""
-    gain = antennas * 128 * (scale & 0xFFFF) / 2 ** (scale >> 16)
+def fd_error_of_rows(rows, x, mu, origin, n, settle, antennas=ANTENNAS, scale=FD_SCALE, width=8):
+    """In-band error of beams 0 to len(mu) - 1 over one period, against the ideal delay of 19 + mu samples.
+
+    With 4-bit input beam 2j + s' is element 2s' + pol of the rows, over 32 antennas by default.
+    """
+    if width == 4 and antennas == ANTENNAS:
+        antennas = NARROW_ANTENNAS
+    gain = antennas * reference.STEP_GAIN[width] * (scale & 0xFFFF) / 2 ** (scale >> 16)
+    per_context = 2 if width == 4 else 4
     length = x.size
     inside = np.abs(np.fft.fftfreq(length)) <= FD_BAND / 2
     error = power = 0.0
     for beam, delay in enumerate(mu):
-        j, slot = beam // 4, beam % 4
+        j, slot = beam // per_context, beam % per_context
         ideal = reference.fractional_delay(x, 19 + delay / 65536)
         for pol in range(2):
             output = np.zeros(length, dtype=complex)
@@ -566,23 +572,26 @@ SNR_LENGTH = 2048
 SNR_SCALE = 96 | 16 << 16
 
 
-def point_source(coefs, band=SNR_BAND, length=SNR_LENGTH, seed=5):
-    """Noise-like point source and its float64 beams, built as the model's beam SNR reference builds them."""
+def point_source(coefs, band=SNR_BAND, length=SNR_LENGTH, seed=5, width=8):
+    """Noise-like point source and its float64 beams, built as the model's beam SNR reference builds them.
+
+    With 4-bit input the source reaches 32 antennas, quantized to 4 bits.
+    """
+    antennas = antennas_of(width)
     rng = np.random.default_rng(seed)
     frequency = np.abs(np.fft.fftfreq(length))
     shape = (frequency <= band / 2).astype(float)
     source = np.fft.ifft(shape * (rng.standard_normal(length) + 1j * rng.standard_normal(length)))
     source /= np.sqrt(np.mean(np.abs(source) ** 2))
-    geometric = rng.uniform(0, 6, ANTENNAS)
+    geometric = rng.uniform(0, 6, antennas)
     c0 = np.round((8.0 - geometric) * 65536).astype(np.int64)
     lane_delay = c0 / 65536
-    received = reference.fractional_delay(np.tile(source, (ANTENNAS, 1)), geometric)
-    received += (rng.standard_normal((ANTENNAS, length)) + 1j * rng.standard_normal((ANTENNAS, length))) / np.sqrt(2)
-    amplitude = 20.0 / np.sqrt(np.mean(np.abs(received) ** 2) / 2)
-    samples = np.clip(np.round(received.real * amplitude), -128, 127) \
-        + 1j * np.clip(np.round(received.imag * amplitude), -128, 127)
+    received = reference.fractional_delay(np.tile(source, (antennas, 1)), geometric)
+    received += (rng.standard_normal((antennas, length)) + 1j * rng.standard_normal((antennas, length))) / np.sqrt(2)
+    amplitude = reference.RMS[width] * 20.0 / 32.0 / np.sqrt(np.mean(np.abs(received) ** 2) / 2)
+    samples = reference.quantize_samples(received * amplitude, width)
     beam = np.zeros(length, dtype=complex)
-    for a in range(ANTENNAS):
+    for a in range(antennas):
         whole = int(np.floor(lane_delay[a]))
         beam += np.roll(reference.farrow_float(np.asarray(coefs) / 65536, samples[a], lane_delay[a] - whole), 16 + whole)
     target = reference.fractional_delay(source, 8.0 + 3 + 16)
