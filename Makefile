@@ -76,7 +76,7 @@ chain.long := test_full_rate_mode0 test_full_rate_mode1 test_full_rate_mode2 tes
   test_full_rate_far_mode0 test_full_rate_far_mode3 test_chain_beam_snr test_chain_fractional_delay_accuracy \
   test_mu_wrap_switch_mode0 test_mu_wrap_switch_mode3 test_mode_changes_from_0 test_mode_changes_from_3 \
   test_mode_changes_from_1 test_mode_changes_back_to_0 test_middle_rx_reset test_middle_tx_reset \
-  test_middle_core_reset test_skew_window_edge
+  test_middle_core_reset test_skew_window_edge test_width4_full_rate_mode0 test_width4_full_rate_mode3
 LONG_SIM := verilator
 
 # A bench with NAME.shards := K runs its tests in K parts side by side, named

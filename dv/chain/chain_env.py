@@ -423,7 +423,7 @@ def compare_frames(sent, expected, what):
         if want is None:
             continue
         problems = []
-        for name in ("mode", "chips", "up_missing", "in_missing", "position"):
+        for name in ("mode", "width", "chips", "up_missing", "in_missing", "position"):
             if getattr(frame, name) != getattr(want, name):
                 problems.append(f"{name} {getattr(frame, name)}, expected {getattr(want, name)}")
         if not np.array_equal(frame.rows, want.rows):
@@ -519,10 +519,12 @@ class ProbeSampler:
 
 # traffic
 
-def chip_settings(bench, index, mode, rng, coarse_limit=48):
+def chip_settings(bench, index, mode, rng, coarse_limit=48, width=8, coefs=None):
     from ngp_env import random_coefs, random_scales
-    coarse = rng.integers(0, coarse_limit, ANTENNAS)
-    return bench.config(index, mode=mode, coarse=coarse, coefs=random_coefs(rng), scales=random_scales(rng))
+    from ngp_model.chip import antennas_of
+    coarse = rng.integers(0, coarse_limit, antennas_of(width))
+    coefs = random_coefs(rng) if coefs is None else coefs
+    return bench.config(index, mode=mode, coarse=coarse, coefs=coefs, scales=random_scales(rng), width=width)
 
 
 def first_stamp(chip, lead, n, run, delay=40):
@@ -532,15 +534,17 @@ def first_stamp(chip, lead, n, run, delay=40):
 
 
 def send_traffic(bench, runs, until, rng, flag_rate=0.002, lengths=(1, 200), samples=None):
-    """Full-rate input on every chip, each with its own random lead, up to stamp until."""
+    """Full-rate input on every chip, each with its own random lead and its own input width, up to stamp until."""
     from ngp_env import random_samples, sparse_flags, stream
     leads = []
     for index, (chip, run) in enumerate(zip(bench.chips, runs)):
         n = run.config.n
+        width = run.config.width
         lead = int(rng.integers(0, 256)) * n
         stamps = np.arange(first_stamp(chip, lead, n, run), until + lead, n)
-        data = random_samples(rng, stamps.size) if samples is None else samples(index, stamps)
-        chip.send(stream(rng, stamps, n, lead, data, sparse_flags(rng, stamps.size, flag_rate), lengths))
+        data = random_samples(rng, stamps.size, width) if samples is None else samples(index, stamps)
+        chip.send(stream(rng, stamps, n, lead, data, sparse_flags(rng, stamps.size, flag_rate, width), lengths,
+                         width=width))
         leads.append(lead)
     return leads
 

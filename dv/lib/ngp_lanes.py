@@ -87,6 +87,7 @@ class LinkFrame:
     up_missing: bool = False
     in_missing: bool = False
     position: int = 0
+    width: int = 8
     reserved_zero: bool = True
     count_sums: list = field(default_factory=list)
     crc: int = 0
@@ -100,7 +101,8 @@ class LinkFrame:
         self.up_missing = bool((header >> 71) & 1)
         self.in_missing = bool((header >> 72) & 1)
         self.position = (header >> 73) & 0xF
-        self.reserved_zero = header >> 77 == 0
+        self.width = 4 if (header >> 77) & 1 else 8
+        self.reserved_zero = header >> 78 == 0
         self.count_sums = [(trailer >> (15 * beam)) & 0x7FFF for beam in range(32)]
         self.crc = (trailer >> 480) & 0xFFFFFFFF
         self.crc_ok = self.crc == frame_crc(self.columns)
