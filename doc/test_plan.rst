@@ -275,6 +275,60 @@ them, counts four in ``CNT_UP_FULL`` and adds the one stamped ``T_START`` at
 the first readout, as the model does. ``test_table_end_decerr`` reads
 and writes at and above the end of the table space.
 
+4-bit input
+-----------
+
+``dv/top/test_width4.py`` runs the chip with ``CTRL.WIDTH`` set, so that it
+beams 32 antennas of 4-bit samples. The bench drives 64 APs per beat and the
+96-bit ``TUSER``, and it reads the port's width, so it also runs on a bench
+whose port is still 80 bits wide. With 8-bit input every bench drives
+``TUSER[95:80]`` with junk, which the chip must ignore. Expected packets,
+counters and probe captures come from the same model, which runs the 4-bit
+branch filters in the split form of the specification.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it shows
+   * - ``test_width4_full_rate_mode0`` to ``test_width4_full_rate_mode3``
+     - each mode in the single role over 20,000 cycles with random delays of
+       all 32 antennas, tables, gains, coefficients and flags: every 10-beat
+       packet bit-exact and on time, input counters and ``CNT_BF_SAT`` equal
+       to the model's, nothing dropped
+   * - ``test_width4_halves_at_coarse_extremes``
+     - antennas ``a`` and ``a + 16`` at coarse delays 0 and 255 and the
+       reverse, at full rate, from a start with no history
+   * - ``test_width4_filter_saturation``
+     - a coefficient set and input runs of -8 and 7 that drive 4-bit branch
+       outputs past 64 steps, and exactly to -64 steps, with ``CNT_BF_SAT``
+   * - ``test_width4_power_and_flags``
+     - ``POWER`` of 64 APs and ``FLAGCNT`` of 32 antennas
+   * - ``test_width4_fractional_delay_accuracy``, ``test_width4_beam_snr``
+     - the accuracy targets with 4-bit input, against float64 on the same
+       4-bit samples
+   * - ``test_width4_write_while_running``
+     - ``CTRL`` writes that change the width refused while enabled, then a
+       stop, the change to 8-bit input and a start in which none of the
+       4-bit buffer entries is read
+   * - ``test_width4_delay_probe``
+     - captures of lane pairs of both halves equal to the model, and offset
+       and mu equal to the counter of table pair ``(a + 16*(s div 2),
+       2j + (s mod 2))``
+
+``dv/chain/test_width4.py`` runs the chain with 4-bit input in modes 0 and 3
+(``test_width4_full_rate_mode0`` and ``test_width4_full_rate_mode3``), and
+``test_width4_upstream_of_other_width`` gives the head 4-bit input and the
+middle and tail 8-bit input, so that the middle drops every head frame as a
+mode mismatch and the tail still adds the middle's frames.
+
+The model's own tests in ``dv/model/test_model.py`` (run with ``pytest``)
+check the split filter against a direct sum with exact fractions, the 8-bit
+split ``16*xh + xl`` against the formula of the first release, saturation at
+exactly 64 steps, the lane map, halves with their own delays, the tail's
+25-bit sums, the window entry and packets of both widths, and a scalar
+restatement of the 4-bit lanes against the vector model.
+
 Chain
 =====
 
