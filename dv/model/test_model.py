@@ -1315,9 +1315,6 @@ def test_narrow_filter_saturates_at_64_steps():
 class NarrowScalarChip(ScalarChip):
     """The scalar restatement with 4-bit input: lane pair (a, s) reads antenna a or a + 16."""
 
-    def tap(self, read_tick, antenna, start, n, coarse):
-        return super().tap(read_tick, antenna, start, n, coarse)
-
     def lane(self, tick, antenna, slot):
         index, (start, mode, coarse, coefs) = self.segment(tick)
         n = 1 << mode
@@ -1480,9 +1477,8 @@ def test_narrow_tail_adds_slot_pairs():
                     outs = []
                     for iq in range(2):
                         total = int(f.rows[r, 2 * s + pol, iq]) + int(f.rows[r, 2 * (s + 2) + pol, iq])
-                        outs.append(tail.quantize(0, m, shift) if False else
-                                    (arith.sat(arith.rnd(total * m, shift), 8),
-                                     arith.sat(arith.rnd(total * m, shift), 8) != arith.rnd(total * m, shift)))
+                        rounded = arith.rnd(total * m, shift)
+                        outs.append((arith.sat(rounded, 8), arith.sat(rounded, 8) != rounded))
                     assert [o[0] for o in outs] == f.samples[r, 2 * s + pol].tolist()
                     saturated[index] += outs[0][1] or outs[1][1]
     assert np.array_equal(chip.sat_cnt, saturated)
