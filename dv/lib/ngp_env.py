@@ -48,6 +48,9 @@ IRQ_NAMES = ("IN_LATE", "IN_EARLY", "IN_TS", "CLAMP", "SWITCH_LATE", "RX_ALIGN",
 class RegisterMap:
     """Every #define of sw/ngp_regs.h, without the NGP_ prefix; array macros become functions."""
 
+    ARRAY_INDICES = {"POWER": range(32), "POWER_UPPER": range(32, 64), "FLAGCNT": range(32),
+                     "COARSE_DELAY": range(32), "FARROW": range(32)}
+
     DEFINE = re.compile(r"^\s*#define\s+NGP_(\w+?)(\(([\w\s,]*)\))?\s+(.+?)\s*$")
 
     def __init__(self, path=HEADER):
@@ -88,7 +91,7 @@ class RegisterMap:
         for name, function in self.arrays.items():
             if name.startswith("TBL"):
                 continue
-            for index in range(64):
+            for index in self.ARRAY_INDICES.get(name, range(64)):
                 if function(index) == address:
                     return f"{name}[{index}]"
         return f"0x{address:03X}"
@@ -995,8 +998,9 @@ class Bench:
         """Issues the writes back to back, in order, and checks every response."""
         import cocotb
         tasks = [cocotb.start_soon(self.write_resp(address, value)) for address, value in writes]
-        for (address, value), task in zip(writes, tasks):
-            got = await task
+        # every write ends before a wrong response is reported, so no transfer is cut short
+        answers = [await task for task in tasks]
+        for (address, value), got in zip(writes, answers):
             assert got == resp, f"write of {value & MASK32:#010x} to {REGS.name_of(address)} answered " \
                                 f"{RESP_NAMES[got]}, expected {RESP_NAMES[resp]}"
 
