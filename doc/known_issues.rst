@@ -57,6 +57,23 @@ Targets
 Tests and checks
 ================
 
+* The 4-bit input mode is specified, and the model, the benches and their
+  tests follow it, but the RTL does not have it yet. ``test_registers``, the
+  tests of ``dv/top/test_width4.py`` and those of ``dv/chain/test_width4.py``
+  fail on the RTL for that reason alone, and ``dv/known_failures.txt`` lists
+  them. On the RTL of the first release they were run on Verilator, where
+  each stops at its first register or table access of the new map. The
+  benches' ``TUSER`` port is still 80 bits wide, and the bench drives it to
+  the port's width, so the junk that the 8-bit tests put on ``TUSER[95:80]``
+  reaches the chip only once the port has grown.
+* The specification gives no cycle at which a stop ends the counting of
+  ``CNT_BF_SAT``. The model stops it with the coarse delay reads, and no test
+  reads it across a stop.
+* The power integration that spans a change of input width is carried on in
+  the model, with the squares of the 8-bit samples added to those of the
+  4-bit samples. The specification gives no rule for it, and no test covers
+  it.
+
 * From a start until the run's first row reaches the aligner, about 30
   cycles after the timebase passes ``T_START``, the upstream buffer still
   compares its head with the schedule's frame, because the aligner takes
