@@ -201,13 +201,13 @@ async def test_registers(bench):
     assert state & regs.PROBE_STATE_ARMED and not state & regs.PROBE_STATE_DONE, \
         f"PROBE_STATE {state:#x} after PROBE_ARM, expected armed and not done"
 
-    # role and position only while disabled
+    # role, position and width only while disabled
     await bench.write(regs.CTRL, 0)
     await bench.write(regs.CTRL, regs.CTRL_ENABLE)
     for value in (regs.CTRL_ENABLE | 3 << regs.CTRL_ROLE_SHIFT, regs.CTRL_ENABLE | 5 << regs.CTRL_POSITION_SHIFT,
-                  2 << regs.CTRL_ROLE_SHIFT):
+                  2 << regs.CTRL_ROLE_SHIFT, regs.CTRL_ENABLE | regs.CTRL_WIDTH_MASK, regs.CTRL_WIDTH_MASK):
         await bench.write(regs.CTRL, value, resp=SLVERR)
-        await bench.expect(regs.CTRL, regs.CTRL_ENABLE, "CTRL after a refused role or position change")
+        await bench.expect(regs.CTRL, regs.CTRL_ENABLE, "CTRL after a refused role, position or width change")
     await bench.write(regs.CTRL, 0)
     await bench.write(regs.CTRL, 3 << regs.CTRL_ROLE_SHIFT | 5 << regs.CTRL_POSITION_SHIFT)
     await bench.expect(regs.CTRL, 3 << regs.CTRL_ROLE_SHIFT | 5 << regs.CTRL_POSITION_SHIFT)
