@@ -119,7 +119,7 @@ header, and a cycle watchdog in every test.
      - What it shows
    * - ``test_registers``
      - reset values, read-write and W1C behaviour, SLVERR on unmapped and
-       read-only addresses, role and position refused while enabled
+       read-only addresses, role, position and width refused while enabled
    * - ``test_full_rate_bitexact``
      - mode 0, random delays, tables, gains, coefficients and flags, over
        20,000 cycles: every packet bit-exact, input ready never low
