@@ -88,7 +88,7 @@ def width_of_samples(samples):
     return 4 if np.asarray(samples).size == 2 * NARROW_APS else 8
 
 
-def tuser(ts, flags, width=8):
+def tuser(ts, flags):
     """TUSER of a beat. Flags of antennas 16 to 31 are carried with 8-bit input too, which ignores them."""
     return (int(ts) & ((1 << 64) - 1)) | (int(flags) & ((1 << FLAG_BITS) - 1)) << 64
 
