@@ -61,9 +61,11 @@ Tests and checks
   tests follow it, but the RTL does not have it yet. ``test_registers``, the
   tests of ``dv/top/test_width4.py`` and those of ``dv/chain/test_width4.py``
   fail on the RTL for that reason alone, and ``dv/known_failures.txt`` lists
-  them. On the RTL of the first release they were run on Verilator, where
-  each stops at its first register or table access of the new map. The
-  benches' ``TUSER`` port is still 80 bits wide, and the bench drives it to
+  them. On the RTL of the first release the top-level ones were run on
+  Verilator, where each stops at its first register or table access of the
+  new map. The chain's were run there only with the register and table
+  responses left unchecked, and they fail at the packet and frame checks. None
+  was run in the simulator. The benches' ``TUSER`` port is still 80 bits wide, and the bench drives it to
   the port's width, so the junk that the 8-bit tests put on ``TUSER[95:80]``
   reaches the chip only once the port has grown.
 * The specification gives no cycle at which a stop ends the counting of
