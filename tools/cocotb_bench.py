@@ -76,16 +76,17 @@ def any_of(names):
 def test_filter(args):
     """Filter for the tests of this run, or None for every test.
 
-    The tests left after --skip are dealt out to the K parts in file order, and
-    the last part takes every test that no other part names or skips, so none
-    can be missed."""
+    The tests left after --skip, and of those only the ones --keep names if it
+    is given, are dealt out to the K parts in file order. The last part takes
+    every test that no other part names or leaves out, so none can be missed."""
     names = []
     for path in sorted((ROOT / args.tests).glob("test_*.py")):
         names += [f"{path.stem}.{name}" for name in TEST_DEF.findall(path.read_text())]
-    unknown = set(args.skip) - {name.split(".")[1] for name in names}
+    unknown = set(args.skip + args.keep) - {name.split(".")[1] for name in names}
     if unknown:
-        sys.exit(f"no such test to skip in {args.tests}: {' '.join(sorted(unknown))}")
-    kept = [name for name in names if name.split(".")[1] not in args.skip]
+        sys.exit(f"no such test to skip or keep in {args.tests}: {' '.join(sorted(unknown))}")
+    kept = [name for name in names if name.split(".")[1] not in args.skip
+            and (not args.keep or name.split(".")[1] in args.keep)]
     skipped = [name for name in names if name not in kept]
     index, count = (int(x) for x in args.shard.split("/")) if args.shard else (1, 1)
     dealt = [kept[i::count] for i in range(count)]
@@ -155,6 +156,7 @@ def build_verilator(args, build, sources):
             *([] if args.no_coverage else ["--coverage-line"]),
             "-f", str(sources), *args.compile_options, *args.verilator_options,
             *(["--no-public-flat-rw", "--public-depth", "1"] if args.ports_only else []),
+            *(["-CFLAGS", f"-O{args.cxx_opt}"] if args.cxx_opt else []),
         ],
         timescale=("1ns", "1ps"),
         log_file=build / "build.log",
@@ -216,7 +218,7 @@ def run(args):
         build_verilator(args, build, sources)
         return 0
     modules = test_modules(args)
-    if args.shard or args.skip:
+    if args.shard or args.skip or args.keep:
         selected = test_filter(args)
         if selected:
             os.environ["COCOTB_TEST_FILTER"] = selected
@@ -388,7 +390,10 @@ def main():
         bench.add_argument("--shard", help="I/K: run the I-th of K parts of the tests")
         bench.add_argument("--build", help="Verilator: run the model built in this folder")
         bench.add_argument("--no-coverage", action="store_true", help="Verilator: build without coverage")
+        bench.add_argument("--cxx-opt", choices=("0", "1", "2", "s"),
+                           help="Verilator: compile the model at this C++ optimization level")
         bench.add_argument("--skip", type=str.split, default=[], help="tests this run leaves out")
+        bench.add_argument("--keep", type=str.split, default=[], help="the only tests this run takes")
         bench.add_argument("--gate-level", action="store_true",
                            help="poppy: a netlist, without the cell models' timing checks")
         bench.add_argument("--from-x", action="store_true",
