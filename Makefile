@@ -66,17 +66,18 @@ chain.dut := ngp_top
 # the end of a run, so this build counts none. The top bench covers the chip.
 chain.no_coverage := yes
 
-# The long runs of the top and chain benches go on Verilator alone, where they
-# take about a tenth of the time. The simulator still builds these benches and
-# runs their other tests. ALL_SIMS=1 or a test filter of your own runs them on both.
-top.long := test_full_rate_bitexact test_full_rate_mode1 test_full_rate_mode2 test_full_rate_mode3 \
-  test_mode_change_epoch test_stop_and_restart test_timebase_load_while_running
-chain.long := test_full_rate_mode0 test_full_rate_mode1 test_full_rate_mode2 test_full_rate_mode3 \
-  test_full_rate_far_mode0 test_full_rate_far_mode3 test_chain_beam_snr test_chain_fractional_delay_accuracy \
-  test_mu_wrap_switch_mode0 test_mu_wrap_switch_mode3 test_mode_changes_from_0 test_mode_changes_from_3 \
-  test_mode_changes_from_1 test_mode_changes_back_to_0 test_middle_rx_reset test_middle_tx_reset \
-  test_middle_core_reset test_skew_window_edge
-LONG_SIM := verilator
+# CI and regression
+#
+# make test, which CI runs, runs every unit bench in both simulators. The top
+# and chain benches run every test on Verilator, where they take about a tenth
+# of the time, and in the simulator only the tests of NAME.SIM.ci, which still
+# build the chip there. The tests of NAME.regress are left out on both.
+# make regress runs every test of every bench in both simulators, and is due
+# before each release and after any change to the datapath. A test filter of
+# your own also runs each bench whole.
+top.$(SIMULATOR).ci := test_table_end_decerr
+chain.$(SIMULATOR).ci := test_wrong_position
+chain.regress := test_full_rate_mode1 test_full_rate_mode2
 
 # A bench with NAME.shards := K runs its tests in K parts side by side, named
 # NAME.1 to NAME.K, and NAME.SIM.shards sets K for one simulator. On Verilator
@@ -84,6 +85,10 @@ LONG_SIM := verilator
 top.shards := 4
 chain.shards := 4
 chain.$(SIMULATOR).shards := 2
+ifndef REGRESS
+top.$(SIMULATOR).shards := 1
+chain.$(SIMULATOR).shards := 1
+endif
 
 # Gate-level runs of the laid-out units (make pnr): the bench, the unit's
 # instance in its toplevel, one bit-exact test and any options of the unit's
@@ -133,13 +138,15 @@ BENCH ?= $(filter chain,$(BENCHES)) $(filter top,$(BENCHES)) $(filter-out chain 
 SHARDING := $(if $(COCOTB_TEST_FILTER),,yes)
 shards = $(if $(SHARDING),$(or $($1.$2.shards),$($1.shards)))
 shard_names = $(if $(call shards,$1,$2),$(foreach i,$(shell seq $(call shards,$1,$2)),$1.$i),$1)
-# A bench with NAME.sims runs only on those simulators unless ALL_SIMS=1
-bench_sims = $(if $(and $($1.sims),$(if $(ALL_SIMS),,yes)),$(filter $($1.sims),$(SIM)),$(SIM))
-skipped = $(if $(and $(SHARDING),$(if $(ALL_SIMS),,yes),$(filter-out $(LONG_SIM),$2)),$($1.long))
+# A bench with NAME.sims runs only on those simulators unless REGRESS=1
+bench_sims = $(if $(and $($1.sims),$(if $(REGRESS),,yes)),$(filter $($1.sims),$(SIM)),$(SIM))
+held_back = $(and $(SHARDING),$(if $(REGRESS),,yes))
+skipped = $(if $(held_back),$($1.regress))
+kept = $(if $(held_back),$($1.$2.ci))
 RUNS := $(foreach b,$(BENCH),$(foreach s,$(call bench_sims,$b),\
   $(foreach n,$(call shard_names,$b,$s),$(BUILD)/$s/$n/exit)))
 
-.PHONY: ci lint elab test coverage coverage-code coverage-points model mutants mutants-ci formal synth pnr pnr-gate pnr-gate-top clean FORCE
+.PHONY: ci lint elab test regress coverage coverage-code coverage-points model mutants mutants-ci formal synth pnr pnr-gate pnr-gate-top clean FORCE
 
 ci: lint elab test coverage mutants-ci formal
 
@@ -155,6 +162,9 @@ lint:
 test:
 	@$(MAKE) -f $(firstword $(MAKEFILE_LIST)) --no-print-directory -k $(PARALLEL) $(RUNS)
 	@$(PYTHON) tools/cocotb_bench.py report $(RUNS)
+
+regress:
+	@$(MAKE) -f $(firstword $(MAKEFILE_LIST)) --no-print-directory test REGRESS=1
 
 # A compiler cache serves Verilator's run library, the same in every build, and
 # whatever else a mutant copy leaves unchanged
@@ -185,6 +195,7 @@ $(BUILD)/%/exit: FORCE
 	  $(PYTHON) tools/cocotb_bench.py run --sim $(sim) --dir $(@D) $(call bench_args,$(row)) \
 	  $(if $(shard),--shard $(shard)/$(call shards,$(row),$(sim))) $(shared_build) \
 	  $(if $(call skipped,$(row),$(sim)),--skip "$(call skipped,$(row),$(sim))") \
+	  $(if $(call kept,$(row),$(sim)),--keep "$(call kept,$(row),$(sim))") \
 	  > $(@D)/run.log 2>&1 && code=0 || code=$$?; \
 	echo "$$code $$(( $$(date +%s) - start )) $$(tail -n 1 $(@D)/cpu)" > $@
 

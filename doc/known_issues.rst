@@ -63,11 +63,12 @@ Tests and checks
   ``T_START`` from that row. A frame of the run can arrive that early only
   from a source whose timebase runs ahead of the chip's, so no chain sees it,
   and no test covers it.
-* The long runs of the top-level and chain benches (seven top-level tests and
-  eighteen of the chain's) run in CI on Verilator only, because the
-  simulator takes about ten times as long over them. The test plan lists
-  them. ``make test ALL_SIMS=1`` runs them in the simulator too, and that has
-  not been done in this release.
+* In CI the top-level and chain benches run on Verilator, with one short
+  test each in the simulator, and the chain's full-rate runs in modes 1 and 2
+  are left out, because the simulator takes about ten times as long over
+  these benches and CI must fit in an hour on two cores. The test plan gives
+  the lists. ``make regress`` runs every test in both simulators, and it has
+  not been run in this release.
 * The chain's Verilator model is built without line and branch coverage. It
   is built as one hierarchical block for its three chips, and such a model
   crashed (signal 11) while writing its coverage data at the end of a run in

@@ -10,27 +10,40 @@ reference beside it. ``make test`` runs every bench.
 Simulators and CI
 =================
 
-Every bench is built and run in both simulators. The long runs of the
-top-level and chain benches are the exception, because the simulator takes
-five to ten times as long as Verilator over them, and in the simulator they
-were most of the CPU time of ``make ci``. They run on Verilator only, and the
-simulator still builds both benches and runs their other tests. ``make test
-ALL_SIMS=1`` runs them in both simulators.
+Every test of every bench is written for both simulators, and ``make
+regress`` runs them all in both. It is due before each release and after any
+change to the datapath. CI runs ``make test``, which must fit in an hour on
+two cores, so it leaves out runs that repeat what it already checks:
 
 .. list-table::
    :header-rows: 1
 
    * - Bench
-     - Tests run on Verilator only
+     - ``make test`` (CI)
+     - ``make regress`` adds
+   * - units
+     - every test in both simulators
+     -
    * - top level
-     - ``test_full_rate_bitexact``, ``test_full_rate_mode1`` to
-       ``test_full_rate_mode3`` (20,000 cycles each), ``test_mode_change_epoch``,
-       ``test_stop_and_restart``, ``test_timebase_load_while_running``
+     - every test on Verilator, and ``test_table_end_decerr`` in the simulator
+     - every other test in the simulator
    * - chain
-     - every test but ``test_tail_saturation``, ``test_wrong_position``,
-       ``test_stale_status``, ``test_crc_error``, ``test_slipped_word``,
-       ``test_lane_alignment_loss`` and
-       ``test_head_then_middle_stop_and_start``, which run in both
+     - every test on Verilator but ``test_full_rate_mode1`` and
+       ``test_full_rate_mode2``, and ``test_wrong_position`` in the simulator
+     - the chain's modes 1 and 2 on Verilator, every other test in the
+       simulator
+
+The top-level and chain tests take five to ten times as long in the
+simulator as on Verilator, and in the simulator they were a fifth of the CPU
+time of ``make ci``. The one short test that each runs there still compiles
+the chip, or the chain's three chips, in the simulator, so a construct that
+only the simulator refuses fails CI. The chain's full-rate runs in modes 1 and
+2 are left to ``make regress`` because the single-role runs check those modes
+at full rate, the chain's runs in modes 0 and 3 check the sums over the
+links, and the chain's mode-change tests pass through modes 1 and 2. The Makefile holds these lists
+(``NAME.SIM.ci`` and ``NAME.regress``), so a new test of either bench runs on
+Verilator in CI without further change. The test tables below give, for each
+test, where CI runs it.
 
 The chain bench holds three chips. Built flat, Verilator verilated and
 compiled the chip three times, which took about 5,500 CPU seconds. We now
@@ -117,68 +130,90 @@ header, and a cycle watchdog in every test.
 
    * - Test
      - What it shows
+     - In CI
    * - ``test_registers``
      - reset values, read-write and W1C behaviour, SLVERR on unmapped and
        read-only addresses, role and position refused while enabled
+     - Verilator
    * - ``test_full_rate_bitexact``
      - mode 0, random delays, tables, gains, coefficients and flags, over
        20,000 cycles: every packet bit-exact, input ready never low
+     - Verilator
    * - ``test_flags_and_missing``
      - flags on single samples and gaps, count sums and underrun counts
+     - Verilator
    * - ``test_input_checks``
      - late, early and bad-timestamp frames among good ones, with counters
        and interrupts
+     - Verilator
    * - ``test_mac_backpressure``
      - random MAC ready with no loss
+     - Verilator
    * - ``test_long_stall_drop``
      - whole-packet drops during a long MAC stall
+     - Verilator
    * - ``test_core_reset_mid_traffic``
      - a core reset under traffic, an access in the first cycle after it and
        bit-exact output after the restart
+     - Verilator
    * - ``test_core_reset_holds_every_port``
      - a core reset under traffic with every input channel of the core held
        valid: no ready or response valid high during it, ``o_out_tvalid`` low
        from the first edge, and each transfer taken after it as in an idle
        cycle
+     - Verilator
    * - ``test_delay_probe``
      - offset, mu and weights of random pairs and ticks equal to the model
+     - Verilator
    * - ``test_table_switch_under_traffic``
      - a switch at a block edge that reverses the delay rate, and a late arm
+     - Verilator
    * - ``test_tail_role_local_only``
      - the tail role without upstream, every frame flagged and held exactly
        ``256 * P`` cycles longer
+     - Verilator
    * - ``test_tail_saturation``
      - a coherent full-scale source saturating the tail
+     - Verilator
    * - ``test_epoch_shadow_refused``
      - shadow writes and a second arm refused while an epoch is pending
+     - Verilator
    * - ``test_mode_change_epoch``
      - mode changes at epochs under traffic with input leads of 0, 64 and 255
        ticks
+     - Verilator
    * - ``test_fractional_delay_accuracy``
      - the fractional-delay error of a SciPy-designed set against float64
+     - Verilator
    * - ``test_beam_snr``
      - beam SNR of a noise-like point source against float64
+     - Verilator
    * - ``test_full_rate_mode1`` to ``test_full_rate_mode3``
      - modes 1 to 3 in the single role over 20,000 cycles, as
        ``test_full_rate_bitexact`` does for mode 0
+     - Verilator
    * - ``test_power_across_stop``
      - ``POWER`` read while stopped and again once the integration that
        spans the stop has completed, with beats presented while stopped left
        out of it
+     - Verilator
    * - ``test_restart_reads_buffered_beats``
      - mode 3 with an input lead near 2,000 ticks, started again less than
        800 ticks after a stop: beats written before the stop and stamped
        ``T_START`` or later are read, and the packets on both sides of the
        stop are bit-exact
+     - Verilator
    * - ``test_stop_counts_no_later_underrun``
      - a stop while every sample read is missing: ``CNT_UNDERRUN`` stops
        with the datapath
+     - Verilator
    * - ``test_stop_with_epoch_pending``
      - a stop before the tick of a pending epoch and a start once it has
        ended: shadow writes refused while it is pending, the epoch ending
        while stopped between its row reaching the aligner and a frame after
        the model's end, the new ``MODE_ACTIVE`` and shadow writes taken
        again before the start, and the run after the start in the new mode
+     - Verilator
    * - ``test_stop_with_switch_pending``
      - a stop before the engine starts on the block of a pending switch and
        a start after that block: table writes refused while it is pending,
@@ -187,6 +222,7 @@ header, and a cycle watchdog in every test.
        deadline to the block, ``SWITCH_LATE`` clear, table writes taken once
        it has landed, and the run after the start with the new bank rebased
        to ``T_START``
+     - Verilator
 
 Link tests
 ----------
@@ -302,53 +338,69 @@ cycle watchdog.
 
    * - Test
      - What it shows
-   * - ``test_full_rate_mode0`` to ``test_full_rate_mode3``
-     - each mode at positions 0 to 2 over 20,000 cycles: every frame summed,
+     - In CI
+   * - ``test_full_rate_mode0``, ``test_full_rate_mode3``
+     - the mode at positions 0 to 2 over 20,000 cycles: every frame summed,
        tail packets bit-exact, nothing dropped or stale
+     - Verilator
+   * - ``test_full_rate_mode1``, ``test_full_rate_mode2``
+     - the same in modes 1 and 2
+     - none (``make regress``)
    * - ``test_full_rate_far_mode0``, ``test_full_rate_far_mode3``
      - the same at positions 13 to 15
+     - Verilator
    * - ``test_crc_error``, ``test_slipped_word``,
        ``test_lane_alignment_loss``
      - bit flips, repeated, dropped and inserted words mid-frame on either
        link: the frame hit loses only its upstream part, the receive counters
        equal the receiver model's, and a control bit flipped on a data word
        costs nothing
+     - Verilator
    * - ``test_chain_beam_snr``,
        ``test_chain_fractional_delay_accuracy``
      - the accuracy targets through the chain, against float64
+     - Verilator
    * - ``test_mu_wrap_switch_mode0``, ``test_mu_wrap_switch_mode3``
      - mu wrapping just before a block edge where a switch reverses the
        delay rate, probed on both sides of the edge
+     - Verilator
    * - ``test_tail_saturation``
      - a coherent full-scale tone on all 48 antennas, with the saturation
        counters of the tail
+     - Verilator
    * - ``test_wrong_position``
      - the tail at the middle's position rejects every frame by its header
+     - Verilator and the simulator
    * - ``test_stale_status``
      - the head's timebase loaded 256 ticks behind: every frame reaches the
        middle stale and ``STATUS.UP_STALE`` is set
+     - Verilator
    * - ``test_mode_changes_from_0``, ``test_mode_changes_from_3``,
        ``test_mode_changes_from_1``, ``test_mode_changes_back_to_0``
      - the twelve mode changes, three per test, under traffic at positions
        13 to 15, with the epoch pending and shadow writes refused for the
        tail's whole hold
+     - Verilator
    * - ``test_middle_rx_reset``, ``test_middle_tx_reset``,
        ``test_middle_core_reset``
      - a reset of one domain of the middle chip under traffic: each tail
        frame is the full sum or the sum without what the reset cut, only
        near the reset, and the chain recovers by itself (after a core reset,
        by the configuration and timebase load the specification asks for)
+     - Verilator
    * - ``test_skew_window_edge``
      - the middle-to-tail link delayed a little more on each frame, down to
        one link cycle: frames that arrive in time are added, later ones go
        out local-only and are discarded as stale, and no later arrival is
        added while an earlier one was refused
+     - Verilator
    * - ``test_head_then_middle_stop_and_start``
      - the head and then the middle stopped and started again under
        traffic: each chip's counters at its stop, every frame sent on the
        links, the tail's counters, and tail packets bit-exact, with the
        head's part allowed to be missing only in the first two frames after
        the middle's start
+     - Verilator
 
 Units
 =====

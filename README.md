@@ -44,7 +44,11 @@ make ci
 ```
 
 runs `make lint`, `make elab`, `make test`, `make coverage`, the mutants of
-`make mutants` for every unit (`make mutants-ci`) and `make formal`.
+`make mutants` for every unit (`make mutants-ci`) and `make formal`. In
+`make test` the top-level and chain benches run on Verilator, with one short
+test each in the simulator. `make regress` runs every test of every bench in
+both simulators, and is due before each release and after any change to the
+datapath.
 `.ci/run` installs what these need and calls it. The tools behind each step
 and their versions are listed in [tools/README.rst](tools/README.rst), and the
 test plan is [doc/test_plan.rst](doc/test_plan.rst). Outside CI, `make model`
