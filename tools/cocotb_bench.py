@@ -146,6 +146,13 @@ def run_poppy(args, build, sources, modules):
 def build_verilator(args, build, sources):
     from cocotb_tools.runner import get_runner
 
+    # The level applies to the model's per-cycle code (OPT_FAST) alone, and the
+    # code that runs once stays unoptimized as Verilator builds it. A variable in
+    # MAKEFLAGS counts as one on the command line of the make the runner starts.
+    if args.cxx_opt:
+        flags = os.environ.get("MAKEFLAGS", "")
+        separator = " " if " -- " in f" {flags} " else " -- "
+        os.environ["MAKEFLAGS"] = f"{flags}{separator}OPT_FAST=-O{args.cxx_opt}"
     runner = get_runner("verilator")
     runner.build(
         hdl_toplevel=args.toplevel,
@@ -156,7 +163,6 @@ def build_verilator(args, build, sources):
             *([] if args.no_coverage else ["--coverage-line"]),
             "-f", str(sources), *args.compile_options, *args.verilator_options,
             *(["--no-public-flat-rw", "--public-depth", "1"] if args.ports_only else []),
-            *(["-CFLAGS", f"-O{args.cxx_opt}"] if args.cxx_opt else []),
         ],
         timescale=("1ns", "1ps"),
         log_file=build / "build.log",
@@ -391,7 +397,7 @@ def main():
         bench.add_argument("--build", help="Verilator: run the model built in this folder")
         bench.add_argument("--no-coverage", action="store_true", help="Verilator: build without coverage")
         bench.add_argument("--cxx-opt", choices=("0", "1", "2", "s"),
-                           help="Verilator: compile the model at this C++ optimization level")
+                           help="Verilator: compile the model's per-cycle code at this C++ optimization level")
         bench.add_argument("--skip", type=str.split, default=[], help="tests this run leaves out")
         bench.add_argument("--keep", type=str.split, default=[], help="the only tests this run takes")
         bench.add_argument("--gate-level", action="store_true",
