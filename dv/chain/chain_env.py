@@ -200,10 +200,10 @@ class ChainBench:
             self.checkers.append(checker)
             reset = functools.partial(in_reset, chip.dut.tx_rst_n)
             cover = functools.partial(chip.cover.lanes, "tx", ResetEdge(window=2))
-            self.monitors.append(LaneMonitor(chip.dut.tx_clk, chip.dut.tx_data, chip.dut.tx_ctrl, chip.dut.tx_valid,
-                                             reset=reset,
-                                             sinks=[lambda cycle, entries, c=checker: c.feed(entries),
-                                                    lambda cycle, entries, r=reset, f=cover: f(r(), entries)]).start())
+            monitor = LaneMonitor(chip.dut.tx_clk, chip.dut.tx_data, chip.dut.tx_ctrl, chip.dut.tx_valid, reset=reset,
+                                  sinks=[lambda cycle, entries, c=checker: c.feed(entries)])
+            monitor.sinks.append(lambda cycle, entries, m=monitor, f=cover: f(m.in_reset, entries))
+            self.monitors.append(monitor.start())
         for index in range(CHIPS - 1):
             self.links.append(Link(self, index, self.seed * 11 + index, **(channel_options or {})))
 
@@ -363,8 +363,9 @@ class Link:
 
     def _tap(self, cycle, entries):
         # the receiver ignores its lanes in reset, and searches again afterwards
-        self.receiver_cover(in_reset(self.receiver_reset), entries)
-        if in_reset(self.receiver_reset):
+        held = in_reset(self.receiver_reset)
+        self.receiver_cover(held, entries)
+        if held:
             self.expected.reset()
             return
         count = len(self.expected.frames)

@@ -542,7 +542,10 @@ class Ports:
     def __getattr__(self, name):
         if name.startswith("_"):
             raise AttributeError(name)
-        return getattr(self._top, name if name in self._shared else self._prefix + name)
+        handle = getattr(self._top, name if name in self._shared else self._prefix + name)
+        # kept, so that the per-cycle loops find it without this lookup
+        setattr(self, name, handle)
+        return handle
 
 
 class Bench:

@@ -693,7 +693,8 @@ class LaneMonitor:
     """Samples lane outputs once per clock, at the falling edge, and passes each cycle to its sinks.
 
     A sink is called as sink(cycle, entries) with one (word, ctrl) or None per lane.
-    Cycles in which reset() is true are passed as all None and counted in reset_cycles.
+    Cycles in which reset() is true are passed as all None and counted in reset_cycles,
+    and in_reset holds that value for the sinks of the cycle.
     """
 
     def __init__(self, clock, data, ctrl, valid, reset=None, sinks=()):
@@ -705,6 +706,7 @@ class LaneMonitor:
         self.sinks = list(sinks)
         self.cycle = 0
         self.reset_cycles = 0
+        self.in_reset = False
         self.errors = []
         self.task = None
 
@@ -725,7 +727,8 @@ class LaneMonitor:
         while True:
             await edge
             self.cycle += 1
-            if self.reset is not None and self.reset():
+            self.in_reset = self.reset is not None and self.reset()
+            if self.in_reset:
                 self.reset_cycles += 1
                 entries = quiet
             else:
