@@ -61,6 +61,12 @@ ctrl.dut := ngp_ctrl
 $(call bench, chain, ngp_tb_chain, dv/tb/ngp_tb_top.sv dv/tb/ngp_tb_chain.sv dv/tb/ngp_top_hier.vlt, dv/chain, 3600, \
   --ports-only --hierarchical)
 chain.dut := ngp_top
+# The C++ compiler takes most of the CPU time of the two large Verilator
+# builds. With the model's per-cycle code at -O1 it takes about a quarter of
+# its time at the default -Os, and the runs are no slower.
+top.cxx_opt := 1
+chain.cxx_opt := 1
+
 # The chain builds its three chips on Verilator as one hierarchical block
 # (ngp_top_hier.vlt). Such a model crashes when it writes its coverage data at
 # the end of a run, so this build counts none. The top bench covers the chip.
@@ -145,6 +151,9 @@ skipped = $(if $(held_back),$($1.regress))
 kept = $(if $(held_back),$($1.$2.ci))
 RUNS := $(foreach b,$(BENCH),$(foreach s,$(call bench_sims,$b),\
   $(foreach n,$(call shard_names,$b,$s),$(BUILD)/$s/$n/exit)))
+# The shared Verilator builds are the longest jobs, so they start first
+SHARED_BUILDS := $(foreach b,$(BENCH),$(if $(and $(call shards,$b,verilator),$(filter verilator,$(call bench_sims,$b))),\
+  $(BUILD)/verilator/$b/model/done))
 
 .PHONY: ci lint elab test regress coverage coverage-code coverage-points model mutants mutants-ci formal synth pnr pnr-gate pnr-gate-top clean FORCE
 
@@ -160,7 +169,7 @@ lint:
 # Every run records its exit code and duration and never stops make, so the
 # report below sees every bench. The report alone decides the result.
 test:
-	@$(MAKE) -f $(firstword $(MAKEFILE_LIST)) --no-print-directory -k $(PARALLEL) $(RUNS)
+	@$(MAKE) -f $(firstword $(MAKEFILE_LIST)) --no-print-directory -k $(PARALLEL) $(SHARED_BUILDS) $(RUNS)
 	@$(PYTHON) tools/cocotb_bench.py report $(RUNS)
 
 regress:
@@ -180,7 +189,8 @@ SVA_FILES := $(sort $(wildcard dv/sva/*.sv))
 LINE_COVERAGE ?= 1
 bench_args = --toplevel $($1.top) --dut "$($1.dut)" --tests $($1.tests) --seed $(SEED) \
   --files $(TOP_FILES) $(MACRO_FILES) $(SVA_FILES) $($1.files) --options="$($1.options)" \
-  $(if $(or $(filter 0,$(LINE_COVERAGE)),$($1.no_coverage)),--no-coverage)
+  $(if $(or $(filter 0,$(LINE_COVERAGE)),$($1.no_coverage)),--no-coverage) \
+  $(if $($1.cxx_opt),--cxx-opt $($1.cxx_opt))
 
 $(BUILD)/%/exit: row = $(basename $(notdir $*))
 $(BUILD)/%/exit: sim = $(firstword $(subst /, ,$*))

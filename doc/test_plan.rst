@@ -72,8 +72,8 @@ Build and run times
 The figures below were measured on a shared 8-core machine with a load
 average of 20 to 30 from other work, so the wall times are long and noisy. The
 CPU times are user plus system time. Each build and run is the command that
-``make test`` gives ``tools/cocotb_bench.py`` for it, run alone, except where
-the table says ``make test``.
+``make test`` gives ``tools/cocotb_bench.py`` for it, except where the table
+says ``make test``.
 
 .. list-table::
    :header-rows: 1
@@ -117,6 +117,40 @@ the table says ``make test``.
    * - Mutants, 38 of 38 killed (the command of ``make mutants-ci``, with the product passes of the run above)
      - 238 s
      - 512 s on 3 cores
+   * - Top level, Verilator build with coverage, empty cache, per-cycle code at
+       -Os (the default), -O1 and -O0, beside other builds on 4 cores
+     - 2,004 s, 478 s and 293 s
+     -
+   * - Top level, ``test_full_rate_bitexact`` and ``test_full_rate_mode3`` on
+       Verilator, on each of those three models
+     - 72 s, 41 s and 252 s
+     -
+   * - Chain, Verilator build, hierarchical, without coverage, empty cache,
+       per-cycle code at -O1
+     - 524 s
+     - 774 s on 4 cores
+   * - Chain, ``test_full_rate_mode0`` on Verilator at -O1, before and after the
+       lane monitors read each reset once a cycle and the chips keep their
+       port handles
+     - 162 s and 155 s
+     - 775 s and 753 s on 4 shared cores
+   * - Top level, ``test_table_end_decerr`` in the simulator (compile included)
+     - 17 s
+     - 167 s
+   * - Chain, ``test_wrong_position`` in the simulator (compile included)
+     - 139 s
+     - 1,283 s
+
+The C++ compiler takes most of a large Verilator build, and the model's
+per-cycle code (Verilator's fast files) takes most of the compiler's time. At
+-O0 the top-level build took a seventh of its time at -Os, but its long runs
+took three and a half times as long, which loses over the bench's runs. At
+-O1 the build took a quarter of its time at -Os, and the long runs were no
+slower. The top-level and chain benches therefore build their per-cycle code
+at -O1 (``NAME.cxx_opt`` in the Makefile), and the code that runs once stays
+unoptimized, as Verilator builds it by default. The three top-level builds
+and their runs shared four cores with other work whose load changed, so only
+the large ratios count.
 
 Top level
 =========
