@@ -61,23 +61,29 @@ ctrl.dut := ngp_ctrl
 $(call bench, chain, ngp_tb_chain, dv/tb/ngp_tb_top.sv dv/tb/ngp_tb_chain.sv dv/tb/ngp_top_hier.vlt, dv/chain, 3600, \
   --ports-only --hierarchical)
 chain.dut := ngp_top
+# The C++ compiler takes most of the CPU time of the two large Verilator
+# builds. With the model's per-cycle code at -O1 it takes about a quarter of
+# its time at the default -Os, and the runs are no slower.
+top.cxx_opt := 1
+chain.cxx_opt := 1
+
 # The chain builds its three chips on Verilator as one hierarchical block
 # (ngp_top_hier.vlt). Such a model crashes when it writes its coverage data at
 # the end of a run, so this build counts none. The top bench covers the chip.
 chain.no_coverage := yes
 
-# The long runs of the top and chain benches go on Verilator alone, where they
-# take about a tenth of the time. The simulator still builds these benches and
-# runs their other tests. ALL_SIMS=1 or a test filter of your own runs them on both.
-top.long := test_full_rate_bitexact test_full_rate_mode1 test_full_rate_mode2 test_full_rate_mode3 \
-  test_mode_change_epoch test_stop_and_restart test_timebase_load_while_running \
-  test_width4_full_rate_mode0 test_width4_full_rate_mode1 test_width4_full_rate_mode2 test_width4_full_rate_mode3
-chain.long := test_full_rate_mode0 test_full_rate_mode1 test_full_rate_mode2 test_full_rate_mode3 \
-  test_full_rate_far_mode0 test_full_rate_far_mode3 test_chain_beam_snr test_chain_fractional_delay_accuracy \
-  test_mu_wrap_switch_mode0 test_mu_wrap_switch_mode3 test_mode_changes_from_0 test_mode_changes_from_3 \
-  test_mode_changes_from_1 test_mode_changes_back_to_0 test_middle_rx_reset test_middle_tx_reset \
-  test_middle_core_reset test_skew_window_edge test_width4_full_rate_mode0 test_width4_full_rate_mode3
-LONG_SIM := verilator
+# CI and regression
+#
+# make test, which CI runs, runs every unit bench in both simulators. The top
+# and chain benches run every test on Verilator, where they take about a tenth
+# of the time, and in the simulator only the tests of NAME.SIM.ci, which still
+# build the chip there. The tests of NAME.regress are left out on both.
+# make regress runs every test of every bench in both simulators, and is due
+# before each release and after any change to the datapath. A test filter of
+# your own also runs each bench whole.
+top.$(SIMULATOR).ci := test_table_end_decerr
+chain.$(SIMULATOR).ci := test_wrong_position
+chain.regress := test_full_rate_mode1 test_full_rate_mode2
 
 # A bench with NAME.shards := K runs its tests in K parts side by side, named
 # NAME.1 to NAME.K, and NAME.SIM.shards sets K for one simulator. On Verilator
@@ -85,6 +91,10 @@ LONG_SIM := verilator
 top.shards := 4
 chain.shards := 4
 chain.$(SIMULATOR).shards := 2
+ifndef REGRESS
+top.$(SIMULATOR).shards := 1
+chain.$(SIMULATOR).shards := 1
+endif
 
 # Gate-level runs of the laid-out units (make pnr): the bench, the unit's
 # instance in its toplevel, one bit-exact test and any options of the unit's
@@ -134,13 +144,18 @@ BENCH ?= $(filter chain,$(BENCHES)) $(filter top,$(BENCHES)) $(filter-out chain 
 SHARDING := $(if $(COCOTB_TEST_FILTER),,yes)
 shards = $(if $(SHARDING),$(or $($1.$2.shards),$($1.shards)))
 shard_names = $(if $(call shards,$1,$2),$(foreach i,$(shell seq $(call shards,$1,$2)),$1.$i),$1)
-# A bench with NAME.sims runs only on those simulators unless ALL_SIMS=1
-bench_sims = $(if $(and $($1.sims),$(if $(ALL_SIMS),,yes)),$(filter $($1.sims),$(SIM)),$(SIM))
-skipped = $(if $(and $(SHARDING),$(if $(ALL_SIMS),,yes),$(filter-out $(LONG_SIM),$2)),$($1.long))
+# A bench with NAME.sims runs only on those simulators unless REGRESS=1
+bench_sims = $(if $(and $($1.sims),$(if $(REGRESS),,yes)),$(filter $($1.sims),$(SIM)),$(SIM))
+held_back = $(and $(SHARDING),$(if $(REGRESS),,yes))
+skipped = $(if $(held_back),$($1.regress))
+kept = $(if $(held_back),$($1.$2.ci))
 RUNS := $(foreach b,$(BENCH),$(foreach s,$(call bench_sims,$b),\
   $(foreach n,$(call shard_names,$b,$s),$(BUILD)/$s/$n/exit)))
+# The shared Verilator builds are the longest jobs, so they start first
+SHARED_BUILDS := $(foreach b,$(BENCH),$(if $(and $(call shards,$b,verilator),$(filter verilator,$(call bench_sims,$b))),\
+  $(BUILD)/verilator/$b/model/done))
 
-.PHONY: ci lint elab test coverage coverage-code coverage-points model mutants mutants-ci formal synth pnr pnr-gate pnr-gate-top clean FORCE
+.PHONY: ci lint elab test regress coverage coverage-code coverage-points model mutants mutants-ci formal synth pnr pnr-gate pnr-gate-top clean FORCE
 
 ci: lint elab test coverage mutants-ci formal
 
@@ -154,8 +169,11 @@ lint:
 # Every run records its exit code and duration and never stops make, so the
 # report below sees every bench. The report alone decides the result.
 test:
-	@$(MAKE) -f $(firstword $(MAKEFILE_LIST)) --no-print-directory -k $(PARALLEL) $(RUNS)
+	@$(MAKE) -f $(firstword $(MAKEFILE_LIST)) --no-print-directory -k $(PARALLEL) $(SHARED_BUILDS) $(RUNS)
 	@$(PYTHON) tools/cocotb_bench.py report $(RUNS)
+
+regress:
+	@$(MAKE) -f $(firstword $(MAKEFILE_LIST)) --no-print-directory test REGRESS=1
 
 # A compiler cache serves Verilator's run library, the same in every build, and
 # whatever else a mutant copy leaves unchanged
@@ -171,7 +189,8 @@ SVA_FILES := $(sort $(wildcard dv/sva/*.sv))
 LINE_COVERAGE ?= 1
 bench_args = --toplevel $($1.top) --dut "$($1.dut)" --tests $($1.tests) --seed $(SEED) \
   --files $(TOP_FILES) $(MACRO_FILES) $(SVA_FILES) $($1.files) --options="$($1.options)" \
-  $(if $(or $(filter 0,$(LINE_COVERAGE)),$($1.no_coverage)),--no-coverage)
+  $(if $(or $(filter 0,$(LINE_COVERAGE)),$($1.no_coverage)),--no-coverage) \
+  $(if $($1.cxx_opt),--cxx-opt $($1.cxx_opt))
 
 $(BUILD)/%/exit: row = $(basename $(notdir $*))
 $(BUILD)/%/exit: sim = $(firstword $(subst /, ,$*))
@@ -186,6 +205,7 @@ $(BUILD)/%/exit: FORCE
 	  $(PYTHON) tools/cocotb_bench.py run --sim $(sim) --dir $(@D) $(call bench_args,$(row)) \
 	  $(if $(shard),--shard $(shard)/$(call shards,$(row),$(sim))) $(shared_build) \
 	  $(if $(call skipped,$(row),$(sim)),--skip "$(call skipped,$(row),$(sim))") \
+	  $(if $(call kept,$(row),$(sim)),--keep "$(call kept,$(row),$(sim))") \
 	  > $(@D)/run.log 2>&1 && code=0 || code=$$?; \
 	echo "$$code $$(( $$(date +%s) - start )) $$(tail -n 1 $(@D)/cpu)" > $@
 
