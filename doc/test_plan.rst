@@ -361,7 +361,7 @@ branch filters in the split form of the specification.
 
    * - Test
      - What it shows
-     - Verilator
+     - In CI
    * - ``test_width4_full_rate_mode0`` to ``test_width4_full_rate_mode3``
      - each mode in the single role over 20,000 cycles with random delays of
        all 32 antennas, tables, gains, coefficients and flags: every 10-beat
