@@ -476,7 +476,9 @@ the sum to its ``POWER`` register and starts again. Each antenna counts the
 written beats that carry its flag in ``FLAGCNT``. With 4-bit input the sums
 are taken of the 4-bit values for 64 APs, and 32 antennas count flags. With
 8-bit input ``POWER[32]`` to ``POWER[63]`` and ``FLAGCNT[16]`` to
-``FLAGCNT[31]`` keep their values.
+``FLAGCNT[31]`` keep their values. The first written beat of the other width
+starts a new integration, because a sum of 8-bit and 4-bit squares means
+nothing. ``POWER`` keeps its values until that integration completes.
 
 Coarse delay
 ------------
@@ -503,7 +505,7 @@ across an epoch. Entry ``i(s) = (I_E + (s - E) / N) mod 512`` holds stamp
 The buffer of antenna ``a`` (0 to 15) is built as two halves of 16 data bits
 and a flag, each with its own tag and its own macros, which makes 32 half
 buffers of 512 entries. Both halves of a beat are written at the same entry,
-and the halves are read in the alternating read slots. With 8-bit input half 0
+and each half is read once on every sample tick. With 8-bit input half 0
 holds pol X and half 1 pol Y of antenna ``a``, and both are read at one entry.
 With 4-bit input half 0 holds antenna ``a`` and half 1 antenna ``a + 16``, each
 with both polarizations, and each half is read with the delay of its own

@@ -71,10 +71,6 @@ Tests and checks
 * The specification gives no cycle at which a stop ends the counting of
   ``CNT_BF_SAT``. The model stops it with the coarse delay reads, and no test
   reads it across a stop.
-* The power integration that spans a change of input width is carried on in
-  the model, with the squares of the 8-bit samples added to those of the
-  4-bit samples. The specification gives no rule for it, and no test covers
-  it.
 
 * From a start until the run's first row reaches the aligner, about 30
   cycles after the timebase passes ``T_START``, the upstream buffer still

@@ -624,8 +624,11 @@ class ChipModel:
         self.power = np.zeros(NARROW_APS, dtype=np.int64)
         self.flagcnt = np.zeros(NARROW_ANTENNAS, dtype=np.int64)
         if self.previous is not None:
-            power_sum, power_count = self.previous.power_state
-            power_sum = power_sum.copy()
+            # An integration carries on across a stop, but the first written
+            # beat of the other width starts a new one
+            if self.previous.initial.width == self.initial.width:
+                power_sum, power_count = self.previous.power_state
+                power_sum = power_sum.copy()
             self.power = self.previous.power.copy()
             self.flagcnt = self.previous.flagcnt.copy()
         period = max(1, min(int(self.pwr_samples) & 0x1FFFF, 65536))
