@@ -35,28 +35,28 @@ module ngp_ctrl
     output logic o_irq,
 
     // Timebase and run state
-    output logic  [TICK_W-1:0] o_tb,
-    output logic               o_tb_running,
-    output logic               o_running,
-    output logic  [TICK_W-1:0] o_start_tick,
-    output tag_t               o_sched,
-    output role_e              o_role,
-    output logic  [       3:0] o_position,
-    output width_e             o_width,
+    output logic   [TICK_W-1:0] o_tb,
+    output logic                o_tb_running,
+    output logic                o_running,
+    output logic   [TICK_W-1:0] o_start_tick,
+    output tag_t                o_sched,
+    output role_e               o_role,
+    output logic   [       3:0] o_position,
+    output width_e              o_width,
 
     // Staged settings
-    output logic                               o_epoch_pending,
-    output logic [    TICK_W-1:0]              o_epoch_tick,
-    output logic [    MODE_W-1:0]              o_mode_active,
-    output logic [    MODE_W-1:0]              o_mode_shadow,
+    output logic                                 o_epoch_pending,
+    output logic [      TICK_W-1:0]              o_epoch_tick,
+    output logic [      MODE_W-1:0]              o_mode_active,
+    output logic [      MODE_W-1:0]              o_mode_shadow,
     output logic [NUM_ANT_4BIT-1:0][DELAY_W-1:0] o_delay_active,
     output logic [NUM_ANT_4BIT-1:0][DELAY_W-1:0] o_delay_shadow,
-    output logic [  NUM_COEF-1:0][ COEF_W-1:0] o_coef_active,
-    output logic [  NUM_COEF-1:0][ COEF_W-1:0] o_coef_shadow,
-    output logic [2*NUM_BEAM-1:0][       20:0] o_scale_active,
-    output logic [2*NUM_BEAM-1:0][       20:0] o_scale_shadow,
-    output logic [          16:0]              o_pwr_samples,
-    input  logic                               i_epoch_passed,
+    output logic [    NUM_COEF-1:0][ COEF_W-1:0] o_coef_active,
+    output logic [    NUM_COEF-1:0][ COEF_W-1:0] o_coef_shadow,
+    output logic [  2*NUM_BEAM-1:0][       20:0] o_scale_active,
+    output logic [  2*NUM_BEAM-1:0][       20:0] o_scale_shadow,
+    output logic [            16:0]              o_pwr_samples,
+    input  logic                                 i_epoch_passed,
 
     // Table switch
     output logic              o_switch_arm,
@@ -72,14 +72,14 @@ module ngp_ctrl
     input  probe_capture_t i_probe,
 
     // Events and unit-held counters
-    input events_t                                 i_events,
+    input events_t                                   i_events,
     input logic    [ NUM_AP_4BIT-1:0][COUNTER_W-1:0] i_power,
     input logic    [NUM_ANT_4BIT-1:0][COUNTER_W-1:0] i_flagcnt,
-    input logic    [2*NUM_BEAM-1:0][COUNTER_W-1:0] i_sat_cnt,
-    input logic                                    i_up_stale_status,
-    input logic                                    i_rx_aligned,
-    input logic                                    i_rx_in_reset,
-    input logic                                    i_tx_in_reset
+    input logic    [  2*NUM_BEAM-1:0][COUNTER_W-1:0] i_sat_cnt,
+    input logic                                      i_up_stale_status,
+    input logic                                      i_rx_aligned,
+    input logic                                      i_rx_in_reset,
+    input logic                                      i_tx_in_reset
 );
 
   localparam logic [1:0] RESP_OKAY = 2'b00;
@@ -123,6 +123,11 @@ module ngp_ctrl
   localparam logic [11:0] ADDR_FARROW_BASE = 12'h400;
   localparam logic [11:0] ADDR_SCALE_BASE = 12'h500;
 
+  // CTRL fields
+  localparam int CTRL_ROLE_LSB = 2;
+  localparam int CTRL_POSITION_LSB = 8;
+  localparam int CTRL_WIDTH_BIT = 12;
+
   // Counter indices, address 0x100 + 4 * index
   localparam int CNT_IN_LATE = 0;
   localparam int CNT_IN_EARLY = 1;
@@ -141,12 +146,14 @@ module ngp_ctrl
   localparam int CNT_PKT_DROP = 14;
   localparam int CNT_PKT_SENT = 15;
   localparam int CNT_FRAMES = 16;
-  localparam int NUM_COUNTER = 17;
+  localparam int CNT_BF_SAT = 17;
+  localparam int NUM_COUNTER = 18;
 
   // Timebase, run state and staged settings
   logic enable_r;
   role_e role_r;
   logic [3:0] position_r;
+  width_e width_r;
   logic [TICK_W-1:0] tb;
   logic tb_running;
   logic tb_armed;
@@ -157,7 +164,7 @@ module ngp_ctrl
   logic epoch_arm_ok;
   logic [MODE_W-1:0] mode_active;
   logic [MODE_W-1:0] mode_written;
-  logic [NUM_ANT-1:0][DELAY_W-1:0] delay_written;
+  logic [NUM_ANT_4BIT-1:0][DELAY_W-1:0] delay_written;
   logic [NUM_COEF-1:0][COEF_W-1:0] coef_written;
   logic [2*NUM_BEAM-1:0][20:0] scale_written;
   logic [16:0] pwr_samples_r;
@@ -247,14 +254,15 @@ module ngp_ctrl
   assign write_probe_tick_lo = write_fire && write_addr == ADDR_PROBE_TICK_LO;
   assign write_probe_tick_hi = write_fire && write_addr == ADDR_PROBE_TICK_HI;
   assign write_probe_arm = write_fire && write_addr == ADDR_PROBE_ARM;
-  assign write_delay = write_fire && write_addr[11:6] == ADDR_DELAY_BASE[11:6];
+  assign write_delay = write_fire && write_addr[11:7] == ADDR_DELAY_BASE[11:7];
   assign write_farrow = write_fire && write_addr[11:7] == ADDR_FARROW_BASE[11:7];
   assign write_scale = write_fire && write_addr[11:8] == ADDR_SCALE_BASE[11:8];
 
   // Write checks
   assign staged_write_ok = !epoch_pending;
   assign switch_arm_ok = !i_switch_pending && !switch_arm_r;
-  assign ctrl_write_ok = !enable_r || (write_data[3:2] == role_r && write_data[11:8] == position_r);
+  assign ctrl_write_ok = !enable_r || (write_data[CTRL_ROLE_LSB+:2] == role_r &&
+      write_data[CTRL_POSITION_LSB+:4] == position_r && write_data[CTRL_WIDTH_BIT] == width_r);
 
   always_comb begin
     write_error = 1'b0;
@@ -268,7 +276,7 @@ module ngp_ctrl
         ADDR_EPOCH_LO, ADDR_EPOCH_HI, ADDR_MODE: write_error = !staged_write_ok;
         ADDR_EPOCH_ARM: write_error = write_data[0] && !epoch_arm_ok;
         ADDR_SWITCH_ARM: write_error = write_data[0] && !switch_arm_ok;
-        12'b0011_00??_????: write_error = !staged_write_ok;
+        12'b0011_0???_????: write_error = !staged_write_ok;
         12'b0100_0???_????: write_error = !staged_write_ok;
         12'b0101_????_????: write_error = !staged_write_ok;
         default: write_error = 1'b1;
@@ -292,16 +300,18 @@ module ngp_ctrl
   assign o_regs_bvalid = bvalid_r && i_rst_n;
   assign o_regs_bresp  = bresp_r;
 
-  // Role, position and enable
+  // Role, position, width and enable
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       enable_r   <= 1'b0;
       role_r     <= ROLE_SINGLE;
       position_r <= '0;
+      width_r    <= WIDTH_8BIT;
     end else if (write_ctrl && !write_error) begin
       enable_r   <= write_data[0];
-      role_r     <= role_e'(write_data[3:2]);
-      position_r <= write_data[11:8];
+      role_r     <= role_e'(write_data[CTRL_ROLE_LSB+:2]);
+      position_r <= write_data[CTRL_POSITION_LSB+:4];
+      width_r    <= width_e'(write_data[CTRL_WIDTH_BIT]);
     end
   end
 
@@ -336,8 +346,8 @@ module ngp_ctrl
       .o_mode_active     (mode_active),
       .o_mode_shadow     (o_mode_shadow),
       .o_mode_written    (mode_written),
-      .o_delay_active    (o_delay_active[NUM_ANT-1:0]),
-      .o_delay_shadow    (o_delay_shadow[NUM_ANT-1:0]),
+      .o_delay_active    (o_delay_active),
+      .o_delay_shadow    (o_delay_shadow),
       .o_delay_written   (delay_written),
       .o_coef_active     (o_coef_active),
       .o_coef_shadow     (o_coef_shadow),
@@ -459,6 +469,7 @@ module ngp_ctrl
     counter_step[CNT_PKT_DROP] = COUNTER_W'(i_events.pkt_drop);
     counter_step[CNT_PKT_SENT] = COUNTER_W'(i_events.pkt_sent);
     counter_step[CNT_FRAMES] = COUNTER_W'(i_events.frame_out);
+    counter_step[CNT_BF_SAT] = COUNTER_W'(i_events.bf_sat);
   end
 
   always_ff @(posedge i_clk) begin
@@ -478,7 +489,7 @@ module ngp_ctrl
     casez (read_addr)
       ADDR_ID: read_data = ID_VALUE;
       ADDR_VERSION: read_data = VERSION_VALUE;
-      ADDR_CTRL: read_data = {20'd0, position_r, 4'd0, role_r, 1'b0, enable_r};
+      ADDR_CTRL: read_data = {19'd0, width_r, position_r, 4'd0, role_r, 1'b0, enable_r};
       ADDR_STATUS:
       read_data = {
         21'd0,
@@ -537,11 +548,12 @@ module ngp_ctrl
         end
       end
       12'b0010_0???_??00: read_data = i_power[read_addr[6:2]];
-      12'b0010_10??_??00: read_data = i_flagcnt[read_addr[5:2]];
-      12'b0011_00??_??00: read_data = 32'(delay_written[read_addr[5:2]]);
+      12'b0010_1???_??00: read_data = i_flagcnt[read_addr[6:2]];
+      12'b0011_0???_??00: read_data = 32'(delay_written[read_addr[6:2]]);
       12'b0100_0???_??00: read_data = 32'(signed'(coef_written[read_addr[6:2]]));
       12'b0101_????_??00: read_data = 32'(scale_written[read_addr[7:2]]);
       12'b0110_????_??00: read_data = i_sat_cnt[read_addr[7:2]];
+      12'b0111_0???_??00: read_data = i_power[{1'b1, read_addr[6:2]}];
       default: read_error = 1'b1;
     endcase
     if (i_regs_araddr[REG_ADDR_W-1:12] != '0) begin
@@ -579,9 +591,7 @@ module ngp_ctrl
   assign o_tb_running = tb_running;
   assign o_running = running;
   assign o_role = role_r;
-  assign o_width = WIDTH_8BIT;
-  assign o_delay_active[NUM_ANT_4BIT-1:NUM_ANT] = '0;
-  assign o_delay_shadow[NUM_ANT_4BIT-1:NUM_ANT] = '0;
+  assign o_width = width_r;
   assign o_position = position_r;
   assign o_epoch_pending = epoch_pending;
   assign o_epoch_tick = epoch_tick;

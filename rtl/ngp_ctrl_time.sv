@@ -37,22 +37,22 @@ module ngp_ctrl_time
     output tag_t              o_sched,
 
     // Staged settings
-    output logic                               o_epoch_pending,
-    output logic [    TICK_W-1:0]              o_epoch_tick,
-    output logic                               o_epoch_arm_ok,
-    output logic [    MODE_W-1:0]              o_mode_active,
-    output logic [    MODE_W-1:0]              o_mode_shadow,
-    output logic [    MODE_W-1:0]              o_mode_written,
-    output logic [   NUM_ANT-1:0][DELAY_W-1:0] o_delay_active,
-    output logic [   NUM_ANT-1:0][DELAY_W-1:0] o_delay_shadow,
-    output logic [   NUM_ANT-1:0][DELAY_W-1:0] o_delay_written,
-    output logic [  NUM_COEF-1:0][ COEF_W-1:0] o_coef_active,
-    output logic [  NUM_COEF-1:0][ COEF_W-1:0] o_coef_shadow,
-    output logic [  NUM_COEF-1:0][ COEF_W-1:0] o_coef_written,
-    output logic [2*NUM_BEAM-1:0][       20:0] o_scale_active,
-    output logic [2*NUM_BEAM-1:0][       20:0] o_scale_shadow,
-    output logic [2*NUM_BEAM-1:0][       20:0] o_scale_written,
-    input  logic                               i_epoch_passed
+    output logic                                 o_epoch_pending,
+    output logic [      TICK_W-1:0]              o_epoch_tick,
+    output logic                                 o_epoch_arm_ok,
+    output logic [      MODE_W-1:0]              o_mode_active,
+    output logic [      MODE_W-1:0]              o_mode_shadow,
+    output logic [      MODE_W-1:0]              o_mode_written,
+    output logic [NUM_ANT_4BIT-1:0][DELAY_W-1:0] o_delay_active,
+    output logic [NUM_ANT_4BIT-1:0][DELAY_W-1:0] o_delay_shadow,
+    output logic [NUM_ANT_4BIT-1:0][DELAY_W-1:0] o_delay_written,
+    output logic [    NUM_COEF-1:0][ COEF_W-1:0] o_coef_active,
+    output logic [    NUM_COEF-1:0][ COEF_W-1:0] o_coef_shadow,
+    output logic [    NUM_COEF-1:0][ COEF_W-1:0] o_coef_written,
+    output logic [  2*NUM_BEAM-1:0][       20:0] o_scale_active,
+    output logic [  2*NUM_BEAM-1:0][       20:0] o_scale_shadow,
+    output logic [  2*NUM_BEAM-1:0][       20:0] o_scale_written,
+    input  logic                                 i_epoch_passed
 );
 
   localparam int EPOCH_ALIGN_W = $clog2(EPOCH_ALIGN);
@@ -88,8 +88,8 @@ module ngp_ctrl_time
   logic [TICK_W-1:0] epoch_before_r;
   logic [MODE_W-1:0] mode_active_r;
   logic [MODE_W-1:0] mode_shadow_r;
-  logic [NUM_ANT-1:0][DELAY_W-1:0] delay_active_r;
-  logic [NUM_ANT-1:0][DELAY_W-1:0] delay_shadow_r;
+  logic [NUM_ANT_4BIT-1:0][DELAY_W-1:0] delay_active_r;
+  logic [NUM_ANT_4BIT-1:0][DELAY_W-1:0] delay_shadow_r;
   logic [NUM_COEF-1:0][COEF_W-1:0] coef_active_r;
   logic [NUM_COEF-1:0][COEF_W-1:0] coef_shadow_r;
   logic [2*NUM_BEAM-1:0][20:0] scale_active_r;
@@ -247,9 +247,9 @@ module ngp_ctrl_time
         end
       end
       if (i_write_delay) begin
-        delay_shadow_r[i_write_addr[5:2]] <= i_write_data[DELAY_W-1:0];
+        delay_shadow_r[i_write_addr[6:2]] <= i_write_data[DELAY_W-1:0];
         if (!tb_running_r) begin
-          delay_active_r[i_write_addr[5:2]] <= i_write_data[DELAY_W-1:0];
+          delay_active_r[i_write_addr[6:2]] <= i_write_data[DELAY_W-1:0];
         end
       end
       if (i_write_farrow) begin

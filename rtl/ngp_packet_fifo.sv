@@ -1,21 +1,25 @@
 // Output FIFO of whole beam packets. Each packet has a fixed slot of BEATS
 // beats (18) in the RAM, so a packet is given room when it opens and written in
-// any beat order. Packets become readable in order when they close, and a
-// slot is free again once its last beat has been accepted on the stream.
+// any beat order. A short packet (SHORT_BEATS, the 10 beats of 4-bit input)
+// uses the start of its slot. Packets become readable in order when they
+// close, and a slot is free again once its last beat has been accepted on the
+// stream.
 module ngp_packet_fifo
   import ngp_pkg::*;
 #(
     parameter int SLOTS = OUT_FIFO_PACKETS,
     parameter int BEATS = PKT_BEATS,
+    parameter int SHORT_BEATS = PKT_BEATS_4BIT,
     parameter int WIDTH = AXIS_W
 ) (
     input logic i_clk,
     input logic i_rst_n,
 
     // Write side
-    input  logic                                i_open,
-    input  logic                                i_abandon,
-    input  logic                                i_close,
+    input  logic                     i_open,
+    input  logic                     i_open_short,
+    input  logic                     i_abandon,
+    input  logic                     i_close,
     output logic                     o_room,
     output logic [$clog2(SLOTS)-1:0] o_free_slot,
     input  logic                     i_write,
@@ -50,6 +54,8 @@ module ngp_packet_fifo
   logic  [SLOT_COUNT_W-1:0] used_r;
   logic  [SLOT_COUNT_W-1:0] closed_r;
   logic  [      BEAT_W-1:0] read_beat_r;
+  logic  [       SLOTS-1:0] short_r;
+  logic  [      BEAT_W-1:0] last_beat;
   logic                     read;
   logic                     read_last;
   logic                     accept_last;
@@ -68,7 +74,8 @@ module ngp_packet_fifo
 
   // We read ahead only as far as the skid buffer can take what is in flight
   assign read = closed_r != '0 && 32'(skid_count) + 32'(in_flight_r) < SKID_DEPTH;
-  assign read_last = read && read_beat_r == BEAT_W'(BEATS - 1);
+  assign last_beat = short_r[head_r] ? BEAT_W'(SHORT_BEATS - 1) : BEAT_W'(BEATS - 1);
+  assign read_last = read && read_beat_r == last_beat;
 
   // A slot stays taken while its last beat waits in the skid buffer, so a
   // stalled MAC leaves room for exactly four packets
@@ -78,6 +85,7 @@ module ngp_packet_fifo
     if (!i_rst_n) begin
       head_r <= '0;
       tail_r <= '0;
+      short_r <= '0;
       used_r <= '0;
       closed_r <= '0;
       read_beat_r <= '0;
@@ -86,6 +94,7 @@ module ngp_packet_fifo
     end else begin
       if (allocate) begin
         tail_r <= tail_r + 1'b1;
+        short_r[tail_r] <= i_open_short;
       end else if (i_abandon) begin
         tail_r <= tail_r - 1'b1;
       end
@@ -181,6 +190,10 @@ module ngp_packet_fifo
 
   a_skid_never_overflows :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) in_flight_r |-> skid_ready);
+
+  a_short_write_in_packet :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_write && short_r[i_write_slot] |-> 32'(i_write_beat) < SHORT_BEATS);
 
   a_write_not_read_slot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -44,18 +44,18 @@ module ngp_tb_ctrl
     output logic              width,
 
     // Staged settings
-    output logic                       epoch_pending,
-    output logic [         TICK_W-1:0] epoch_tick,
-    output logic [         MODE_W-1:0] mode_active,
-    output logic [         MODE_W-1:0] mode_shadow,
+    output logic                            epoch_pending,
+    output logic [              TICK_W-1:0] epoch_tick,
+    output logic [              MODE_W-1:0] mode_active,
+    output logic [              MODE_W-1:0] mode_shadow,
     output logic [NUM_ANT_4BIT*DELAY_W-1:0] delay_active,
     output logic [NUM_ANT_4BIT*DELAY_W-1:0] delay_shadow,
-    output logic [NUM_COEF*COEF_W-1:0] coef_active,
-    output logic [NUM_COEF*COEF_W-1:0] coef_shadow,
-    output logic [  2*NUM_BEAM*21-1:0] scale_active,
-    output logic [  2*NUM_BEAM*21-1:0] scale_shadow,
-    output logic [               16:0] pwr_samples,
-    input  logic                       epoch_passed,
+    output logic [     NUM_COEF*COEF_W-1:0] coef_active,
+    output logic [     NUM_COEF*COEF_W-1:0] coef_shadow,
+    output logic [       2*NUM_BEAM*21-1:0] scale_active,
+    output logic [       2*NUM_BEAM*21-1:0] scale_shadow,
+    output logic [                    16:0] pwr_samples,
+    input  logic                            epoch_passed,
 
     // Table switch
     output logic              switch_arm,
@@ -88,6 +88,7 @@ module ngp_tb_ctrl
     input logic                               ev_in_ts,
     input logic [ $clog2(NUM_ANT_4BIT+1)-1:0] ev_underrun,
     input logic [$clog2(NUM_LANE_PAIR+1)-1:0] ev_clamp,
+    input logic [  $clog2(NUM_AP_4BIT+1)-1:0] ev_bf_sat,
     input logic                               ev_rx_crc,
     input logic                               ev_rx_align,
     input logic [                        2:0] ev_rx_lane_ovf,
@@ -102,13 +103,13 @@ module ngp_tb_ctrl
     input logic                               ev_frame_out,
 
     // Unit-held counters and status
-    input logic [NUM_AP_4BIT*COUNTER_W-1:0] power,
+    input logic [ NUM_AP_4BIT*COUNTER_W-1:0] power,
     input logic [NUM_ANT_4BIT*COUNTER_W-1:0] flagcnt,
-    input logic [2*NUM_BEAM*COUNTER_W-1:0] sat_cnt,
-    input logic                            up_stale_status,
-    input logic                            rx_aligned,
-    input logic                            rx_in_reset,
-    input logic                            tx_in_reset
+    input logic [  2*NUM_BEAM*COUNTER_W-1:0] sat_cnt,
+    input logic                              up_stale_status,
+    input logic                              rx_aligned,
+    input logic                              rx_in_reset,
+    input logic                              tx_in_reset
 );
 
   tag_t sched;
@@ -146,6 +147,7 @@ module ngp_tb_ctrl
   assign events.in_ts = ev_in_ts;
   assign events.underrun = ev_underrun;
   assign events.clamp = ev_clamp;
+  assign events.bf_sat = ev_bf_sat;
   assign events.rx_crc = ev_rx_crc;
   assign events.rx_align = ev_rx_align;
   assign events.rx_lane_ovf = ev_rx_lane_ovf;

@@ -70,12 +70,12 @@ class Event:
     irq: str = None
 
 
-# The largest counts are one per antenna, per lane pair and per link lane
+# The largest counts are one per antenna, per lane pair, per link lane and per AP
 EVENTS = (
     Event("in_late", 1, "CNT_IN_LATE", "IN_LATE"),
     Event("in_early", 1, "CNT_IN_EARLY", "IN_EARLY"),
     Event("in_ts", 1, "CNT_IN_TS", "IN_TS"),
-    Event("underrun", 16, "CNT_UNDERRUN"),
+    Event("underrun", 32, "CNT_UNDERRUN"),
     Event("clamp", 64, "CNT_CLAMP", "CLAMP"),
     Event("rx_crc", 1, "CNT_RX_CRC", "RX_CRC"),
     Event("rx_align", 1, "CNT_RX_ALIGN", "RX_ALIGN"),
@@ -89,6 +89,7 @@ EVENTS = (
     Event("pkt_drop", 1, "CNT_PKT_DROP", "PKT_DROP"),
     Event("pkt_sent", 1, "CNT_PKT_SENT"),
     Event("frame_out", 1, "CNT_FRAMES"),
+    Event("bf_sat", 64, "CNT_BF_SAT"),
 )
 COUNTERS = tuple(event.counter for event in EVENTS)
 

@@ -68,8 +68,9 @@ def random_scales(rng):
 
 
 class TailBench:
-    def __init__(self, dut, seed, mode=0, position=5):
+    def __init__(self, dut, seed, mode=0, position=5, width=0):
         self.dut = dut
+        self.width = width
         self.rng = random.Random(seed)
         self.np_rng = np.random.default_rng(seed)
         self.mode = mode
@@ -95,6 +96,7 @@ class TailBench:
         dut.i_rst_n.value = 0
         dut.i_enable_out.value = 0
         dut.i_position.value = self.position
+        dut.i_width.value = self.width
         dut.i_row_tag.value = 0
         dut.i_row.value = 0
         dut.i_frame.value = 0
