@@ -3,11 +3,13 @@
 module ngp_packet_fifo_sva #(
     parameter int SLOTS = 4,
     parameter int BEATS = 18,
+    parameter int SHORT_BEATS = 10,
     parameter int WIDTH = 512
 ) (
     input logic                     i_clk,
     input logic                     i_rst_n,
     input logic                     i_open,
+    input logic                     i_open_short,
     input logic                     i_abandon,
     input logic                     i_close,
     input logic                     o_room,
@@ -42,6 +44,7 @@ module ngp_packet_fifo_sva #(
   typedef struct {
     logic [WIDTH-1:0] data[BEATS];
     logic             written[BEATS];
+    int               beats;
   } packet_t;
 
   packet_t    slot_model[SLOTS];
@@ -53,6 +56,7 @@ module ngp_packet_fifo_sva #(
   int         out_beat;
   logic       expect_known_r;
   logic [WIDTH-1:0] expect_data_r;
+  int         expect_beats_r;
   slot_t      model_tail_r;
   int         model_open_r;
   int         model_closed_r;
@@ -87,6 +91,7 @@ module ngp_packet_fifo_sva #(
         for (int beat = 0; beat < BEATS; beat++) begin
           slot_model[model_tail].written[beat] = 1'b0;
         end
+        slot_model[model_tail].beats = i_open_short ? SHORT_BEATS : BEATS;
         model_tail++;
       end else if (i_abandon) begin
         model_tail--;
@@ -102,6 +107,7 @@ module ngp_packet_fifo_sva #(
     out_beat_r     <= out_beat;
     expect_known_r <= sent_queue.size() != 0 && sent_queue[0].written[out_beat];
     expect_data_r  <= sent_queue.size() != 0 ? sent_queue[0].data[out_beat] : '0;
+    expect_beats_r <= sent_queue.size() != 0 ? sent_queue[0].beats : BEATS;
   end
 
   // The checks start at the first reset
@@ -138,7 +144,7 @@ module ngp_packet_fifo_sva #(
 
   a_last_beat_marked :
   assert property (@(posedge i_clk) disable iff (checks_off)
-                   o_out_tvalid |-> o_out_tlast == (out_beat_r == BEATS - 1));
+                   o_out_tvalid |-> o_out_tlast == (out_beat_r == expect_beats_r - 1));
 
   a_beats_in_order :
   assert property (@(posedge i_clk) disable iff (checks_off)
@@ -153,11 +159,13 @@ endmodule
 bind ngp_packet_fifo ngp_packet_fifo_sva #(
     .SLOTS(SLOTS),
     .BEATS(BEATS),
+    .SHORT_BEATS(SHORT_BEATS),
     .WIDTH(WIDTH)
 ) u_packet_fifo_sva (
     .i_clk       (i_clk),
     .i_rst_n     (i_rst_n),
     .i_open      (i_open),
+    .i_open_short(i_open_short),
     .i_abandon   (i_abandon),
     .i_close     (i_close),
     .o_room      (o_room),

@@ -1,15 +1,17 @@
 // Proof harness of ngp_packet_fifo with free inputs that keep to the tail's
 // rules: a close ends the oldest open packet, an abandon the newest, and
-// writes go to open packets only.
+// writes go to open packets only. Packets are short or full length at random.
 
 module ngp_packet_fifo_formal #(
     parameter int SLOTS = 2,
     parameter int BEATS = 2,
+    parameter int SHORT_BEATS = 1,
     parameter int WIDTH = 1
 ) (
     input logic                     i_clk,
     input logic                     i_rst_n,
     input logic                     i_open,
+    input logic                     i_open_short,
     input logic                     i_abandon,
     input logic                     i_close,
     input logic                     i_write,
@@ -32,20 +34,22 @@ module ngp_packet_fifo_formal #(
   typedef logic [COUNT_W-1:0] count_t;
   typedef logic [UNSENT_W-1:0] unsent_t;
 
-  logic             room;
-  slot_t            free_slot;
-  logic             out_tvalid;
-  logic [WIDTH-1:0] out_tdata;
-  logic             out_tlast;
+  logic              room;
+  slot_t             free_slot;
+  logic              out_tvalid;
+  logic  [WIDTH-1:0] out_tdata;
+  logic              out_tlast;
 
   ngp_packet_fifo #(
       .SLOTS(SLOTS),
       .BEATS(BEATS),
+      .SHORT_BEATS(SHORT_BEATS),
       .WIDTH(WIDTH)
   ) u_dut (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_open      (i_open),
+      .i_open_short(i_open_short),
       .i_abandon   (i_abandon),
       .i_close     (i_close),
       .o_room      (room),
@@ -73,22 +77,29 @@ module ngp_packet_fifo_formal #(
   // Open packets are the newest model_open allocations before model_tail.
   // Closed packets hold their slot until their last beat is accepted on the
   // stream, and until then they are counted in model_unsent too.
-  logic   allocate;
-  logic   beat_out;
-  logic   packet_out;
-  logic   slot_freed;
-  slot_t  model_tail_r;
+  logic allocate;
+  logic beat_out;
+  logic packet_out;
+  logic slot_freed;
+  slot_t model_tail_r;
   count_t model_open_r;
   count_t model_closed_r;
   unsent_t model_unsent_r;
-  slot_t  write_age;
-  logic   [BEAT_W-1:0] out_beat_r;
+  slot_t write_age;
+  logic [BEAT_W-1:0] out_beat_r;
+  slot_t model_head_r;
+  logic [SLOTS-1:0] model_short_r;
+  logic [BEAT_W-1:0] model_last_beat;
 
-  assign allocate   = i_open && room;
-  assign beat_out   = out_tvalid && i_out_tready;
+  assign allocate = i_open && room;
+  assign beat_out = out_tvalid && i_out_tready;
   assign packet_out = beat_out && out_tlast;
   assign slot_freed = packet_out;
-  assign write_age  = model_tail_r - 1'b1 - i_write_slot;
+  assign write_age = model_tail_r - 1'b1 - i_write_slot;
+
+  // The packet on the stream holds the oldest slot until its last beat goes
+  assign model_last_beat = model_short_r[model_head_r] ? BEAT_W'(SHORT_BEATS - 1) :
+      BEAT_W'(BEATS - 1);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -97,7 +108,15 @@ module ngp_packet_fifo_formal #(
       model_closed_r <= '0;
       model_unsent_r <= '0;
       out_beat_r     <= '0;
+      model_head_r   <= '0;
+      model_short_r  <= '0;
     end else begin
+      if (allocate) begin
+        model_short_r[model_tail_r] <= i_open_short;
+      end
+      if (packet_out) begin
+        model_head_r <= model_head_r + 1'b1;
+      end
       if (allocate) begin
         model_tail_r <= model_tail_r + 1'b1;
       end else if (i_abandon) begin
@@ -128,22 +147,22 @@ module ngp_packet_fifo_formal #(
   // One watched beat of one watched packet
   // older_open counts the open packets ahead of it, younger_open those
   // opened after it, and ahead the closed packets still to be sent first.
-  logic             watch_armed_r;
-  logic             watch_closed_r;
-  slot_t            watch_slot_r;
-  logic [BEAT_W-1:0] watch_beat_r;
-  logic [WIDTH-1:0] watch_data_r;
-  logic             watch_written_r;
-  count_t           older_open_r;
-  count_t           younger_open_r;
-  unsent_t          ahead_r;
-  logic             watch_closing;
-  logic             watch_abandoned;
-  logic             watch_sending;
+  logic                 watch_armed_r;
+  logic                 watch_closed_r;
+  slot_t                watch_slot_r;
+  logic    [BEAT_W-1:0] watch_beat_r;
+  logic    [ WIDTH-1:0] watch_data_r;
+  logic                 watch_written_r;
+  count_t               older_open_r;
+  count_t               younger_open_r;
+  unsent_t              ahead_r;
+  logic                 watch_closing;
+  logic                 watch_abandoned;
+  logic                 watch_sending;
 
-  assign watch_closing = watch_armed_r && !watch_closed_r && i_close && older_open_r == '0;
+  assign watch_closing   = watch_armed_r && !watch_closed_r && i_close && older_open_r == '0;
   assign watch_abandoned = watch_armed_r && !watch_closed_r && i_abandon && younger_open_r == '0;
-  assign watch_sending = watch_armed_r && watch_closed_r && ahead_r == '0;
+  assign watch_sending   = watch_armed_r && watch_closed_r && ahead_r == '0;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -197,7 +216,7 @@ module ngp_packet_fifo_formal #(
       p_room_exact : assert (room == (32'(model_open_r) + 32'(model_closed_r) != SLOTS));
       p_slots_exact : assert (u_dut.used_r == model_open_r + model_closed_r);
       p_only_closed_sent : assert (!out_tvalid || model_unsent_r != '0);
-      p_last_beat_marked : assert (!out_tvalid || out_tlast == (32'(out_beat_r) == BEATS - 1));
+      p_last_beat_marked : assert (!out_tvalid || out_tlast == (out_beat_r == model_last_beat));
       p_watched_beat :
       assert (!(watch_sending && watch_written_r && out_tvalid && out_beat_r == watch_beat_r) ||
               out_tdata == watch_data_r);

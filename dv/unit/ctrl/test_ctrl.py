@@ -8,7 +8,8 @@ from ctrl_env import (COUNTERS, EPOCH_ALIGN, EPOCH_MIN_LEAD, EVENTS, IRQ_NAMES, 
 from ngp_env import register_table
 from ngp_model import farrow
 
-ANTENNAS = 16
+# Every staged coarse delay, the 32 antennas of 4-bit input
+ANTENNAS = 32
 COEFS = 32
 SCALES = 64
 DELAY_W = 8
@@ -89,6 +90,24 @@ def compare_staged(what, got, want):
             assert value == expected, f"{what}: {name} is {value}, expected {expected}"
 
 
+def full_register_table():
+    """The register table with the registers of 4-bit input, which are mapped with either width."""
+    regs = REGS
+    table = register_table(regs)
+    table[regs.CTRL] = ("RW", 0, regs.CTRL_ENABLE | regs.CTRL_ROLE_MASK | regs.CTRL_POSITION_MASK |
+                        regs.CTRL_WIDTH_MASK)
+    for a in range(regs.NUM_ANT, regs.NUM_ANT_4BIT):
+        table[regs.FLAGCNT(a)] = ("RO", 0, MASK32)
+        table[regs.COARSE_DELAY(a)] = ("RW", 0, 0xFF)
+    for p in range(regs.NUM_AP, regs.NUM_AP_4BIT):
+        table[regs.POWER_UPPER(p)] = ("RO", 0, MASK32)
+    return table
+
+
+def power_address(p):
+    return REGS.POWER(p) if p < REGS.NUM_AP else REGS.POWER_UPPER(p)
+
+
 async def check_reset_values(bench, table, skip=()):
     for address in sorted(table):
         if address in skip:
@@ -110,7 +129,7 @@ async def wait_epoch_free(bench):
 async def test_register_map(bench):
     regs = REGS
     rng = bench.random
-    table = register_table(REGS)
+    table = full_register_table()
     await check_reset_values(bench, table)
 
     # unmapped addresses, also above the 4 KB map, where the mapped offsets must not alias
@@ -118,7 +137,8 @@ async def test_register_map(bench):
     unmapped += [rng.randrange(0x800, 0x10000, 4) for _ in range(16)]
     aliases = [0x1000 | regs.CTRL, 0x8000 | regs.IRQ_ENABLE, 0x1000 | regs.TB_LOAD_LO, 0xF000 | regs.MODE,
                0x2000 | regs.COARSE_DELAY(3), 0x4000 | regs.FARROW(7), 0x1000 | regs.TAIL_SCALE(9),
-               0x1000 | regs.PWR_SAMPLES, 0x1000 | regs.PROBE_SEL]
+               0x1000 | regs.PWR_SAMPLES, 0x1000 | regs.PROBE_SEL, 0x1000 | regs.COARSE_DELAY(20),
+               0x1000 | regs.FLAGCNT(30), 0x1000 | regs.POWER_UPPER(40), 0x1000 | regs.CNT_BF_SAT]
     for address in unmapped + aliases:
         await bench.read(address, resp=SLVERR)
     for address in rng.sample(unmapped, 24) + aliases:
@@ -160,10 +180,11 @@ async def test_register_map(bench):
     assert port(bench, "pwr_samples") == last[regs.PWR_SAMPLES]
     assert port(bench, "role") == (last[regs.CTRL] & regs.CTRL_ROLE_MASK) >> regs.CTRL_ROLE_SHIFT
     assert port(bench, "position") == (last[regs.CTRL] & regs.CTRL_POSITION_MASK) >> regs.CTRL_POSITION_SHIFT
+    assert port(bench, "width") == (last[regs.CTRL] & regs.CTRL_WIDTH_MASK) >> regs.CTRL_WIDTH_SHIFT
 
     # POWER, FLAGCNT and SAT_CNT are held by the units and read through here
-    power = [rng.randrange(1 << 32) for _ in range(regs.NUM_AP)]
-    flagcnt = [rng.randrange(1 << 32) for _ in range(regs.NUM_ANT)]
+    power = [rng.randrange(1 << 32) for _ in range(regs.NUM_AP_4BIT)]
+    flagcnt = [rng.randrange(1 << 32) for _ in range(regs.NUM_ANT_4BIT)]
     sat_cnt = [rng.randrange(1 << 32) for _ in range(regs.NUM_SCALE)]
     bench.dut.power.value = sum(v << (32 * i) for i, v in enumerate(power))
     bench.dut.flagcnt.value = sum(v << (32 * i) for i, v in enumerate(flagcnt))
@@ -171,7 +192,8 @@ async def test_register_map(bench):
     await bench.cycles(2)
     for name, values in (("POWER", power), ("FLAGCNT", flagcnt), ("SAT_CNT", sat_cnt)):
         for i, value in enumerate(values):
-            await bench.expect(getattr(regs, name)(i), value)
+            address = power_address(i) if name == "POWER" else getattr(regs, name)(i)
+            await bench.expect(address, value, f"{name}[{i}]")
 
     # STATUS shows each unit's status input on its own bit
     for name, bit in STATUS_INPUTS.items():
@@ -745,13 +767,14 @@ async def test_response_backpressure(bench):
 async def test_core_reset_mid_traffic(bench):
     regs = REGS
     rng = bench.random
-    table = register_table(REGS)
+    table = full_register_table()
 
     # a running unit with events, a pending epoch, an armed probe and set registers
-    await bench.write(regs.CTRL, regs.ROLE_TAIL << regs.CTRL_ROLE_SHIFT | 3 << regs.CTRL_POSITION_SHIFT)
+    await bench.write(regs.CTRL, regs.ROLE_TAIL << regs.CTRL_ROLE_SHIFT | 3 << regs.CTRL_POSITION_SHIFT |
+                      regs.CTRL_WIDTH_MASK)
     await write_staged(bench, random_staged(rng))
     await bench.write(regs.CTRL, regs.ROLE_TAIL << regs.CTRL_ROLE_SHIFT | 3 << regs.CTRL_POSITION_SHIFT |
-                      regs.CTRL_ENABLE)
+                      regs.CTRL_WIDTH_MASK | regs.CTRL_ENABLE)
     await bench.write(regs.IRQ_ENABLE, regs.IRQ_ALL)
     await bench.write(regs.PWR_SAMPLES, 77)
     await bench.write64(regs.SWITCH_LO, regs.SWITCH_HI, rng.randrange(1 << 64))
@@ -794,8 +817,85 @@ async def test_core_reset_mid_traffic(bench):
     await check_reset_values(bench, table, skip=[getattr(regs, name) for name in COUNTERS] +
                              [regs.IRQ_STATUS, regs.IRQ_ENABLE])
     for name in ("tb_running", "running", "epoch_pending", "sched_valid", "probe_armed", "role", "position",
-                 "switch_arm", "switch_tick", "mode_active"):
+                 "width", "switch_arm", "switch_tick", "mode_active"):
         assert port(bench, name) == 0, f"{name} is {port(bench, name):#x} after the reset"
     assert port(bench, "pwr_samples") == regs.PWR_SAMPLES_RESET
     compare_staged("active ports after the reset", staged_ports(bench, "active"),
                    (0, [0] * ANTENNAS, reset_coefs(), [regs.TAIL_SCALE_RESET] * SCALES))
+
+
+# registers of 4-bit input
+
+@ctrl_test(cycles=20000)
+async def test_ctrl_width(bench):
+    regs = REGS
+    role = regs.ROLE_HEAD << regs.CTRL_ROLE_SHIFT | 9 << regs.CTRL_POSITION_SHIFT
+    wide = regs.WIDTH_4BIT << regs.CTRL_WIDTH_SHIFT
+    assert port(bench, "width") == regs.WIDTH_8BIT
+
+    # set while stopped, then kept through a start
+    await bench.write(regs.CTRL, role | wide)
+    await bench.expect(regs.CTRL, role | wide)
+    assert port(bench, "width") == regs.WIDTH_4BIT
+    await bench.write(regs.CTRL, role | wide | regs.CTRL_ENABLE)
+    await bench.start_timebase(bench.random.randrange(1 << 40))
+    assert port(bench, "running") == 1 and port(bench, "width") == regs.WIDTH_4BIT
+
+    # a write that changes the width while ENABLE is 1 is refused, also one that clears ENABLE
+    for refused in (role | regs.CTRL_ENABLE, role):
+        await bench.write(regs.CTRL, refused, resp=SLVERR)
+        await bench.expect(regs.CTRL, role | wide | regs.CTRL_ENABLE, "CTRL after a refused width change")
+        assert port(bench, "width") == regs.WIDTH_4BIT and port(bench, "running") == 1
+
+    # clearing ENABLE and keeping the width, role and position is accepted, then the width may change
+    await bench.write(regs.CTRL, role | wide)
+    await bench.expect(regs.CTRL, role | wide)
+    assert port(bench, "width") == regs.WIDTH_4BIT and port(bench, "running") == 0
+    await bench.write(regs.CTRL, role)
+    assert port(bench, "width") == regs.WIDTH_8BIT
+    await bench.write(regs.CTRL, role | regs.CTRL_ENABLE)
+    await bench.write(regs.CTRL, role | wide | regs.CTRL_ENABLE, resp=SLVERR)
+    assert port(bench, "width") == regs.WIDTH_8BIT
+    await bench.write(regs.CTRL, role | regs.CTRL_ENABLE)
+    await bench.expect(regs.CTRL, role | regs.CTRL_ENABLE)
+
+
+@ctrl_test(cycles=40000)
+async def test_4bit_registers(bench):
+    regs = REGS
+    rng = bench.random
+
+    # upper POWER and FLAGCNT each read their own input, and the gaps after them are unmapped
+    power = [rng.randrange(1 << 32) for _ in range(regs.NUM_AP_4BIT)]
+    flagcnt = [rng.randrange(1 << 32) for _ in range(regs.NUM_ANT_4BIT)]
+    bench.dut.power.value = sum(v << (32 * i) for i, v in enumerate(power))
+    bench.dut.flagcnt.value = sum(v << (32 * i) for i, v in enumerate(flagcnt))
+    await bench.cycles(2)
+    for p in range(regs.NUM_AP, regs.NUM_AP_4BIT):
+        await bench.expect(regs.POWER_UPPER(p), power[p], f"POWER[{p}]")
+    for a in range(regs.NUM_ANT, regs.NUM_ANT_4BIT):
+        await bench.expect(regs.FLAGCNT(a), flagcnt[a], f"FLAGCNT[{a}]")
+    for address in (regs.POWER_UPPER(63) + 4, regs.COARSE_DELAY(31) + 4, regs.CNT_BF_SAT + 4):
+        await bench.read(address, resp=SLVERR)
+        await bench.write(address, 1, resp=SLVERR)
+
+    # upper coarse delays: shadow writes while stopped set the active value too
+    delays = [rng.randrange(256) for _ in range(regs.NUM_ANT_4BIT)]
+    for a, value in enumerate(delays):
+        await bench.write(regs.COARSE_DELAY(a), value | rng.randrange(1 << 24) << 8)
+    for a, value in enumerate(delays):
+        await bench.expect(regs.COARSE_DELAY(a), value)
+    for copy in ("active", "shadow"):
+        got = [field_of(port(bench, f"delay_{copy}"), a, DELAY_W) for a in range(regs.NUM_ANT_4BIT)]
+        assert got == delays, f"delay_{copy} {got}, expected {delays}"
+
+    # CNT_BF_SAT counts up to 64 saturated branch outputs a cycle and refuses writes
+    await bench.write(regs.CTRL, regs.CTRL_ENABLE)
+    counts = [64, 1, 63, 17, 64]
+    start = bench.cycle + 2
+    for offset, count in enumerate(counts):
+        bench.pulse(start + offset, ev_bf_sat=count)
+    await bench.cycles(len(counts) + 4)
+    await bench.expect(regs.CNT_BF_SAT, sum(counts))
+    await bench.write(regs.CNT_BF_SAT, 0, resp=SLVERR)
+    await bench.expect(regs.CNT_BF_SAT, sum(counts))

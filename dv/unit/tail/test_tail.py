@@ -19,6 +19,8 @@ TIMEOUT_US = 4000
 TICK_MASK = (1 << 64) - 1
 FIRST_TICK = 0x0000_0ABC_DEF0_0000
 SCALES = 64
+WIDTH_8BIT, WIDTH_4BIT = 0, 1
+MAGIC = 0x4E475042
 
 
 def package_constant(name):
@@ -36,6 +38,18 @@ def read(signal):
         return int(signal.value)
     except ValueError as error:
         raise AssertionError(f"{signal._name} is {signal.value}") from error
+
+
+def quantize_sum(total, mult, shift):
+    """sat_8(rnd_R(S * M)) of a sum S of any width, and whether it saturated."""
+    product = total * mult
+    rounded = product if shift == 0 else (product + (1 << (shift - 1))) >> shift
+    value = min(max(rounded, -128), 127)
+    return value, value != rounded
+
+
+def differing_bytes(got, expected):
+    return [byte for byte in range(64) if (got >> (8 * byte)) & 0xFF != (expected >> (8 * byte)) & 0xFF]
 
 
 def pack_tag(valid, run, tick, mode=0, staged=0):
@@ -134,10 +148,12 @@ class TailBench:
             rows = self.np_rng.integers(-(1 << 23), 1 << 23, size=(ROWS, 8, 2))
             scale = self.np_rng.integers(0, 24, size=(ROWS, 8, 1))
             rows = rows >> scale
-        return Frame(tick=tick, mode=self.mode, chips=self.rng.randint(1, 16),
-                     up_missing=self.rng.random() < 0.5, in_missing=self.rng.random() < 0.5,
-                     position=self.position, rows=rows,
-                     count_sums=self.np_rng.integers(0, 1 << 15, size=BEAMS))
+        frame = Frame(tick=tick, mode=self.mode, chips=self.rng.randint(1, 16),
+                      up_missing=self.rng.random() < 0.5, in_missing=self.rng.random() < 0.5,
+                      position=self.position, rows=rows,
+                      count_sums=self.np_rng.integers(0, 1 << 15, size=BEAMS))
+        frame.width = self.width
+        return frame
 
     def schedule(self, frames, gap=0, extremes=False, first=FIRST_TICK):
         """Frames back to back from tick first, with gap idle frames between them."""
@@ -200,6 +216,7 @@ class TailBench:
         self.sample(ready)
         self.drive()
         self.dut.i_enable_out.value = self.enable
+        self.dut.i_width.value = self.width
 
     async def run_cycles(self, cycles):
         for _ in range(cycles):
@@ -212,6 +229,8 @@ class TailBench:
         return self.shadow if staged else self.active
 
     def expected_packet(self, frame):
+        if getattr(frame, "width", WIDTH_8BIT) == WIDTH_4BIT:
+            return self.expected_packet_4bit(frame)
         n = 1 << self.mode
         samples = np.zeros((ROWS, 8, 2), dtype=np.int64)
         saturations = Counter()
@@ -234,6 +253,48 @@ class TailBench:
                     position=self.position, count_sums=frame.count_sums, samples=samples)
         return packet.build_packet(out), saturations
 
+    def expected_packet_4bit(self, frame):
+        """Packet of a frame with 4-bit input: the halves of beam beta = 2j + s' are the
+        sums of slots s' and s' + 2, added before the scale of 2*beta + pol, and a row
+        gives four samples. Built here from the packet layout, not by the model."""
+        n = 1 << frame.mode
+        samples = np.zeros((ROWS, 4, 2), dtype=np.int64)
+        saturations = Counter()
+        for index in range(ROWS):
+            tick = frame.tick + index
+            words = self.scale_words(tick)
+            for element in range(4):
+                half, pol = divmod(element, 2)
+                beta = 2 * (tick % n) + half
+                scale = 2 * beta + pol
+                mult, shift = tail.split_scale(words[scale])
+                clipped = False
+                for part in range(2):
+                    total = int(frame.rows[index, element, part]) + int(frame.rows[index, element + 4, part])
+                    value, saturated = quantize_sum(total, mult, shift)
+                    samples[index, element, part] = value
+                    clipped |= saturated
+                saturations[scale] += int(clipped)
+        beat0 = (MAGIC | 1 << 32 | (frame.mode & 3) << 40 | WIDTH_4BIT << 42
+                 | (frame.chips & 0x1F) << 48 | int(bool(frame.up_missing)) << 56
+                 | int(bool(frame.in_missing)) << 57 | (self.position & 0xF) << 64
+                 | (frame.tick & TICK_MASK) << 128)
+        beat1 = 0
+        for beta in range(16):
+            row_beam = 4 * (beta // 2) + beta % 2
+            total = int(frame.count_sums[row_beam]) + int(frame.count_sums[row_beam + 2])
+            beat1 |= total << (16 * beta)
+        beats = [beat0, beat1]
+        for k in range(8):
+            beat = 0
+            for i in range(8):
+                for element in range(4):
+                    byte = 8 * i + 2 * element
+                    beat |= (int(samples[8 * k + i, element, 0]) & 0xFF) << (8 * byte)
+                    beat |= (int(samples[8 * k + i, element, 1]) & 0xFF) << (8 * (byte + 1))
+            beats.append(beat)
+        return beats, saturations
+
     def check_packets(self, frames):
         """The received packets are exactly the packets of the given frames, in order,
         and the saturation counters add up over all frames that went through."""
@@ -245,6 +306,9 @@ class TailBench:
                 where = [want.index(beat) if beat in want else None for beat in beats]
                 raise AssertionError(f"frame {frame.tick:#x}: {len(beats)} beats {where}")
             for index, (got, expected) in enumerate(zip(beats, want)):
+                if got != expected and getattr(frame, "width", WIDTH_8BIT) == WIDTH_4BIT:
+                    raise AssertionError(f"frame {frame.tick:#x} with 4-bit input: beat {index} "
+                                         f"differs in bytes {differing_bytes(got, expected)[:8]}")
                 if got != expected:
                     parsed = packet.parse_packet(beats)
                     raise AssertionError(
@@ -429,3 +493,161 @@ async def test_epoch_passed(dut):
     await bench.run_cycles(80)
     assert len(bench.epoch_cycles) == 2
     assert bench.epoch_cycles[1] - bench.row_zero_cycles[FIRST_TICK + 0x10040] in (1, 2, 3)
+
+
+# 4-bit input
+
+def sat_counters(dut):
+    value = read(dut.o_sat_cnt)
+    return [(value >> (32 * index)) & 0xFFFFFFFF for index in range(SCALES)]
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_4bit_quantize_packets(dut):
+    """With 4-bit input, every sample of the halves' sum against the bench's own
+    computation in each mode, with random and extreme sums and scales, shadow scales
+    from a staged tick on, the 10-beat packet layout, and the saturation counters of
+    the 4-bit beams, which leave SAT_CNT 32 to 63 at zero."""
+    bench = None
+    for mode in range(4):
+        bench = TailBench(dut, seed=40 + mode, mode=mode, width=WIDTH_4BIT)
+        if mode == 0:
+            await bench.start()
+        else:
+            dut.i_scale_active.value = pack_scales(bench.active)
+            dut.i_scale_shadow.value = pack_scales(bench.shadow)
+            await bench.reset(3)
+        bench.staged_from = FIRST_TICK + 64 * 2 + 17
+        bench.schedule(4, extremes=mode % 2 == 1)
+        await bench.run_cycles(4 * 64 + TAIL_LAT + 40)
+        bench.check_packets(bench.frames)
+        assert all(len(beats) == 10 for beats in bench.packets)
+        saturated = bench.check_saturation(bench.frames)
+        assert saturated > 0, "no saturation exercised"
+        assert sat_counters(dut)[32:] == [0] * 32, "SAT_CNT 32 to 63 moved with 4-bit input"
+        assert bench.events["o_pkt_sent"] == 4 and bench.events["o_pkt_drop"] == 0
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_4bit_latency(dut):
+    """The first beat of a packet of 4-bit input leaves TAIL_LAT cycles after the frame's
+    first row entered, as with 8-bit input."""
+    bench = TailBench(dut, seed=44, mode=1, width=WIDTH_4BIT)
+    await bench.start()
+    bench.schedule(3, gap=1)
+    await bench.run_cycles(6 * 64 + TAIL_LAT + 40)
+    bench.check_packets(bench.frames)
+    assert len(bench.first_beat_cycles) == 3
+    for frame, cycle in zip(bench.frames, bench.first_beat_cycles):
+        latency = cycle - bench.row_zero_cycles[frame.tick]
+        assert latency == TAIL_LAT, f"frame {frame.tick:#x}: latency {latency}"
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_4bit_coherent_full_scale(dut):
+    """A coherent full-scale source puts the largest sums in both halves of every beam.
+    Their 25-bit sum saturates every output sample, and each 4-bit beam's counter counts
+    its samples. Halves of opposite sign cancel before the scale, and two most negative
+    halves keep their 25-bit sum through a shift of 24."""
+    mode = 2
+    n = 1 << mode
+    bench = TailBench(dut, seed=45, mode=mode, width=WIDTH_4BIT)
+    bench.active = [0x0007_0001] * SCALES
+    bench.shadow = list(bench.active)
+    await bench.start()
+    top = (1 << 23) - 1
+
+    # Coherent full scale, both polarizations, I and Q
+    bench.schedule(1)
+    frame = bench.frames[0]
+    frame.rows[:, :, :] = top
+    await bench.run_cycles(64 + TAIL_LAT + 40)
+    bench.check_packets(bench.frames)
+    payload = bench.packets[0][2:]
+    assert all(beat == int.from_bytes(b"\x7f" * 64, "little") for beat in payload), \
+        "a full-scale coherent sum did not saturate to +127 everywhere"
+    counts = sat_counters(dut)
+    want = [64 // n if index < 4 * n else 0 for index in range(SCALES)]
+    assert counts == want, f"SAT_CNT {counts[:4 * n]}, expected {want[:4 * n]}"
+
+    # Cancelling halves, and the most negative halves with a shift of 24
+    bench.active = [1 | 24 << 16 if index % 2 else 0x0007_0001 for index in range(SCALES)]
+    bench.shadow = list(bench.active)
+    dut.i_scale_active.value = pack_scales(bench.active)
+    dut.i_scale_shadow.value = pack_scales(bench.shadow)
+    await bench.reset(3)
+    bench.packets = []
+    bench.frames = []
+    bench.schedule(1, first=FIRST_TICK + 0x1000)
+    frame = bench.frames[0]
+    frame.rows[:, 0:4:2, :] = top
+    frame.rows[:, 4:8:2, :] = -top
+    frame.rows[:, 1:4:2, :] = -(1 << 23)
+    frame.rows[:, 5:8:2, :] = -(1 << 23)
+    await bench.run_cycles(64 + TAIL_LAT + 40)
+    bench.check_packets(bench.frames)
+    for beat in bench.packets[0][2:]:
+        for row in range(8):
+            for element in range(4):
+                byte = 8 * row + 2 * element
+                want_byte = 0x00 if element % 2 == 0 else 0xFF
+                for part in range(2):
+                    got = (beat >> (8 * (byte + part))) & 0xFF
+                    assert got == want_byte, f"element {element}: byte {got:#04x}, expected {want_byte:#04x}"
+    assert sat_counters(dut) == [0] * SCALES
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_4bit_backpressure(dut):
+    """A MAC that is ready half the time takes every 10-beat packet whole and in order."""
+    bench = TailBench(dut, seed=46, mode=3, width=WIDTH_4BIT)
+    await bench.start()
+    bench.tready = 0.5
+    bench.schedule(10, gap=1)
+    await bench.run_cycles(20 * 64 + 400)
+    bench.check_packets(bench.frames)
+    assert bench.events["o_pkt_drop"] == 0 and bench.events["o_pkt_sent"] == 10
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_4bit_whole_packet_drop(dut):
+    """With the MAC stalled, the FIFO keeps four packets of 4-bit input and drops the
+    others whole. Then, with packets of both widths in the FIFO after a stop and a width
+    change, it still keeps four in all, and each goes out whole at its own length."""
+    bench = TailBench(dut, seed=47, mode=0, width=WIDTH_4BIT)
+    await bench.start()
+    bench.tready = 0.0
+    frames = 9
+    bench.schedule(frames)
+    await bench.run_cycles(frames * 64 + TAIL_LAT + 20)
+    dropped = bench.events["o_pkt_drop"]
+    assert frames - dropped == 4, f"{frames - dropped} packets kept, expected 4"
+    bench.tready = 1.0
+    await bench.run_cycles(4 * 10 + 40)
+    bench.check_packets(bench.frames[:4])
+    assert bench.events["o_pkt_sent"] == 4
+    bench.check_saturation(bench.frames)
+
+    # Two packets of 8-bit input, a stop, then 4-bit input with the MAC still stalled
+    await bench.reset(3)
+    bench.packets = []
+    bench.frames = []
+    bench.events.clear()
+    bench.tready = 0.0
+    bench.width = WIDTH_8BIT
+    bench.schedule(2, first=FIRST_TICK + 0x2000)
+    await bench.run_cycles(2 * 64 + 10)
+    bench.enable = 0
+    await bench.run_cycles(4)
+    bench.width = WIDTH_4BIT
+    await bench.run_cycles(4)
+    bench.enable = 1
+    eight = list(bench.frames)
+    bench.schedule(4, first=FIRST_TICK + 0x3000)
+    await bench.run_cycles(4 * 64 + TAIL_LAT + 20)
+    assert bench.events["o_pkt_drop"] == 2, f"{bench.events['o_pkt_drop']} drops, expected 2"
+    bench.tready = 1.0
+    await bench.run_cycles(2 * 18 + 2 * 10 + 40)
+    kept = eight + bench.frames[2:4]
+    bench.check_packets(kept)
+    assert [len(beats) for beats in bench.packets] == [18, 18, 10, 10]
