@@ -376,6 +376,13 @@ in every role, and checks that only whole frames leave
 The control unit's bench drives ``ngp_ctrl`` alone and checks every counter,
 interrupt and register read against an event model in every cycle, with the
 register map taken from the software header.
+It also sets ``CTRL.WIDTH`` while stopped, sees it refused while running,
+and stages all 32 coarse delays through an epoch.
+
+The tail bench runs its packet, latency, backpressure and drop cases with
+4-bit input too, against its own computation of the halves' sum and of the
+10-beat packet. A coherent full-scale source there saturates every sample of
+every 4-bit beam, and the FIFO is filled with packets of both widths.
 
 The link benches drive their unit through the lane channel model of
 ``dv/lib/ngp_lanes.py`` and check every CRC against ``zlib.crc32``.
@@ -570,14 +577,19 @@ Proofs
      - unbounded (PDR)
      - none besides the reset at the start
    * - ``packet_fifo``
-     - ``ngp_packet_fifo``, 2 slots of 2 beats of 1 bit
+     - ``ngp_packet_fifo``, 2 slots of 2 beats of 1 bit, with short packets
+       of 1 beat
      - unbounded (PDR)
      - a close ends the oldest open packet and an abandon the newest, never
        with an open in the same cycle; writes go to open packets and beats
        below the packet length
    * - ``packet_fifo_four_slots``
-     - the same harness with 4 slots
+     - the same harness with 4 slots, short packets as long as full ones
      - unbounded (PDR)
+     - as ``packet_fifo``
+   * - ``packet_fifo_four_slots_short``
+     - the same harness with 4 slots and short packets of 1 beat
+     - bounded, 12 steps
      - as ``packet_fifo``
    * - ``cdc_fifo``
      - ``ngp_cdc_fifo``, 4 words of 5 bits in flops, two clocks
@@ -655,6 +667,12 @@ In ``packet_fifo``, two slots are the fewest in which an abandon meets a close
 or the last read of an older packet in the same cycle (the case V4 of the
 design review), and with four slots all three fall in one cycle. The slot
 count must be a power of two, as in the product.
+
+Packets of 4-bit input are shorter than their slot, and the FIFO keeps the
+length of each slot. With two slots the proof mixes both lengths. With four
+slots and both lengths PDR did not finish within the 20 minutes that
+``make formal`` gives a proof, so the unbounded proof there uses one length
+and the mix is checked to 12 steps.
 
 In ``cdc_fifo``, 40 steps hold 10 to 20 cycles of each clock, enough for a
 reset of one side while the other is still in its own handshake. The writer's

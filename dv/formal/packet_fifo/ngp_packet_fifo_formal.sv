@@ -139,7 +139,8 @@ module ngp_packet_fifo_formal #(
     if (i_rst_n) begin
       assume (!i_abandon || (!i_open && model_open_r > count_t'(i_close)));
       assume (!i_close || model_open_r != '0);
-      assume (!i_write || (32'(write_age) < 32'(model_open_r) && 32'(i_write_beat) < BEATS));
+      assume (!i_write || (32'(write_age) < 32'(model_open_r) && 32'(i_write_beat) < BEATS &&
+                           (!model_short_r[i_write_slot] || 32'(i_write_beat) < SHORT_BEATS)));
       assume (32'(i_watch_beat) < BEATS);
     end
   end
