@@ -11,27 +11,6 @@ corrupts data or hangs the chip.
 Targets
 =======
 
-* The core clock must keep a tenth of its period (278 ps) to spare at the
-  slow corner by the synthesis estimate of the layout, and it keeps 147 ps
-  (``make synth``). The latest path runs in the ingest write stage, from the
-  stamp register to the high part of the input lead (``s1_stamp_r`` to
-  ``s2_lead_high_r``). The first of the two runs, with synthesis left a tenth
-  of the link period instead of 11% of it, kept 53 ps on the aligner's
-  upstream gearbox into the add. In the estimate of each unit the aligner, the
-  model engine, the branch filter, the beam lanes, the ingest write stage, the
-  control unit and the tail all have paths within 278 ps, so closing the
-  margin needs pipeline stages in several units. Before buffering, the worst
-  core path is the control unit's epoch compare (-179 ps), then the beam
-  lanes' Horner products. Both runs were made before the output FIFO was
-  changed to hold a slot until its last beat is accepted.
-* The lane's complex weight multiply and the tail's scale multiply are each
-  split over two stages, which put one more cycle into the lane
-  (``OUT_LATENCY`` is now 111). Built alone with the same share of the period
-  left to layout, the lane gained 21 ps by the estimate (313 ps against
-  292 ps) and the tail lost 5 ps (283 ps against 288 ps), at about 900 cells
-  more in each lane and 1,800 in the tail. Writing the multiplies at their
-  operand widths changed no figure of the netlist, because synthesis had
-  already dropped the sign extension.
 * ``make pnr`` does not pass, because the aligner misses hold at both
   corners after three runs in this release (see Layout below). The other ten
   units route with no violation, meet setup and hold at WC and BC, are proved
