@@ -293,3 +293,56 @@ These faults were found in the RTL by the benches, the models and the proofs.
        reset.
      - The gate-level reset check of each unit (``make pnr-gate-synth``), and
        the unit benches in both simulators.
+
+Review of the 4-bit input
+=========================
+
+The plan of the 4-bit input was reviewed before its design work by a reviewer
+who had only the requirements and the plan. Antennas 5 and 21 (pol Y, mode 2)
+were traced from the input bits through the shared buffer, filter and window
+to the lanes of slots 1 and 3, the table map, the gains and the tail, and the
+mapping, the sum and count widths and the link load held.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 6 30 30
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR9
+     - 4-bit branch outputs packed at 10 bits were too coarse and clipped too
+       early. A least-squares set over ``0.5*pi`` came out 24 dB above its
+       float64 error, and a full-scale 4-bit pattern on a 0.8 pi set reached
+       39.6 steps, clipped at 32 where the 8-bit path passes it.
+     - high
+     - 11-bit halves in units of 1/16 step that saturate at 64 steps, in a
+       22-bit field (178-bit window entries). The specification states the
+       precision limit of the rounding.
+     - Top-level ``test_width4_filter_saturation`` (outputs past 64 steps and
+       exactly at -64, with ``CNT_BF_SAT``), ``test_width4_fractional_delay_accuracy``
+       and ``test_width4_beam_snr``. Unit ``branch_filter``
+       ``test_4bit_saturation`` and ``test_4bit_random_coefficients``.
+   * - DR10
+     - With antenna 3 at delay 0 and antenna 19 at 255 in mode 1, one
+       single-port buffer needed a shared write and two reads at different
+       words in every two cycles.
+     - medium
+     - Each half of a buffer has a RAM of its own, 32 half buffers of 512
+       entries, each read once per sample tick.
+     - Top-level ``test_width4_halves_at_coarse_extremes`` (delays 0 and 255
+       and the reverse at full rate). Unit ``ingest`` ``test_4bit_half_delays``.
+   * - DR11
+     - The split tap products need a 5 x 18 product beside the 4 x 18 one and
+       a second sum tree, which the budget left out.
+     - low
+     - The budget allows about a fifth more branch-filter area.
+     - ``make synth``, branch filter area by unit (see the README).
+   * - DR12
+     - Power accumulators, flag counters, coarse delays and gains double and
+       each window entry gains a flag, which the plan denied.
+     - low
+     - The budget lists them.
+     - ``make synth``, flops by unit (see the README).
