@@ -260,19 +260,16 @@ module ngp_skew_buffer
   assign frame_read = tick_ok && out_tick[5:0] == 6'd63;
   assign frame_read_slot = out_tick[HOLD_W-1:6];
 
-  // The frame RAM is not held off in reset. Its write follows the input tag,
-  // which can run while this buffer is in reset, and its read needs
-  // prev_valid_r, which is low in reset.
   ngp_ram_1r1w #(
       .DEPTH(FRAME_SLOTS),
       .WIDTH(FRAME_FIELDS_W)
   ) u_frames (
       .i_clk     (i_clk),
-      .i_wr_rst_n(1'b1),
+      .i_wr_rst_n(i_rst_n),
       .i_we      (frame_write),
       .i_waddr   (i_tag.tick[HOLD_W-1:6]),
       .i_wdata   ({i_input_missing, i_count_sum}),
-      .i_rd_rst_n(1'b1),
+      .i_rd_rst_n(i_rst_n),
       .i_re      (frame_read),
       .i_raddr   (frame_read_slot),
       .o_rdata   (frame_rdata)
