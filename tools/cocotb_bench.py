@@ -127,6 +127,8 @@ def run_poppy(args, build, sources, modules):
     # A netlist runs with the cell models' timing off
     if args.gate_level:
         states.append("-nospecify")
+    if args.threads:
+        states += ["--threads", str(args.threads), "--build-threads", str(args.threads)]
     command = [
         "poppy", "sim", "-f", str(sources), *args.compile_options,
         "--top", args.toplevel,
@@ -394,6 +396,7 @@ def main():
         bench.add_argument("--from-x", action="store_true",
                            help="poppy: four states from X, with no part in two states")
         bench.add_argument("--extra-tests", help="a folder of further test modules")
+        bench.add_argument("--threads", type=int, help="poppy: at most this many threads, to build and to run")
     summary = commands.add_parser("report")
     summary.add_argument("runs", nargs="*")
     args = parser.parse_args()

@@ -152,29 +152,57 @@ pnr-gate:
 	@for unit in $(UNIT); do $(MAKE) --no-print-directory -k $(BUILD)/pnr/$$unit/gate.done || true; done
 	@$(PYTHON) tools/pnr_summary.py $(foreach u,$(UNIT),--dir $(call pnr_dir,$u) --unit $u)
 
-# The whole chip at gate level: the netlist of make synth in the top bench,
-# from X, for at most PNR_TOP_GATE_SECONDS. The summary gives how far the
-# bit-exact test got in that time, from the last time stamp that cocotb
-# printed, and the peak memory of the run.
-PNR_TOP_GATE_SECONDS ?= 1800
+# The whole chip at gate level, with its beam lanes at RTL. The netlist of
+# make synth (3.3M cells) did not fit in the simulator's memory, so the top is
+# synthesized again with the lane as a black box. Each lane instance is then
+# written with its own ANTENNA and SLOT, and the simulator builds the RTL lane
+# for it from rtl.f. The other units are kept as in make synth. The reset
+# check runs from X in four states, and the bit-exact test then runs apart
+# from random values in two states, as in the unit runs. Each run is limited
+# to PNR_TOP_GATE_SECONDS and its peak memory is taken from /usr/bin/time.
+PNR_TOP_GATE_SECONDS ?= 7200
+PNR_TOP_GATE_THREADS ?= 1
 PNR_TOP_GATE_TEST ?= test_top.test_full_rate_bitexact
+PNR_TOP_BOXES := ngp_beam_lane
+pnr_top_synth := $(BUILD)/pnr/$(TOP)/box-synth
 pnr_top_gate := $(BUILD)/pnr/$(TOP)/gate
+pnr_top_run = $(pnr_top_gate)/poppy/top.$1
 
-pnr-gate-top: $(BUILD)/synth/$(TOP)/summary.txt
-	@rm -rf $(pnr_top_gate) && mkdir -p $(pnr_top_gate)/poppy/top
-	@printf 'rtl/ngp_pkg.sv\nrtl/ngp_regfile_pkg.sv\n' > $(pnr_top_gate)/rtl.f
-	@echo "$(TOP): gate level in bench top for at most $(PNR_TOP_GATE_SECONDS) s, log in $(pnr_top_gate)/poppy/top/run.log"
-	@start=$$(date +%s); \
-	NGP_GATE_UNIT=$(TOP) NGP_GATE_INSTANCE=dut \
-	COCOTB_TEST_FILTER='^(test_gate_reset\.test_reset_from_x|$(subst .,\.,$(PNR_TOP_GATE_TEST)))$$' \
-	/usr/bin/time -v -o $(pnr_top_gate)/time.txt timeout -k 30 $(PNR_TOP_GATE_SECONDS) \
-	  $(PYTHON) tools/cocotb_bench.py run --sim poppy --dir $(pnr_top_gate)/poppy/top --gate-level \
-	  --from-x --extra-tests dv/gate --toplevel $(top.top) --tests $(top.tests) --seed $(SEED) \
-	  --files $(pnr_top_gate)/rtl.f $(MACRO_FILES) $(abspath $(PNR_CELL_MODELS)) \
-	    $(abspath $(BUILD)/synth/$(TOP)/$(TOP).v) $(top.files) \
-	  > $(pnr_top_gate)/poppy/top/run.log 2>&1 && code=0 || code=$$?; \
-	echo "$$code $$(( $$(date +%s) - start ))" > $(pnr_top_gate)/poppy/top/exit
-	@grep -E '^\s+[0-9.]+ns ' $(pnr_top_gate)/poppy/top/run.log | tail -n 1 \
-	  | sed -E 's/^\s+([0-9.]+)ns.*/simulated up to \1 ns/' || echo "no time stamp in the log"
-	@grep -E 'Maximum resident|Elapsed' $(pnr_top_gate)/time.txt
-	@$(PYTHON) tools/cocotb_bench.py report $(pnr_top_gate)/poppy/top/exit
+$(pnr_top_synth)/$(TOP).v: tools/synth.tcl $(SYNTH_SDC) $(TOP_FILES) $(SYNTH_SOURCES)
+	@rm -rf $(@D) && mkdir -p $(@D)
+	@echo "$(TOP): synthesis with $(PNR_TOP_BOXES) as black box, log in $(@D)/synth.log"
+	@TMPDIR=/tmp /usr/bin/time -v -o $(@D)/time.txt \
+	  gatesyn tools/synth.tcl top $(TOP) filelist $(TOP_FILES) sdc $(SYNTH_SDC) \
+	  out $(abspath $(@D)) threads $(SYNTH_THREADS) libs "$(SYNTH_LIBS)" lefs "$(SYNTH_LEFS)" \
+	  keep "$(filter-out $(PNR_TOP_BOXES),$(SYNTH_UNITS))" keep_mode -ports blackbox "$(PNR_TOP_BOXES)" \
+	  > $(@D)/synth.log 2>&1 || { grep -E '^(ERROR|Command terminated)' $(@D)/synth.log $(@D)/time.txt | head -n 20; exit 1; }
+	@grep -E '^cells|^registers' $(@D)/results.txt
+	@grep -E 'Maximum resident|Elapsed' $(@D)/time.txt
+
+# Run (reset or test), test filter, further options
+define pnr_top_gate_call
+start=$$(date +%s); \
+NGP_GATE_UNIT=$(TOP) NGP_GATE_INSTANCE=dut COCOTB_TEST_FILTER='^($(subst .,\.,$2))$$' \
+/usr/bin/time -v -o $(call pnr_top_run,$1)/time.txt timeout -k 30 $(PNR_TOP_GATE_SECONDS) \
+  $(PYTHON) tools/cocotb_bench.py run --sim poppy --dir $(call pnr_top_run,$1) --gate-level $3 \
+  --threads $(PNR_TOP_GATE_THREADS) \
+  --extra-tests dv/gate --dut $(TOP) --toplevel $(top.top) --tests $(top.tests) --seed $(SEED) \
+  --files $(pnr_top_gate)/rtl.f $(MACRO_FILES) $(abspath $(PNR_CELL_MODELS)) \
+    $(abspath $(pnr_top_gate))/net.v $(top.files) \
+  > $(call pnr_top_run,$1)/run.log 2>&1 && code=0 || code=$$?; \
+echo "$$code $$(( $$(date +%s) - start ))" > $(call pnr_top_run,$1)/exit; \
+echo "$1: $$(grep -E '^\s+[0-9.]+ns ' $(call pnr_top_run,$1)/run.log | tail -n 1 \
+  | sed -E 's/^\s+([0-9.]+)ns.*/simulated up to \1 ns/' || echo 'no time stamp in the log'), \
+  $$(grep -o -E 'Maximum resident.*' $(call pnr_top_run,$1)/time.txt), $$(grep -o -E 'Elapsed.*' $(call pnr_top_run,$1)/time.txt)"
+endef
+
+pnr-gate-top: $(pnr_top_synth)/$(TOP).v
+	@rm -rf $(pnr_top_gate) && mkdir -p $(call pnr_top_run,reset) $(call pnr_top_run,test)
+	@printf '%s\n' rtl/ngp_pkg.sv rtl/ngp_regfile_pkg.sv $(PNR_TOP_BOXES:%=rtl/%.sv) > $(pnr_top_gate)/rtl.f
+	@cp $< $(pnr_top_gate)/net.v
+	@echo "$(TOP): gate level in bench top with $(PNR_TOP_BOXES) at RTL, logs in $(pnr_top_gate)/poppy"
+	@$(call pnr_top_gate_call,reset,test_gate_reset.test_reset_from_x,--from-x)
+	@$(call pnr_top_gate_call,test,$(PNR_TOP_GATE_TEST),)
+	@echo "netlist: $$(sed -n -E 's/^cells //p' $(pnr_top_synth)/results.txt) cells, \
+	  $$(sed -n -E 's/^registers //p' $(pnr_top_synth)/results.txt) registers, $(PNR_TOP_BOXES) at RTL"
+	@$(PYTHON) tools/cocotb_bench.py report $(call pnr_top_run,reset)/exit $(call pnr_top_run,test)/exit

@@ -1,6 +1,6 @@
 # Synthesis at the slow corner: gatesyn tools/synth.tcl key value ..
 
-set settings [dict create threads 1 keep {} keep_mode {} lefs {} stages {}]
+set settings [dict create threads 1 keep {} keep_mode {} blackbox {} lefs {} stages {}]
 foreach {key value} $argv {
   dict set settings $key $value
 }
@@ -29,7 +29,13 @@ foreach line [split [read $list_file] "\n"] {
   }
 }
 close $list_file
-read_rtl -top $top -ignore_assertions {*}$files
+# A black box is left to the simulator or a later step, and its instances keep
+# their parameters
+set boxes {}
+foreach module [dict get $settings blackbox] {
+  lappend boxes -blackbox $module
+}
+read_rtl -top $top -ignore_assertions {*}$boxes {*}$files
 
 # Units keep their borders so that their cells can be counted apart
 if {[llength [dict get $settings keep]] > 0} {
