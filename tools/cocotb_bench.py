@@ -120,7 +120,9 @@ def run_poppy(args, build, sources, modules):
         GPI_USERS=f"{find_libpython.find_libpython()};{config.pygpi_entry_point()}",
         PYTHONPATH=os.pathsep.join(python_path(args) + sys.path),
     )
-    if args.from_x:
+    if args.from_x and args.random_cells:
+        states = ["-initreg", f"random:{args.seed}"]
+    elif args.from_x:
         states = []
     else:
         states = [f"--two-state=random:{args.seed}", "--two-state-module", args.dut or args.toplevel]
@@ -395,6 +397,8 @@ def main():
                            help="poppy: a netlist, without the cell models' timing checks")
         bench.add_argument("--from-x", action="store_true",
                            help="poppy: four states from X, with no part in two states")
+        bench.add_argument("--random-cells", action="store_true",
+                           help="poppy, with --from-x: the cells' flops start from random values")
         bench.add_argument("--extra-tests", help="a folder of further test modules")
         bench.add_argument("--threads", type=int, help="poppy: at most this many threads, to build and to run")
     summary = commands.add_parser("report")

@@ -156,17 +156,21 @@ pnr-gate:
 # make synth (3.3M cells) did not fit in the simulator's memory, so the top is
 # synthesized again with the lane as a black box. Each lane instance is then
 # written with its own ANTENNA and SLOT, and the simulator builds the RTL lane
-# for it from rtl.f. The other units are kept as in make synth. The reset
-# check runs from X in four states, and the bit-exact test then runs apart
-# from random values in two states, as in the unit runs. Each run is limited
-# to PNR_TOP_GATE_SECONDS and its peak memory is taken from /usr/bin/time.
-PNR_TOP_GATE_SECONDS ?= 7200
+# for it from rtl.f. The other units are kept as in make synth.
+#
+# Both runs are in four states from X. The reset check is the one of the unit
+# runs. The bit-exact test starts the cells' flops from random values
+# (-initreg), because poppy's two-state start of this netlist had not begun
+# to simulate after ten minutes. The lanes, the macros and the bench start
+# from X. Each run is stopped after PNR_TOP_GATE_SECONDS, and the last time
+# stamp of its log tells how far it got.
+PNR_TOP_GATE_SECONDS ?= 2400
 PNR_TOP_GATE_THREADS ?= 1
 PNR_TOP_GATE_TEST ?= test_top.test_full_rate_bitexact
 PNR_TOP_BOXES := ngp_beam_lane
 pnr_top_synth := $(BUILD)/pnr/$(TOP)/box-synth
 pnr_top_gate := $(BUILD)/pnr/$(TOP)/gate
-pnr_top_run = $(pnr_top_gate)/poppy/top.$1
+pnr_top_run = $(pnr_top_gate)/poppy/top_gate.$1
 
 $(pnr_top_synth)/$(TOP).v: tools/synth.tcl $(SYNTH_SDC) $(TOP_FILES) $(SYNTH_SOURCES)
 	@rm -rf $(@D) && mkdir -p $(@D)
@@ -202,7 +206,7 @@ pnr-gate-top: $(pnr_top_synth)/$(TOP).v
 	@cp $< $(pnr_top_gate)/net.v
 	@echo "$(TOP): gate level in bench top with $(PNR_TOP_BOXES) at RTL, logs in $(pnr_top_gate)/poppy"
 	@$(call pnr_top_gate_call,reset,test_gate_reset.test_reset_from_x,--from-x)
-	@$(call pnr_top_gate_call,test,$(PNR_TOP_GATE_TEST),)
+	@$(call pnr_top_gate_call,test,$(PNR_TOP_GATE_TEST),--from-x --random-cells)
 	@echo "netlist: $$(sed -n -E 's/^cells //p' $(pnr_top_synth)/results.txt) cells, \
 	  $$(sed -n -E 's/^registers //p' $(pnr_top_synth)/results.txt) registers, $(PNR_TOP_BOXES) at RTL"
 	@$(PYTHON) tools/cocotb_bench.py report $(call pnr_top_run,reset)/exit $(call pnr_top_run,test)/exit
