@@ -1,6 +1,7 @@
 """Top-level testbench of ngp_top: register map, clocks, drivers, monitors and checks."""
 
 import logging
+import os
 import random
 import re
 from dataclasses import dataclass, field
@@ -579,6 +580,8 @@ class Bench:
         self.release_cycle = None
         self.watch = []
         self.cover = ngp_cover.ChipCover(self, REGS)
+        # A slow run, such as one at gate level, can log its progress
+        self.progress_cycles = int(os.environ.get("NGP_PROGRESS_CYCLES", "0"))
 
     # time
 
@@ -735,6 +738,8 @@ class Bench:
             self.cycle += 1
             cycle = self.cycle
             tb = self.tb_of(cycle)
+            if self.progress_cycles and cycle % self.progress_cycles == 0:
+                self.log.info("cycle %d, TB %s", cycle, tb)
 
             # timebase load strobe
             if self.sync_request:
