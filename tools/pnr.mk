@@ -162,10 +162,12 @@ pnr-gate:
 # runs. The bit-exact test starts the cells' flops from random values
 # (-initreg), because poppy's two-state start of this netlist had not begun
 # to simulate after ten minutes. The lanes, the macros and the bench start
-# from X. Each run is stopped after PNR_TOP_GATE_SECONDS, and the last time
-# stamp of its log tells how far it got.
+# from X. Each run is stopped after PNR_TOP_GATE_SECONDS, and the bench's
+# cycle count, logged every PNR_TOP_GATE_PROGRESS core cycles, tells how far
+# it got.
 PNR_TOP_GATE_SECONDS ?= 2400
 PNR_TOP_GATE_THREADS ?= 1
+PNR_TOP_GATE_PROGRESS ?= 100
 PNR_TOP_GATE_TEST ?= test_top.test_full_rate_bitexact
 PNR_TOP_BOXES := ngp_beam_lane
 pnr_top_synth := $(BUILD)/pnr/$(TOP)/box-synth
@@ -186,7 +188,8 @@ $(pnr_top_synth)/$(TOP).v: tools/synth.tcl $(SYNTH_SDC) $(TOP_FILES) $(SYNTH_SOU
 # Run (reset or test), test filter, further options
 define pnr_top_gate_call
 start=$$(date +%s); \
-NGP_GATE_UNIT=$(TOP) NGP_GATE_INSTANCE=dut COCOTB_TEST_FILTER='^($(subst .,\.,$2))$$' \
+NGP_GATE_UNIT=$(TOP) NGP_GATE_INSTANCE=dut NGP_PROGRESS_CYCLES=$(PNR_TOP_GATE_PROGRESS) \
+COCOTB_TEST_FILTER='^($(subst .,\.,$2))$$' \
 /usr/bin/time -v -o $(call pnr_top_run,$1)/time.txt timeout -k 30 $(PNR_TOP_GATE_SECONDS) \
   $(PYTHON) tools/cocotb_bench.py run --sim poppy --dir $(call pnr_top_run,$1) --gate-level $3 \
   --threads $(PNR_TOP_GATE_THREADS) \
@@ -197,6 +200,7 @@ NGP_GATE_UNIT=$(TOP) NGP_GATE_INSTANCE=dut COCOTB_TEST_FILTER='^($(subst .,\.,$2
 echo "$$code $$(( $$(date +%s) - start ))" > $(call pnr_top_run,$1)/exit; \
 echo "$1: $$(grep -E '^\s+[0-9.]+ns ' $(call pnr_top_run,$1)/run.log | tail -n 1 \
   | sed -E 's/^\s+([0-9.]+)ns.*/simulated up to \1 ns/' || echo 'no time stamp in the log'), \
+  $$(grep -o -E 'cycle [0-9]+, TB \S+' $(call pnr_top_run,$1)/run.log | tail -n 1 || echo 'no cycle count'), \
   $$(grep -o -E 'Maximum resident.*' $(call pnr_top_run,$1)/time.txt), $$(grep -o -E 'Elapsed.*' $(call pnr_top_run,$1)/time.txt)"
 endef
 
