@@ -211,6 +211,6 @@ pnr-gate-top: $(pnr_top_synth)/$(TOP).v
 	@echo "$(TOP): gate level in bench top with $(PNR_TOP_BOXES) at RTL, logs in $(pnr_top_gate)/poppy"
 	@$(call pnr_top_gate_call,reset,test_gate_reset.test_reset_from_x,--from-x)
 	@$(call pnr_top_gate_call,test,$(PNR_TOP_GATE_TEST),--from-x --random-cells)
-	@echo "netlist: $$(sed -n -E 's/^cells //p' $(pnr_top_synth)/results.txt) cells, \
-	  $$(sed -n -E 's/^registers //p' $(pnr_top_synth)/results.txt) registers, $(PNR_TOP_BOXES) at RTL"
+	@awk '$$1 == "cells" { cells = $$2 } $$1 == "registers" { flops = $$2 } \
+	  END { print "netlist: " cells " cells, " flops " flops, $(PNR_TOP_BOXES) at RTL" }' $(pnr_top_synth)/results.txt
 	@$(PYTHON) tools/cocotb_bench.py report $(call pnr_top_run,reset)/exit $(call pnr_top_run,test)/exit
