@@ -36,6 +36,11 @@ Targets
   corners after three runs in this release (see Layout below). The other ten
   units route with no violation, meet setup and hold at WC and BC, are proved
   equal to their RTL and pass gate level.
+* The chip's netlist must leave reset from X with every control output known
+  and pass one top-level test. ``make pnr-gate-top``, with the beam lanes at
+  RTL, meets neither (see Layout below). The outputs are known, but a RAM
+  sees unknown enables in reset, and the bit-exact test is stopped by its
+  time limit.
 * ``make ci`` misses its target of 75 minutes on two cores. A run of
   ``.ci/run`` on a clean clone, held to two cores of the 8-core machine while
   other work loaded the other six, took 5,701 s (95 minutes) for the commit
@@ -230,11 +235,30 @@ Layout
 * The link units are checked for equivalence with the guard against pulses
   off, as the checker requires with several clocks, so glitches and clock
   crossings are not part of their proof.
-* The whole synthesized chip was started at gate level in the top bench
-  (``make pnr-gate-top``) with ``test_full_rate_bitexact``. The simulator
-  reached 12.8 GB of memory after 3.5 minutes, still before the first test
-  began, and was stopped to stay within the machine's share. The gate-level
-  runs are therefore made by unit.
+* The whole synthesized chip (3.34M cells) reached 12.8 GB in the simulator
+  before its first test began, so ``make pnr-gate-top`` synthesizes the top
+  with the beam lane as a black box and runs the 64 lane pairs at RTL. The
+  lanes make 1.88M of the chip's cells, and the netlist without them has
+  1,461,085. The lanes are at gate level only in their own bench, as lane 0.
+* In that run the reset check from X (``test_reset_from_x``) fails. Every one
+  of the chip's 23 control outputs is known after reset, but the assertions
+  of the register-file model in the aligner's skew buffer (``u_frames``)
+  found its write and read enables unknown at the first core edge that
+  samples the reset. Both enables come from the beamformer's row tag, the
+  read enable also from the skew buffer's run registers, and neither is held
+  low in reset. The aligner's own bench drives the row tag at 0, so it did not
+  show this. The run took 165 s at a peak of 11.1 GB.
+* The bit-exact test does not finish at gate level. The netlist runs at about
+  45 core cycles a minute on one core, and ``test_full_rate_bitexact`` needs
+  about 24,000 cycles, so about nine hours. Its run was stopped by the time
+  limit of 1,200 s at cycle 800, about 250 cycles after the timebase load
+  and before the first frame of the run, with no assertion failed up to
+  there, at a peak of 11.0 GB. A shorter bit-exact test of the top bench
+  would not finish within the limit either, because every run begins at
+  least 1,024 cycles after the timebase load. The two-state start of the
+  netlist, which the unit runs use, had not begun to simulate after ten
+  minutes, so this run starts the cells' flops from random values in four
+  states, and the lanes, macros and bench from X.
 
 * The macros are placed by ``syn/macro_place.tcl`` in columns, each pin edge
   facing a channel, and the router keeps its vias inside their M4 pins. The

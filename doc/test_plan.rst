@@ -1052,6 +1052,12 @@ because writing a whole table took minutes on the netlist.
 without a layout. A bench whose checks look inside the design leaves them
 out when ``NGP_GATE_UNIT`` names its unit, and keeps every check at the
 ports. The aligner's bench drops its record of readout starts in this way,
-and ``test_match`` still compares every emitted frame with the model. ``make pnr-gate-top`` runs the whole synthesized chip in the
-top-level bench for a limited time. The results are in the layout section of
-the README and in the known issues.
+and ``test_match`` still compares every emitted frame with the model.
+
+``make pnr-gate-top`` runs the chip in the top-level bench, synthesized with
+the beam lane as a black box, so that the 64 lane pairs run at RTL and every
+other unit at gate level. ``test_reset_from_x`` runs first, from X, and
+``test_full_rate_bitexact`` then runs with the cells' flops started from
+random values, each within a time limit. The bench logs its cycle count so
+that a run stopped by the limit shows how far it got. The results are in the
+layout section of the README and in the known issues.
