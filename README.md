@@ -171,9 +171,9 @@ aligner's bench leaves out one check that looks inside the unit.
 without a layout, and every unit passes it.
 
 `make pnr-gate-top` runs the chip in the top-level bench with every unit at
-gate level except the beam lanes. The whole netlist did not fit in the
-simulator's memory, so the top is synthesized again with `ngp_beam_lane` as a
-black box. That netlist has 1,461,085 cells and 317,453 flops, and it
+gate level except the beam lanes. The whole netlist reached 12.8 GB in the
+simulator before its first test began, so the top is synthesized again with
+`ngp_beam_lane` as a black box. That netlist has 1,461,085 cells and 317,453 flops, and it
 instantiates each of the 64 lane pairs by name with its own `ANTENNA` and
 `SLOT`, for which the simulator builds the RTL lane. The lanes are therefore at
 RTL in this run, and they are at gate level only in their own bench, as lane 0.
