@@ -165,7 +165,7 @@ pnr-gate:
 # from X. Each run is stopped after PNR_TOP_GATE_SECONDS, and the bench's
 # cycle count, logged every PNR_TOP_GATE_PROGRESS core cycles, tells how far
 # it got.
-PNR_TOP_GATE_SECONDS ?= 2400
+PNR_TOP_GATE_SECONDS ?= 3000
 PNR_TOP_GATE_THREADS ?= 1
 PNR_TOP_GATE_PROGRESS ?= 100
 PNR_TOP_GATE_TEST ?= test_top.test_full_rate_bitexact
