@@ -239,26 +239,30 @@ Layout
   before its first test began, so ``make pnr-gate-top`` synthesizes the top
   with the beam lane as a black box and runs the 64 lane pairs at RTL. The
   lanes make 1.88M of the chip's cells, and the netlist without them has
-  1,461,085. The lanes are at gate level only in their own bench, as lane 0.
+  1,461,015. The lanes are at gate level only in their own bench, as lane 0.
 * In that run the reset check from X (``test_reset_from_x``) fails. Every one
   of the chip's 23 control outputs is known after reset, but the assertions
   of the register-file model in the aligner's skew buffer (``u_frames``)
   found its write and read enables unknown at the first core edge that
   samples the reset. Both enables come from the beamformer's row tag, the
-  read enable also from the skew buffer's run registers, and neither is held
-  low in reset. The aligner's own bench drives the row tag at 0, so it did not
-  show this. The run took 165 s at a peak of 11.1 GB.
-* The bit-exact test does not finish at gate level. The netlist runs at about
-  45 core cycles a minute on one core, and ``test_full_rate_bitexact`` needs
-  about 24,000 cycles, so about nine hours. Its run was stopped by the time
-  limit of 1,200 s at cycle 800, about 250 cycles after the timebase load
-  and before the first frame of the run, with no assertion failed up to
-  there, at a peak of 11.0 GB. A shorter bit-exact test of the top bench
-  would not finish within the limit either, because every run begins at
-  least 1,024 cycles after the timebase load. The two-state start of the
-  netlist, which the unit runs use, had not begun to simulate after ten
-  minutes, so this run starts the cells' flops from random values in four
-  states, and the lanes, macros and bench from X.
+  read enable also from the skew buffer's run registers, and the skew buffer
+  ties both reset inputs of that RAM wrapper high, so neither enable is held
+  low in reset. The aligner's own bench drives the row tag at 0, so it did
+  not show this. The run took 207 s at a peak of 11.2 GB.
+* The bit-exact test does not finish at gate level. The netlist runs at 50
+  to 60 core cycles a minute on one core before the input starts and about
+  30 with it, and ``test_full_rate_bitexact`` needs about 24,000
+  cycles, so about twelve hours. Its run was stopped by the time limit of
+  3,000 s at cycle 2,100, about 300 ticks after the start of the run, when
+  the first frames were leaving. The test compares the frames with the model
+  at its end, so none was compared, and no assertion failed up to there. The
+  run peaked at 13.1 GB in its first minutes and then held about 9.2 GB. A
+  shorter bit-exact test of the top bench would not finish within the limit
+  either, because every run begins at least 1,024 cycles after the timebase
+  load. The two-state start of the netlist, which the unit runs use, had not
+  begun to simulate after ten minutes at 4.5 GB, so this run starts the
+  cells' flops from random values in four states, and the lanes, macros and
+  bench from X.
 
 * The macros are placed by ``syn/macro_place.tcl`` in columns, each pin edge
   facing a channel, and the router keeps its vias inside their M4 pins. The

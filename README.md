@@ -111,7 +111,7 @@ one run of `.ci/run` on a clean clone with an empty home folder, on the
 | Link clocks at the slow corner, netlist before buffering | receive +756 ps, transmit +838 ps against 2,560 ps | met | `make synth` |
 | Cells, flops, area of the whole chip | 3,342,601 cells, 661,968 flops, 624,052 um2 with 208 macros | | `make synth` |
 | Layout by unit | 10 of 11 units routed with no violation, no negative slack at WC and BC, proved equal to their RTL and passing gate level; the aligner routes clean, is proved equal and passes gate level, but misses hold by 50 ps at WC and 24 ps at BC (see Layout) | every unit routed, no DRC, no negative slack at WC and BC | `make pnr` |
-| Gate level of the chip with the 64 lane pairs at RTL, netlist of 1,461,085 cells (reset check from X, then `test_full_rate_bitexact`) | reset check: every control output known, but the aligner's frame RAM saw unknown enables in reset (fails); bit-exact test stopped by its time limit of 1,200 s at core cycle 800 of about 24,000, no error up to there; peak 11.1 GB | every control output known after reset from X, one bit-exact top-level test passes | `make pnr-gate-top` |
+| Gate level of the chip with the 64 lane pairs at RTL, netlist of 1,461,015 cells (reset check from X, then `test_full_rate_bitexact`) | reset check: all 23 control outputs known, but the aligner's frame RAM had unknown enables at the first reset edge (known failure), 207 s, peak 11.2 GB; bit-exact test stopped by its limit of 3,000 s at core cycle 2,100 of about 24,000, no assertion failed, peak 13.1 GB | every control output known after reset from X, one bit-exact top-level test passes | `make pnr-gate-top` |
 | `make ci` on 8 cores | 2,544 s, while layout runs held six of the cores | about half an hour | `.ci/run` |
 | `make ci` on 2 cores | 5,701 s for the previous release's commit, on two cores of the 8-core machine while other work loaded the rest. This release adds about 1,600 s of CPU (new tests and proofs), so about 6,500 s now (see the known issues) | 75 minutes | `.ci/run` under `taskset` on two cores |
 
@@ -173,15 +173,16 @@ without a layout, and every unit passes it.
 `make pnr-gate-top` runs the chip in the top-level bench with every unit at
 gate level except the beam lanes. The whole netlist reached 12.8 GB in the
 simulator before its first test began, so the top is synthesized again with
-`ngp_beam_lane` as a black box. That netlist has 1,461,085 cells and 317,453 flops, and it
-instantiates each of the 64 lane pairs by name with its own `ANTENNA` and
-`SLOT`, for which the simulator builds the RTL lane. The lanes are therefore at
-RTL in this run, and they are at gate level only in their own bench, as lane 0.
-Both runs start from X in four states, and the bit-exact test starts the
-cells' flops from random values. Every control output of the chip was known
-after reset, but the reset check fails on the aligner's frame RAM, and the
-bit-exact test does not finish, because the netlist simulates about 45 core
-cycles a minute (see the known issues).
+`ngp_beam_lane` as a black box. That netlist has 1,461,015 cells and 317,453
+flops, and it instantiates each of the 64 lane pairs by name with its own
+`ANTENNA` and `SLOT`, for which the simulator builds the RTL lane. The lanes
+are therefore at RTL in this run, and they are at gate level only in their
+own bench, as lane 0. Both runs start from X in four states, and the
+bit-exact test starts the cells' flops from random values. Every control
+output of the chip was known after reset, but the reset check fails on the
+aligner's frame RAM, and the bit-exact test does not finish, because the
+netlist simulates only 30 to 60 core cycles a minute (see the known issues).
+The figures are from the RTL of this release with the RAM wrappers' resets.
 
 The memory macros are placed by `syn/macro_place.tcl`, which the config
 names. It stacks them in columns across the core and turns every pin edge
