@@ -121,13 +121,17 @@ def run_poppy(args, build, sources, modules):
         GPI_USERS=f"{find_libpython.find_libpython()};{config.pygpi_entry_point()}",
         PYTHONPATH=os.pathsep.join(python_path(args) + sys.path),
     )
-    if args.from_x:
+    if args.from_x and args.random_cells:
+        states = ["-initreg", f"random:{args.seed}"]
+    elif args.from_x:
         states = []
     else:
         states = [f"--two-state=random:{args.seed}", "--two-state-module", args.dut or args.toplevel]
     # A netlist runs with the cell models' timing off
     if args.gate_level:
         states.append("-nospecify")
+    if args.threads:
+        states += ["--threads", str(args.threads), "--build-threads", str(args.threads)]
     command = [
         "poppy", "sim", "-f", str(sources), *args.compile_options,
         "--top", args.toplevel,
@@ -404,7 +408,10 @@ def main():
                            help="poppy: a netlist, without the cell models' timing checks")
         bench.add_argument("--from-x", action="store_true",
                            help="poppy: four states from X, with no part in two states")
+        bench.add_argument("--random-cells", action="store_true",
+                           help="poppy, with --from-x: the cells' flops start from random values")
         bench.add_argument("--extra-tests", help="a folder of further test modules")
+        bench.add_argument("--threads", type=int, help="poppy: at most this many threads, to build and to run")
     summary = commands.add_parser("report")
     summary.add_argument("runs", nargs="*")
     args = parser.parse_args()
