@@ -205,6 +205,17 @@ def candidates(path):
             yield number, text, kind, one_bit
 
 
+def added_lines(revision, name):
+    """Numbers of the lines of a file that git diff against a revision shows as added."""
+    result = subprocess.run(["git", "-C", str(ROOT), "diff", "--no-color", "--unified=0", revision, "--", name],
+                            capture_output=True, text=True, check=True)
+    numbers = set()
+    for match in re.finditer(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", result.stdout, re.M):
+        start, count = int(match.group(1)), int(match.group(2) or 1)
+        numbers.update(range(start, start + count))
+    return numbers
+
+
 def seed_stream(seed, size=1 << 20):
     stream = tempfile.NamedTemporaryFile(prefix="mutant-seed-")
     for block in range(size // 32):
@@ -227,6 +238,8 @@ def main():
     parser.add_argument("--seed", default="nagpur-bf")
     parser.add_argument("--add", action="store_true", help="add rows to a table that already has some")
     parser.add_argument("--units", nargs="+", help="draw from these units of units.txt only")
+    parser.add_argument("--since", metavar="REVISION",
+                        help="draw only from lines that git diff against this revision shows as added")
     args = parser.parse_args()
 
     # Existing rows are kept as they are
@@ -257,8 +270,9 @@ def main():
         found[unit] = [str(path.relative_to(ROOT)) for path in files]
         for path in files:
             name = str(path.relative_to(ROOT))
+            added = added_lines(args.since, name) if args.since else None
             for number, text, kind, one_bit in candidates(path):
-                if (name, str(number)) not in taken:
+                if (name, str(number)) not in taken and (added is None or number in added):
                     pool[kind].append(f"{unit}:{bench}:{name}:{number}")
     for unit, files in found.items():
         print(f"{unit}: {' '.join(files)}")
