@@ -1183,6 +1183,43 @@ written waiver in its row, and at most two rows may. ``make mutants-ci``,
 which ``make ci`` runs, does the same for the units whose own tests pass and
 takes the product's pass from the ``make test`` that has just run.
 
+The table holds 47 rows. Rows 1 to 40 were drawn over the whole RTL before
+the 4-bit input mode, and the 38 of them then in the table were all killed in
+the last full run, made before that mode. Row 22 has left since, because the
+split branch filter no longer has its line, and the other 37 have not been run
+on the 4-bit RTL. Rows 41 to 50 were drawn on the lines that the 4-bit input
+mode added, with ``dv/mutants/draw.py --add --count 10 --seed nagpur-bf-width4
+--since fe384fb``. The ``--since`` option limits a draw to the lines that a
+diff against the given revision shows as added, here the revision before the
+4-bit mode. Five of these rows are in control logic and five in the datapath,
+over the ingest, branch filter, beam lane, model engine, tail and control
+units. The beamformer and the top level have no unit in
+``dv/mutants/units.txt``, so no row falls on their lines.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rows
+     - Killed
+     - Waived
+     - Surviving
+   * - 1 to 40 (37 rows, last run before the 4-bit mode)
+     - 37
+     - 0
+     - 0
+   * - 41 to 50 (10 rows)
+     - 8
+     - 2
+     - 0
+
+The two waived rows (42 and 43) run a loop one pass past the end of an array.
+The extra pass only writes an element that does not exist, and such a write
+has no effect (IEEE 1800-2017, sections 7.4.6 and 11.5.1), so both are
+equivalent to the product. The waivers rest on this argument, because a
+structural equivalence check of either module against the product did not
+finish. They use the table's two waivers, so a later survivor will need a
+test.
+
 The faults of the crossing FIFO's reset handshake are in a table of their
 own, ``dv/mutants/cdc_reset.csv``, run by hand with
 ``dv/mutants/run.py --table`` and not in CI. A row whose bench is
