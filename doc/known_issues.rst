@@ -147,13 +147,12 @@ Tests and checks
 * ``o_in_tready`` is the core reset input itself, and the AXI4-Lite slave's
   readies pass the reset through logic to the port. The output valids of the
   tail and the link now come from registers.
-* The 37 mutant rows drawn before the 4-bit input mode have not been run on
-  the 4-bit RTL. Of the ten rows drawn on the lines that mode added, two are
+* Of the ten mutant rows drawn on the lines of the 4-bit input mode, two are
   equivalent and waived, which uses both waivers of the mutant table. A
   structural equivalence check of the two faulted modules against the product
-  did not finish, so the waivers rest on the rule that a write to an index out
-  of range has no effect. The beamformer and the top level have no unit in
-  the mutant draw.
+  was stopped unfinished, so the waivers rest on the rule that a write to an
+  index out of range has no effect. The beamformer and the top level have no
+  unit in the mutant draw.
 * Of the seven deliberate faults in the reset handshake of the crossing FIFO
   (``dv/mutants/cdc_reset.csv``, run by hand), the wrappers bench kills four
   and neither proof catches any. A miter proves the late zeroing of the write

@@ -117,6 +117,9 @@ says ``make test``.
    * - Mutants, 38 of 38 killed (the command of ``make mutants-ci``, with the product passes of the run above)
      - 238 s
      - 512 s on 3 cores
+   * - Mutants, 45 of 47 killed and 2 waived, 4-bit RTL (``dv/mutants/run.py --jobs 3``, product runs included)
+     -
+     - 840 s on 3 cores
    * - Top level, Verilator build with coverage, empty cache, per-cycle code at
        -Os (the default), -O1 and -O0, beside other builds on 4 cores
      - 2,004 s, 478 s and 293 s
@@ -1184,17 +1187,16 @@ which ``make ci`` runs, does the same for the units whose own tests pass and
 takes the product's pass from the ``make test`` that has just run.
 
 The table holds 47 rows. Rows 1 to 40 were drawn over the whole RTL before
-the 4-bit input mode, and the 38 of them then in the table were all killed in
-the last full run, made before that mode. Row 22 has left since, because the
-split branch filter no longer has its line, and the other 37 have not been run
-on the 4-bit RTL. Rows 41 to 50 were drawn on the lines that the 4-bit input
-mode added, with ``dv/mutants/draw.py --add --count 10 --seed nagpur-bf-width4
---since fe384fb``. The ``--since`` option limits a draw to the lines that a
-diff against the given revision shows as added, here the revision before the
-4-bit mode. Five of these rows are in control logic and five in the datapath,
-over the ingest, branch filter, beam lane, model engine, tail and control
-units. The beamformer and the top level have no unit in
-``dv/mutants/units.txt``, so no row falls on their lines.
+the 4-bit input mode, and row 22 has left since, because the split branch
+filter no longer has its line. Rows 41 to 50 were drawn on the lines that the
+4-bit input mode added, with ``dv/mutants/draw.py --add --count 10 --seed
+nagpur-bf-width4 --since fe384fb``. The ``--since`` option limits a draw to
+the lines that a diff against the given revision shows as added, here the
+revision before the 4-bit mode. Five of these rows are in control logic and
+five in the datapath, over the ingest, branch filter, beam lane, model engine,
+tail and control units. The beamformer and the top level have no unit in
+``dv/mutants/units.txt``, so no row falls on their lines. The whole table was
+last run on the 4-bit RTL with ``dv/mutants/run.py --jobs 3``.
 
 .. list-table::
    :header-rows: 1
@@ -1203,7 +1205,7 @@ units. The beamformer and the top level have no unit in
      - Killed
      - Waived
      - Surviving
-   * - 1 to 40 (37 rows, last run before the 4-bit mode)
+   * - 1 to 40 (37 rows)
      - 37
      - 0
      - 0
@@ -1216,8 +1218,8 @@ The two waived rows (42 and 43) run a loop one pass past the end of an array.
 The extra pass only writes an element that does not exist, and such a write
 has no effect (IEEE 1800-2017, sections 7.4.6 and 11.5.1), so both are
 equivalent to the product. The waivers rest on this argument, because a
-structural equivalence check of either module against the product did not
-finish. They use the table's two waivers, so a later survivor will need a
+structural equivalence check of either module against the product was stopped
+unfinished. They use the table's two waivers, so a later survivor will need a
 test.
 
 The faults of the crossing FIFO's reset handshake are in a table of their

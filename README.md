@@ -108,7 +108,7 @@ one run of `.ci/run` on a clean clone with an empty home folder, on the
 | Branch coverage of the shipped RTL, every bench but the chain | 99.9% of 802 branches with the exclusions, 98.7% of 873 without | 90% in every file | `make coverage` |
 | Functional cover points of the test plan | 127 of 127 bins hit | every bin hit | `make coverage` |
 | Proofs | 17 of 17 proved, 13 unbounded and 4 bounded (14, 25, 40 and 72 steps), 732 s of CPU | every property of the test plan | `make formal` |
-| Deliberate test bugs (mutants) killed | 45 of 47 killed, 2 waived as equivalent (the 37 earlier rows from their last full run, before the 4-bit mode, and the 10 rows on the 4-bit lines from their own run) | every mutant killed or waived | `make mutants-ci` |
+| Deliberate test bugs (mutants) killed | 45 of 47 killed, 2 waived as equivalent, on the 4-bit RTL (`dv/mutants/run.py --jobs 3`) | every mutant killed or waived | `make mutants-ci` |
 | Faults of the crossing FIFO's reset handshake, run by hand | 4 of 7 killed by the wrappers bench, 1 waived on a miter proof of equality, 1 waived on an argument, 1 surviving (see the known issues) | every fault killed or waived | `dv/mutants/run.py --table dv/mutants/cdc_reset.csv` |
 | Murphi states: aligner messages, aligner readout, receiver search | 1,877, 698,121 and 942,274, each under 130 s (last run before this release, the models are unchanged) | under five minutes | `make model` |
 | Core clock at the slow corner, layout estimate of the whole chip | meets 2,778 ps with 147 ps to spare | 278 ps to spare | `make synth` |
