@@ -72,3 +72,16 @@ hold_margin_ngp_aligner = 10
 hold_margin_ngp_ingest = 10
 hold_margin_ngp_model_engine = 10
 export HOLD_SLACK_MARGIN = $(or $(hold_margin_$(DESIGN_NAME)),0)
+
+# Hold repair after the clock tree stops at 20 % of the cells in buffers.
+# The aligner's input ports have 139 ps of hold budget against clock
+# latencies of 300 to 730 ps and need more buffers than that, so the repair
+# stopped short, and the repair after global routing ran out in turn. The
+# aligner skips the flow's repair at the clock tree and makes the same one in
+# syn/cts_repair.tcl with a limit of 60 %.
+hold_buffer_percent_ngp_aligner = 60
+export HOLD_BUFFER_PERCENT = $(hold_buffer_percent_$(DESIGN_NAME))
+ifneq ($(HOLD_BUFFER_PERCENT),)
+export SKIP_CTS_REPAIR_TIMING = 1
+export POST_CTS_TCL = $(project_dir)/syn/cts_repair.tcl
+endif
