@@ -39,7 +39,7 @@ pnr_flow = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
   -o $(abspath $(call pnr_results,$1))/1_2_yosys.v -o $(abspath $(call pnr_results,$1))/1_2_yosys.sdc
 
 $(BUILD)/pnr/%/flow.done: $(BUILD)/pnr/%/synth/netlist.v $(PNR_CONFIG) $(SYNTH_SDC) syn/pnr_signoff.tcl \
-  syn/macro_place.tcl
+  syn/macro_place.tcl syn/cts_repair.tcl
 	@rm -rf $(call pnr_dir,$*)/flow $@
 	@mkdir -p $(call pnr_results,$*)
 	@cp $< $(call pnr_results,$*)/1_2_yosys.v
