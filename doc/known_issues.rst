@@ -32,10 +32,12 @@ Targets
   more in each lane and 1,800 in the tail. Writing the multiplies at their
   operand widths changed no figure of the netlist, because synthesis had
   already dropped the sign extension.
-* ``make pnr`` does not pass, because the aligner misses hold at both
-  corners after three runs in this release (see Layout below). The other ten
-  units route with no violation, meet setup and hold at WC and BC, are proved
-  equal to their RTL and pass gate level.
+* ``make pnr`` does not pass, because the aligner misses hold at WC by 10 ps
+  (see Layout below). The other ten units route with no violation, meet
+  setup and hold at WC and BC, are proved equal to their RTL and pass gate
+  level. The branch filter and the beam lane were not laid out again after
+  the RAM wrappers came to hold their enables in reset, which changed none
+  of their sources.
 * ``make ci`` misses its target of 75 minutes on two cores. A run of
   ``.ci/run`` on a clean clone, held to two cores of the 8-core machine while
   other work loaded the other six, took 5,701 s (95 minutes) for the commit
@@ -259,17 +261,58 @@ Layout
 * The hold repair of the ingest, the model engine and the aligner ends within
   a few picoseconds of zero, so these units keep a hold margin of 10 ps
   (``HOLD_SLACK_MARGIN``). Input ports have 5 % of the period (139 ps) for
-  hold against clock latencies of 300 to 720 ps, so hold repair adds about
-  8,000 buffers to the ingest and 12,000 to 15,000 to the aligner.
-* The aligner (``make pnr UNIT=ngp_aligner``) misses hold. Its last run
-  routes with no violation, is proved equal to its RTL and passes gate level,
-  with 89,691 cells, 84,242 um2 and 0.32 utilization, but hold is -50 ps at
-  WC and -24 ps at BC, on paths from the register files' read data and
-  between row registers. Setup is +142 ps at WC and +1,095 ps at BC. Its
-  clock tree skews by about 430 ps, and hold repair stops at its buffer limit
-  of about 14,800. The runs of this release gave -41 ps at WC with 26
-  violations between back-to-back macros (no gap), and -106 ps at WC with a
-  hold margin of 50 ps. The next step is the clock tree.
+  hold against clock latencies of 300 to 740 ps, so hold repair adds about
+  8,000 buffers to the ingest and about 35,000 to the aligner. In the chip
+  these ports are driven by registers of other units on the same clock, but
+  a unit laid out alone is checked as if the driving register had no clock
+  latency at all.
+* The aligner (``make pnr UNIT=ngp_aligner``) misses hold at WC by 10 ps. It
+  routes with no violation, is proved equal to its RTL and passes gate
+  level, with 97,167 cells, 84,836 um2 and 0.32 utilization. Setup is
+  +150 ps at WC and +1,096 ps at BC, and hold at BC is +4 ps.
+
+  Its clock tree is built with skew on purpose. At WC the clock pins of the
+  macros see 270 to 630 ps of latency and the registers 570 to 740 ps,
+  because the tree brings the clock early to the macros that input ports
+  write directly. With the flow's limit of 20 % of the cells in hold
+  buffers, the repair after the clock tree stopped at 12,385 buffers with
+  the skew buffer's input registers still 535 ps short, and the repair after
+  global routing stopped at 14,955, which left -50 ps at WC and -24 ps at
+  BC. The aligner therefore skips the flow's repair after the clock tree and
+  makes the same repair with a limit of 60 % in ``syn/cts_repair.tcl``. It
+  then completes at both steps, with 26,170 and 8,665 buffers.
+
+  The two paths that still miss run from the read data of the skew buffer's
+  frame-field register file (``fakeregfile_64x64``) to the read register of
+  its RAM wrapper. The macro's clock pin gets the clock about 320 ps before
+  that register, so the 218 ps from clock to read data and the mux in front
+  of the register have to cover the rest. After detailed routing these paths
+  came out 20 ps faster than the global-route estimate that the repair used.
+
+  These runs were made on the RTL before the RAM wrappers held their
+  enables in reset, and the last one gave the same figures on the new RTL.
+  Every run routed with no violation, was proved equal and passed gate
+  level. A run with a limit of 40 % stopped after the clock tree, where the
+  repair reached that limit at 24,776 buffers with 48 ps still missing.
+
+  ======================  ===========  =======  ========  =======  ========  =======
+  Hold repair after tree  Hold margin  Cells    Setup WC  Hold WC  Setup BC  Hold BC
+  ======================  ===========  =======  ========  =======  ========  =======
+  flow's, 20 %            10 ps        89,691   +142      -50      +1,095    -24
+  own, 60 %               10 ps        97,167   +150      -10      +1,096    +4
+  own, 60 %               30 ps        100,711  +16       -18      +967      +17
+  ======================  ===========  =======  ========  =======  ========  =======
+
+  A margin of 30 ps therefore made the miss larger and took most of the
+  setup slack at WC, so the margin stays at 10 ps. The clock tree step was
+  also run alone on the placed aligner with sink clusters of 20 sinks and
+  50 um, of 64 sinks and 150 um, with 100 um between buffers, and with large
+  buffers alone and non-default rules on every level. Each left the macros'
+  clock pins 200 to 400 ps ahead of the registers and made the latest
+  latency 17 to 60 ps longer, so none of them was laid out. Closing hold
+  needs a shorter tree than these settings give, or a port budget for hold
+  that counts the latency of the driving register in the chip, which is a
+  change of the constraints of every unit.
 * The router warns on the receiver that a clock wire on M7 lies near the
   die's edge, which counts only if another block abuts there.
 

@@ -110,7 +110,7 @@ one run of `.ci/run` on a clean clone with an empty home folder, on the
 | Core clock at the slow corner, layout estimate of the whole chip | meets 2,778 ps with 147 ps to spare | 278 ps to spare | `make synth` |
 | Link clocks at the slow corner, netlist before buffering | receive +756 ps, transmit +838 ps against 2,560 ps | met | `make synth` |
 | Cells, flops, area of the whole chip | 3,342,601 cells, 661,968 flops, 624,052 um2 with 208 macros | | `make synth` |
-| Layout by unit | 10 of 11 units routed with no violation, no negative slack at WC and BC, proved equal to their RTL and passing gate level; the aligner routes clean, is proved equal and passes gate level, but misses hold by 50 ps at WC and 24 ps at BC (see Layout) | every unit routed, no DRC, no negative slack at WC and BC | `make pnr` |
+| Layout by unit | 10 of 11 units routed with no violation, no negative slack at WC and BC, proved equal to their RTL and passing gate level. The aligner routes clean, is proved equal and passes gate level, but misses hold at WC by 10 ps (see Layout) | every unit routed, no DRC, no negative slack at WC and BC | `make pnr` |
 | `make ci` on 8 cores | 2,544 s, while layout runs held six of the cores | about half an hour | `.ci/run` |
 | `make ci` on 2 cores | 5,701 s for the previous release's commit, on two cores of the 8-core machine while other work loaded the rest. This release adds about 1,600 s of CPU (new tests and proofs), so about 6,500 s now (see the known issues) | 75 minutes | `.ci/run` under `taskset` on two cores |
 
@@ -144,23 +144,26 @@ started from random values. The beam lane is laid out as lane 0 (antenna 0,
 slot 0), the variant that its bench holds first.
 
 The last runs gave these figures, from `make pnr UNIT=name` on a shared
-machine with 3 cores for the router, on the RTL of this release. Slacks are
+machine with 3 cores for the router, on the RTL of this release. The branch
+filter and the beam lane keep the figures of the runs made before the RAM
+wrappers came to hold their enables in reset, a change that touched none of
+their sources, and the other units were laid out again after it. Slacks are
 in ps at the WC and BC corners, and times are wall seconds of synthesis,
 layout, equivalence and gate level.
 
 | Unit | Cells | Area um2 | Util. | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Unrouted | Equivalence | Gate level | Times s |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|
-| ngp_adder_tree | 1,922 | 231 | 0.64 | +854 | +84 | +1,396 | +36 | 0 | 0 | proved | pass | 1, 103, 4, 13 |
-| ngp_phasor | 11,795 | 1,710 | 0.53 | +710 | +41 | +1,756 | +12 | 0 | 0 | proved | pass | 3, 253, 21, 153 |
-| ngp_ctrl | 37,921 | 4,517 | 0.38 | +582 | +53 | +834 | +20 | 0 | 0 | proved | pass | 7, 222, 18, 150 |
+| ngp_adder_tree | 1,922 | 231 | 0.64 | +854 | +84 | +1,396 | +36 | 0 | 0 | proved | pass | 1, 133, 4, 15 |
+| ngp_phasor | 11,795 | 1,710 | 0.53 | +710 | +41 | +1,756 | +12 | 0 | 0 | proved | pass | 5, 179, 16, 79 |
+| ngp_ctrl | 37,921 | 4,517 | 0.38 | +582 | +53 | +834 | +20 | 0 | 0 | proved | pass | 9, 246, 19, 167 |
 | ngp_branch_filter | 47,798 | 6,358 | 0.57 | +573 | +45 | +1,264 | +12 | 0 | 0 | proved | pass | 19, 523, 52, 62 |
 | ngp_beam_lane | 46,983 | 5,718 | 0.28 | +575 | +41 | +1,287 | +9 | 0 | 0 | proved | pass | 15, 334, 60, 105 |
-| ngp_model_engine | 50,907 | 16,860 | 0.37 | +378 | +29 | +823 | +9 | 0 | 0 | proved | pass | 10, 318, 48, 120 |
-| ngp_tail | 58,602 | 9,399 | 0.57 | +480 | +31 | +1,373 | +12 | 0 | 0 | proved | pass | 20, 625, 51, 115 |
-| ngp_ingest | 80,427 | 26,878 | 0.33 | +250 | +29 | +731 | +10 | 0 | 0 | proved | pass | 12, 339, 24, 830 |
-| ngp_aligner | 89,691 | 84,242 | 0.32 | +142 | -50 | +1,095 | -24 | 0 | 0 | proved | pass | 5, 459, 12, 92 |
-| ngp_link_tx | 28,028 | 7,746 | 0.54 | +1,319 | +23 | +1,516 | +8 | 0 | 0 | proved | pass | 6, 177, 15, 76 |
-| ngp_link_rx | 32,670 | 9,802 | 0.54 | +1,160 | +40 | +1,465 | +10 | 0 | 0 | proved | pass | 7, 321, 23, 37 |
+| ngp_model_engine | 52,097 | 16,929 | 0.38 | +360 | +33 | +760 | +9 | 0 | 0 | proved | pass | 15, 293, 26, 57 |
+| ngp_tail | 58,602 | 9,399 | 0.57 | +480 | +31 | +1,373 | +12 | 0 | 0 | proved | pass | 15, 322, 48, 93 |
+| ngp_ingest | 80,427 | 26,878 | 0.33 | +250 | +29 | +731 | +10 | 0 | 0 | proved | pass | 20, 499, 37, 779 |
+| ngp_aligner | 97,167 | 84,836 | 0.32 | +150 | -10 | +1,096 | +4 | 0 | 0 | proved | pass | 11, 987, 26, 116 |
+| ngp_link_tx | 28,028 | 7,746 | 0.54 | +1,319 | +23 | +1,516 | +8 | 0 | 0 | proved | pass | 7, 197, 16, 82 |
+| ngp_link_rx | 32,670 | 9,802 | 0.54 | +1,160 | +40 | +1,465 | +10 | 0 | 0 | proved | pass | 7, 294, 24, 40 |
 
 The gate-level runs take each unit's own bench. The phasor's test reads the
 side channel's width from the port, the beam lane's bench holds lane 0 alone,
@@ -177,3 +180,14 @@ along one edge. The transmitter, the model engine, the ingest and the
 aligner guard their pin edges against the router's vias, and pairs of columns
 placed back to back are kept apart, as the known issues explain. Cells count the standard
 cells with taps and buffers, without fillers, and the area holds the macros.
+
+The aligner misses hold at WC by 10 ps, on two paths from the read data of
+the skew buffer's frame-field register file to the read register of its RAM
+wrapper. Its clock tree gives the macros their clock 200 to 400 ps before
+the registers, and its 1,474 input bits have 139 ps of hold budget
+against latencies of up to 740 ps, so it needs about 35,000 hold buffers.
+The stock flow's hold repair after the clock tree stops at 20 % of the cells
+in buffers, which left the aligner at -50 ps. The aligner skips that repair
+and makes the same one with a limit of 60 % in `syn/cts_repair.tcl`, which
+the config names for it alone, and the repair then completes before and
+after global routing. The known issues give the runs and what is left.
