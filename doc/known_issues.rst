@@ -35,9 +35,8 @@ Targets
 * ``make pnr`` does not pass, because the aligner misses hold at WC by 10 ps
   (see Layout below). The other ten units route with no violation, meet
   setup and hold at WC and BC, are proved equal to their RTL and pass gate
-  level. The branch filter and the beam lane were not laid out again after
-  the RAM wrappers came to hold their enables in reset, which changed none
-  of their sources.
+  level. The branch filter was not laid out again after the RAM wrappers came
+  to hold their enables in reset, which changed none of its sources.
 * ``make ci`` misses its target of 75 minutes on two cores. A run of
   ``.ci/run`` on a clean clone, held to two cores of the 8-core machine while
   other work loaded the other six, took 5,701 s (95 minutes) for the commit

@@ -145,9 +145,9 @@ slot 0), the variant that its bench holds first.
 
 The last runs gave these figures, from `make pnr UNIT=name` on a shared
 machine with 3 cores for the router, on the RTL of this release. The branch
-filter and the beam lane keep the figures of the runs made before the RAM
-wrappers came to hold their enables in reset, a change that touched none of
-their sources, and the other units were laid out again after it. Slacks are
+filter keeps the figures of its run made before the RAM wrappers came to
+hold their enables in reset, a change that touched none of its sources, and
+the other units were laid out again after it. Slacks are
 in ps at the WC and BC corners, and times are wall seconds of synthesis,
 layout, equivalence and gate level.
 
@@ -157,7 +157,7 @@ layout, equivalence and gate level.
 | ngp_phasor | 11,795 | 1,710 | 0.53 | +710 | +41 | +1,756 | +12 | 0 | 0 | proved | pass | 5, 179, 16, 79 |
 | ngp_ctrl | 37,921 | 4,517 | 0.38 | +582 | +53 | +834 | +20 | 0 | 0 | proved | pass | 9, 246, 19, 167 |
 | ngp_branch_filter | 47,798 | 6,358 | 0.57 | +573 | +45 | +1,264 | +12 | 0 | 0 | proved | pass | 19, 523, 52, 62 |
-| ngp_beam_lane | 46,983 | 5,718 | 0.28 | +575 | +41 | +1,287 | +9 | 0 | 0 | proved | pass | 15, 334, 60, 105 |
+| ngp_beam_lane | 46,983 | 5,718 | 0.28 | +575 | +41 | +1,287 | +9 | 0 | 0 | proved | pass | 11, 282, 73, 115 |
 | ngp_model_engine | 52,097 | 16,929 | 0.38 | +360 | +33 | +760 | +9 | 0 | 0 | proved | pass | 15, 293, 26, 57 |
 | ngp_tail | 58,602 | 9,399 | 0.57 | +480 | +31 | +1,373 | +12 | 0 | 0 | proved | pass | 15, 322, 48, 93 |
 | ngp_ingest | 80,427 | 26,878 | 0.33 | +250 | +29 | +731 | +10 | 0 | 0 | proved | pass | 20, 499, 37, 779 |
