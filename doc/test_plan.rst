@@ -393,6 +393,25 @@ branch filters in the split form of the specification.
        and mu equal to the counter of table pair ``(a + 16*(s div 2),
        2j + (s mod 2))``
      - Verilator
+   * - ``test_width4_mu_wrap_switch``
+     - the 4-bit twin of ``test_table_switch_under_traffic``: every pair's
+       delay wraps mu in the last samples before a block edge, where a switch
+       reverses its rate, and a second switch reverses it again. Packets are
+       bit-exact, and one probe at each edge (a sample just before the first,
+       the first samples after the second, one in each half) equals the
+       model, with offset and mu equal to the counter of the table pair of
+       the bank live at the tick
+     - Verilator
+   * - ``test_width4_mode_change_epoch``
+     - mode changes at epochs under 4-bit traffic, from mode 0 to 3 and back,
+       then after a core reset from mode 2 to 1 and back, with every packet
+       bit-exact and the input counters equal to the model's
+     - Verilator
+   * - ``test_width4_tail_saturation``
+     - one full-scale 4-bit tone on all 32 antennas in mode 1, with tail
+       scales that saturate some of the four beams and not others, and every
+       ``SAT_CNT[2*beta + pol]`` equal to the model's
+     - Verilator
 
 ``dv/chain/test_width4.py`` runs the chain with 4-bit input in modes 0 and 3
 (``test_width4_full_rate_mode0`` and ``test_width4_full_rate_mode3``), and

@@ -3,12 +3,13 @@
 import numpy as np
 
 from ngp_env import (APS, FD_BAND, FD_LENGTH, NARROW_ANTENNAS, NARROW_APS, NARROW_BEAMS, OKAY, REGS, SLVERR,
-                     SNR_BAND, SNR_LENGTH, Config, check_counters, check_stream, fd_error_of_rows, packet_rows,
-                     point_source, power_address, random_bank, random_coefs, random_samples, random_scales,
-                     read_counters, read_probe, snr_db, soft, sparse_flags, stream)
+                     SNR_BAND, SNR_LENGTH, Config, check_counters, check_stream, fd_error_of_rows, model_lags,
+                     packet_rows, point_source, power_address, random_bank, random_coefs, random_samples,
+                     random_scales, read_counters, read_probe, snr_db, soft, sparse_flags, stream)
 from ngp_model import engine, lane, reference
 from ngp_model.tables import Bank
-from test_top import SLACK, Run, bench_test, bring_up, check_timing, first_stamp, wait_frames
+from test_top import (SLACK, Run, arm_epoch, bench_test, bring_up, check_timing, epoch_stamps, first_stamp,
+                      wait_epoch_done, wait_frames)
 
 WIDTH = 4
 
@@ -388,3 +389,212 @@ async def test_width4_delay_probe(bench):
             f"{offset} and {mu}"
         upper += slot >= 2
     assert 0 < upper < len(probes), "stimulus: probes of one half only"
+
+
+# mu wrapping at a block edge while a table switch reverses the delay rate
+
+def drifting_banks(rng, blocks):
+    """Banks whose delay wraps mu just before the first edge, then drifts back, then on again."""
+    shape = (NARROW_ANTENNAS, NARROW_BEAMS)
+    rate = rng.choice([-1, 1], shape) * (2.0 ** 40 / rng.uniform(600, 2000, shape)).astype(np.int64)
+    whole = rng.integers(-8, 8, shape)
+    samples = 64 * blocks
+    at_edge = (whole * 65536 + np.sign(rate) * 131).astype(np.int64)
+    c0_a = at_edge - np.round(rate * samples / 2.0 ** 24).astype(np.int64)
+    tau_b = (c0_a * 2 ** 24 + rate * samples) // 2 ** 24
+    tau_c = (tau_b * 2 ** 24 - rate * samples) // 2 ** 24
+
+    def bank(c0, c1, c2=0):
+        return Bank(width=WIDTH, c0=c0, c1=c1, c2=c2, p0=rng.integers(0, 1 << 32, shape),
+                    p1=rng.integers(-(1 << 31), 1 << 31, shape), gains=rng.integers(-24000, 24000, (NARROW_APS, 2)))
+
+    return bank(c0_a, rate), bank(tau_b, -rate, rng.integers(-(1 << 24), 1 << 24, shape)), bank(tau_c, rate)
+
+
+def wraps_before_edge(bank, antenna, beam, samples, window=8):
+    """True when the whole part of the bank's delay changes in the last window samples before sample samples."""
+    c0, c1, c2 = (int(getattr(bank, name)[antenna, beam]) for name in ("c0", "c1", "c2"))
+
+    def whole(u):
+        return ((c0 << 44) + u * (c1 << 20) + u * u * c2) >> 60
+
+    return whole(samples - window) != whole(samples)
+
+
+def table_counter(bank, start, n, antenna, slot, tick):
+    """Offset and mu of the table pair behind lane pair (antenna, slot) at tick, for a bank live from start."""
+    context = tick % n
+    source, beam = antenna + 16 * (slot // 2), 2 * context + slot % 2
+    sample = tick - context
+    block = start + (sample - start) // (64 * n) * 64 * n
+    fields = [int(getattr(bank, name)[source, beam]) for name in ("c0", "c1", "c2", "p0", "p1")]
+    k0, r0, w, _ = engine.lane_values(*engine.state(*fields, (block - start) // (64 * n)))
+    return lane.counter(k0, r0, w, (sample - block) // n)
+
+
+@bench_test(cycles=30000)
+async def test_width4_mu_wrap_switch(bench):
+    rng = bench.rng
+    regs = REGS
+    blocks = 16
+    config = narrow_config(rng, 0, coarse_limit=24)
+    n = config.n
+    banks = drifting_banks(rng, blocks)
+    load = int(rng.integers(0, 1 << 40))
+    run = await bring_up(bench, config, banks[0], load)
+    edges = [run.t_start + 64 * n * blocks, run.t_start + 2 * 64 * n * blocks]
+    last = edges[1] + 64 * 8
+
+    lead = int(rng.integers(0, 256))
+    stamps = np.arange(first_stamp(bench, lead, n, run), last + 64 + SLACK + lead, n)
+    bench.send(narrow_stream(rng, stamps, n, lead, flag_rate=0.003))
+
+    # at the first edge a sample just before it, at the second the first samples after it, each
+    # half once
+    first_half = int(rng.integers(0, 2))
+    probes = []
+    for turn, edge in enumerate(edges):
+        await bench.until_tb(max(bench.tb, edge - 64 * n * blocks + 64 * n + 20))
+        await bench.write_bank(banks[turn + 1], config.beams)
+        _, arm_tb = await bench.arm_switch(edge)
+        assert arm_tb <= edge - 64 * n - 64, f"stimulus: switch armed at TB {arm_tb} for {edge}"
+        run.switches.append((arm_tb, edge, banks[turn + 1]))
+
+        antenna = int(rng.integers(0, 16))
+        slot = 2 * (first_half ^ turn) + int(rng.integers(0, 2))
+        tick = edge + n * (-2, 0)[turn] + int(rng.integers(0, n))
+        await bench.write(regs.PROBE_SEL, antenna << regs.PROBE_SEL_ANTENNA_SHIFT | slot << regs.PROBE_SEL_SLOT_SHIFT)
+        await bench.write64(regs.PROBE_TICK_LO, regs.PROBE_TICK_HI, tick)
+        await bench.write(regs.PROBE_ARM, regs.ARM)
+        assert bench.tb < tick, f"stimulus: probe for tick {tick} armed at TB {bench.tb}"
+        await bench.until_tb(tick + 120)
+        state, fields = await read_probe(bench)
+        assert state & regs.PROBE_STATE_DONE, f"PROBE_STATE {state:#x} at TB {bench.tb} for tick {tick}, expected done"
+        probes.append((turn, antenna, slot, tick, fields))
+
+    await wait_frames(bench, run, last)
+    model = run.model(bench, last + 64)
+    assert model.counters["CNT_CLAMP"] == 0, "stimulus: offsets beyond 15 samples"
+    soft(bench, check_stream, bench.take_packets(), model, run.t_start, last)
+
+    starts = [run.t_start] + edges
+    for turn, antenna, slot, tick, got in probes:
+        want = model.probe(antenna, slot, tick)
+        assert want["valid"], f"stimulus: no valid table at tick {tick}"
+        for name in ("context", "valid", "clamped", "offset", "mu", "wx", "wy"):
+            assert got[name] == want[name], f"probe at edge {turn} (lane pair {antenna}, {slot}, tick {tick}): " \
+                                            f"{name} read {got[name]}, model {want[name]}"
+
+        # the bank live at the tick, counted from its own switch
+        live = sum(tick >= edge for edge in edges)
+        offset, mu = table_counter(banks[live], starts[live], n, antenna, slot, tick)
+        assert (got["offset"], got["mu"]) == (offset, mu), \
+            f"probe at edge {turn}: offset {got['offset']} and mu {got['mu']}, bank {live} gives {offset} and {mu}"
+
+    # the first probe sits on the wrap and sees the old bank, whose rate the switch reverses
+    _, antenna, slot, tick, got = probes[0]
+    source, beam = antenna + 16 * (slot // 2), 2 * (tick % n) + slot % 2
+    assert wraps_before_edge(banks[0], source, beam, 64 * blocks), f"stimulus: pair ({source}, {beam}) does not wrap"
+    assert np.sign(banks[0].c1[source, beam]) != np.sign(banks[1].c1[source, beam])
+    assert {slot // 2 for _, _, slot, _, _ in probes} == {0, 1}
+
+
+# mode change at an epoch under traffic
+
+def narrow_split_stream(rng, stamps, edge, strides, lead):
+    """4-bit frames of random length that never straddle the epoch, with stride strides[0] before it."""
+    beats = []
+    for part, n in ((stamps[stamps < edge], strides[0]), (stamps[stamps >= edge], strides[1])):
+        beats += narrow_stream(rng, part, n, lead, frame_lengths=(1, 64))
+    return beats
+
+
+@bench_test(cycles=45000)
+async def test_width4_mode_change_epoch(bench):
+    rng = bench.rng
+    regs = REGS
+    bank = random_bank(rng, width=WIDTH)
+    scales = random_scales(rng)
+    for phase, (lead, modes) in enumerate(((0, (0, 3)), (255, (2, 1)))):
+        old, new = modes
+        if phase:
+            await bench.reset_core()
+            bench.clear_accepted()
+            bench.take_packets()
+        config = narrow_config(rng, old, coarse_limit=24, scales=scales)
+        load = int(rng.integers(0, 1 << 40))
+        if phase:
+            # the tables keep their contents through a core reset
+            await bench.configure(config, beams=NARROW_BEAMS)
+            words, resp = await bench.read_table(0, 4)
+            assert resp == OKAY and words == [bank.words()[8 * i] for i in range(4)], \
+                f"pair 0 reads {[hex(w) for w in words]} after a core reset"
+            t_start = await bench.start_timebase(load)
+            _, arm_tb = await bench.arm_switch(t_start)
+            run = Run(config, load, t_start, [(arm_tb, t_start, bank)])
+        else:
+            run = await bring_up(bench, config, bank, load, beams=NARROW_BEAMS)
+
+        first = 512 * -(-(bench.tb + 2048 + 200) // 512)
+        await bench.write(regs.MODE, new)
+        _, arm_tb = await arm_epoch(bench, first)
+        run.epochs.append((arm_tb, first, dict(mode=new)))
+        stamps = epoch_stamps(bench, lead, [(first - 640, first, 1 << old), (first, first + 4096 * 8, 1 << new)])
+        bench.send(narrow_split_stream(rng, stamps, first, (1 << old, 1 << new), lead))
+
+        # back to the first mode at the next epoch that can be armed
+        await wait_epoch_done(bench, first, 0)
+        await bench.expect(regs.MODE_ACTIVE, new, f"MODE_ACTIVE after the epoch at {first}")
+        await bench.until_tb(first + model_lags()["tail_lag"] + 10)
+        second = 512 * -(-(bench.tb + 2048 + 100) // 512)
+        await bench.write(regs.MODE, old)
+        _, arm_tb = await arm_epoch(bench, second)
+        run.epochs.append((arm_tb, second, dict(mode=old)))
+        last = second + 64 * 10
+        tail = np.arange(second, last + 64 + SLACK + lead, 1 << old)
+        bench.truncate_input(second)
+        bench.send(narrow_stream(rng, tail, 1 << old, lead, frame_lengths=(1, 64)))
+        await wait_epoch_done(bench, second, 0)
+        await bench.expect(regs.MODE_ACTIVE, old, f"MODE_ACTIVE after the epoch at {second}")
+
+        await wait_frames(bench, run, last)
+        model = run.model(bench, last + 64)
+        packets = bench.take_packets()
+        assert {packet.width for packet in packets} == {WIDTH}, "packets of 8-bit layout with 4-bit input"
+        soft(bench, check_stream, packets, model, run.t_start, last)
+        counters = await read_counters(bench, ["CNT_IN_TS", "CNT_IN_LATE", "CNT_IN_EARLY"])
+        soft(bench, check_counters, counters, model)
+
+
+# saturation in the tail
+
+@bench_test(cycles=20000)
+async def test_width4_tail_saturation(bench):
+    rng = bench.rng
+    scales = random_scales(rng, 6.0, 12.0)
+    scales[0:8] = [0xFFFF | 8 << 16, 0xFFFF, 1 | 11 << 16, 3 | 12 << 16, 0x8000 | 31 << 16, 0x7FFF | 20 << 16,
+                   0x4000 | 16 << 16, 2 | 12 << 16]
+    # mode 1 gives four beams, so that the eight scales above are used
+    config = Config(mode=1, width=WIDTH, coarse=np.zeros(NARROW_ANTENNAS, dtype=np.int64), scales=scales)
+    n = config.n
+    load = int(rng.integers(0, 1 << 40))
+    run = await bring_up(bench, config, Bank(width=WIDTH), load)
+
+    # one full-scale tone on every antenna of both halves and both polarizations
+    lead = 64 * n
+    stamps = np.arange(first_stamp(bench, lead, n, run), run.t_start + 64 * 24, n)
+    phase = 2 * np.pi * 0.0371 * stamps
+    tone = np.stack([np.round(7 * np.cos(phase)), np.round(7 * np.sin(phase))], axis=-1)
+    samples = np.broadcast_to(tone[:, None, :], (stamps.size, NARROW_APS, 2))
+    bench.send(narrow_stream(rng, stamps, n, lead, samples, frame_lengths=(1, 300)))
+
+    last = run.t_start + 64 * 30
+    await wait_frames(bench, run, last)
+    sat = [await bench.read(REGS.SAT_CNT(i)) for i in range(64)]
+    model = run.model(bench, last + 64)
+    assert model.sat_cnt[:8].max() > 0 and (model.sat_cnt[:8] == 0).any(), \
+        f"stimulus: saturation counts {model.sat_cnt[:8]}"
+    soft(bench, check_stream, bench.take_packets(), model, run.t_start, last)
+    for i in range(64):
+        assert sat[i] == model.sat_cnt[i], f"SAT_CNT[{i}] (beam {i // 2} pol {'XY'[i % 2]}): read {sat[i]}, " \
+                                           f"model {model.sat_cnt[i]}"
