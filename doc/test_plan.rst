@@ -660,6 +660,30 @@ not hold exactly the bins of ``dv/lib/ngp_cover.py``.
      - register write and read OKAY and SLVERR, table write OKAY, SLVERR and
        DECERR, table read OKAY and DECERR
      - the register or table slave answers an access of the testbench
+   * - ``ngp.width_mode``
+     - 8-bit and 4-bit input crossed with modes 0 to 3
+     - a whole packet is taken, with the input width and mode of its header
+   * - ``ngp.half``
+     - halves 0 and 1
+     - a done probe capture is read with a valid table and an offset that was
+       not clamped, for a lane pair of slot ``s`` (half ``s div 2``) armed
+       while ``CTRL.WIDTH`` was set
+   * - ``ngp.branch_saturation``
+     - one bin
+     - a read of ``CNT_BF_SAT`` has stepped
+   * - ``ngp.width_mismatch``
+     - one bin
+     - a read of ``CNT_UP_MODE`` has stepped in the chain while the chip
+       upstream was last set to the other input width
+
+The last four points are hit on Verilator in CI. The 4-bit bins of
+``ngp.width_mode`` come from ``test_width4_full_rate_mode0`` to
+``test_width4_full_rate_mode3`` of the top level and the 8-bit bins from the
+top level's full-rate tests. ``ngp.half`` comes from
+``test_width4_delay_probe`` and ``test_width4_mu_wrap_switch``,
+``ngp.branch_saturation`` from ``test_width4_filter_saturation``, and
+``ngp.width_mismatch`` only from the chain's
+``test_width4_upstream_of_other_width``.
 
 Line and branch coverage
 ========================

@@ -136,6 +136,8 @@ class ChainBench:
         self.chips = [Bench(dut, seed * 7 + index, prefix=f"chip{index}_", name=ROLE_NAMES[index])
                       for index in range(CHIPS)]
         self.head, self.middle, self.tail = self.chips
+        for upstream, chip in zip(self.chips, self.chips[1:]):
+            chip.cover.upstream = upstream.cover
         self.links = []
         self.monitors = []
         self.checkers = []

@@ -12,6 +12,7 @@ DATABASE = "cover_points.yml"
 
 ROLES = ("single", "head", "middle", "tail")
 MODES = (0, 1, 2, 3)
+WIDTHS = (8, 4)
 POSITIONS = (0, 1, 2, 13, 14, 15)
 TRANSITIONS = tuple(f"{old}->{new}" for old in MODES for new in MODES if old != new)
 LANES = (0, 1, 2, 3)
@@ -47,6 +48,28 @@ def skew_bin(skew):
 @CoverPoint("ngp.mode_role.mode", xf=lambda role, mode: mode, bins=list(MODES))
 @CoverCross("ngp.mode_role.cross", items=["ngp.mode_role.role", "ngp.mode_role.mode"])
 def mode_in_role(role, mode):
+    pass
+
+
+@CoverPoint("ngp.width_mode.width", xf=lambda width, mode: width, bins=list(WIDTHS))
+@CoverPoint("ngp.width_mode.mode", xf=lambda width, mode: mode, bins=list(MODES))
+@CoverCross("ngp.width_mode.cross", items=["ngp.width_mode.width", "ngp.width_mode.mode"])
+def width_mode(width, mode):
+    pass
+
+
+@CoverPoint("ngp.half", bins=[0, 1])
+def half(value):
+    pass
+
+
+@CoverPoint("ngp.branch_saturation", bins=[True])
+def branch_saturation(hit):
+    pass
+
+
+@CoverPoint("ngp.width_mismatch", bins=[True])
+def width_mismatch(hit):
     pass
 
 
@@ -179,6 +202,10 @@ class ChipCover:
             self.counters[regs.SAT_CNT(index)] = "SAT_CNT"
         for index in range(regs.NUM_ANT):
             self.counters[regs.FLAGCNT(index)] = "FLAGCNT"
+        self.branch_sat = regs.values.get("CNT_BF_SAT")
+        self.up_mode = regs.values.get("CNT_UP_MODE")
+        # the chip whose frames this one receives, set by the chain bench
+        self.upstream = None
         self.runs = 0
         self.link_reset = {"rx": False, "tx": False}
         self.alone = {"rx": False, "tx": False}
@@ -191,12 +218,18 @@ class ChipCover:
         self.last = None
         self.switch = [0, 0]
         self.switch_tick = None
+        self.probe_select = 0
+        self.probe_armed = None
         self.runs += 1
 
     @property
     def role(self):
         regs = self.regs
         return ROLES[(self.ctrl & regs.CTRL_ROLE_MASK) >> regs.CTRL_ROLE_SHIFT]
+
+    @property
+    def width(self):
+        return 4 if self.ctrl & self.regs.CTRL_WIDTH_MASK else 8
 
     @property
     def running(self):
@@ -217,18 +250,44 @@ class ChipCover:
             self.switch[address == regs.SWITCH_HI] = value
         elif address == regs.SWITCH_ARM and value & 1:
             self.switch_tick = self.switch[1] << 32 | self.switch[0]
+        elif address == regs.PROBE_SEL:
+            self.probe_select = value
+        elif address == regs.PROBE_ARM and value & 1:
+            slot = (self.probe_select & regs.PROBE_SEL_SLOT_MASK) >> regs.PROBE_SEL_SLOT_SHIFT
+            self.probe_armed = (self.width, slot)
 
     def register_read(self, address, value, resp):
         axi_response("register", "read", resp)
+        regs = self.regs
+        if resp != 0:
+            return
+        if address == regs.PROBE_STATE:
+            self._probe_state(value)
+            return
         name = self.counters.get(address)
-        if resp != 0 or name is None:
+        if name is None and address != self.branch_sat:
             return
         previous = self.values.get(address, 0)
         self.values[address] = value
-        if value != previous:
-            counter_step(name)
-            if name == "SAT_CNT" and self.role == "tail":
-                tail_saturation("tail")
+        if value == previous:
+            return
+        if address == self.branch_sat:
+            branch_saturation(True)
+            return
+        counter_step(name)
+        if name == "SAT_CNT" and self.role == "tail":
+            tail_saturation("tail")
+        if address == self.up_mode and self.upstream is not None and self.upstream.width != self.width:
+            width_mismatch(True)
+
+    def _probe_state(self, state):
+        """A done capture of a 4-bit lane pair with a valid table and an offset in range shows its half contributing."""
+        regs = self.regs
+        if self.probe_armed is None or not state & regs.PROBE_STATE_DONE:
+            return
+        width, slot = self.probe_armed
+        if width == 4 and state & regs.PROBE_STATE_VALID and not state & regs.PROBE_STATE_CLAMPED:
+            half(slot // 2)
 
     def table_write(self, resp):
         axi_response("table", "write", resp)
@@ -259,6 +318,7 @@ class ChipCover:
 
     def packet(self, beats):
         header = beats[0]
+        width_mode(4 if (header >> 42) & 1 else 8, (header >> 40) & 3)
         self._output((header >> 128) & ((1 << 64) - 1), (header >> 40) & 3, (header >> 64) & 0xF, True)
 
     def link_frame(self, frame):
