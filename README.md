@@ -4,11 +4,15 @@ Nagpur-BF is a 16-antenna, dual-polarization, true-time-delay beamformer with
 in-network reduction. It forms 4 to 32 beams per polarization from 8-bit
 complex samples, adds them to the partial beams of the chip upstream, and
 passes the sums on over a four-lane backplane link, so that a chain of up to
-16 chips beams a 256-antenna station. The core runs at 360 MHz and the link at
-390.625 MHz on ASAP7.
+16 chips beams a 256-antenna station. With 4-bit input one chip takes 32
+antennas and forms 2 to 16 beams per polarization, so 8 chips beam the same
+station. The core runs at 360 MHz and the link at 390.625 MHz on ASAP7.
 
-This is release 1.0. Every feature of the first release is built and tested,
-and the targets that are still missed are listed with their best figures in
+This is release 1.0 with the 4-bit input mode of the next release built into
+every unit and tested at the top level and in the chain. Release 1.1 is not
+signed off yet, because the units that the 4-bit input changed have not all
+been laid out again. The targets that are still missed, and the checks still
+to be done, are listed with their best figures in
 [doc/known_issues.rst](doc/known_issues.rst).
 
 ```
@@ -84,6 +88,15 @@ synthesizes the whole chip and `make pnr` lays it out unit by unit.
 - The register map of the specification, interrupts and the delay probe, with
   the software view in [sw/ngp_regs.h](sw/ngp_regs.h).
 - A reset of each clock domain alone, with the other domains running on.
+- The 4-bit input mode (`CTRL.WIDTH`), set while the chip is stopped. A beat
+  carries 64 APs of 4-bit samples and `TUSER` the flags of 32 antennas.
+  Antennas a and a + 16 share buffer a, whose two halves have their own
+  delays and RAMs, the branch filters of AP 2a + pol, which split every tap
+  product by nibble into two sum trees and give two 11-bit halves, and the
+  window entries, and they part at the lanes: slots 0 and 1 serve antenna a
+  and slots 2 and 3 antenna a + 16. The tail adds the two halves of each
+  beam, packets of 10 beats carry the width, and link frames carry it too,
+  so an upstream frame of the other width is dropped and counted.
 
 The design review and the tests that cover each of its cases are in
 [doc/design_review.rst](doc/design_review.rst).
@@ -104,6 +117,10 @@ one run of `.ci/run` on a clean clone with an empty home folder, on the
 | Fractional-delay error over 0.9 of Nyquist, SciPy-designed cubic set | chip -24.05 dB, float64 -24.14 dB (the same through the chain) | within 1 dB | `make test`, top-level `test_fractional_delay_accuracy`, chain `test_chain_fractional_delay_accuracy` |
 | Beam SNR of a noise-like point source, one chip | chip 12.388 dB, float64 12.418 dB | within 0.1 dB | `make test`, top-level `test_beam_snr` |
 | Beam SNR through the chain of three | chips 17.445 dB, float64 17.477 dB | within 0.1 dB | `make test`, chain `test_chain_beam_snr` |
+| Throughput and exactness with 4-bit input, single role, modes 0 to 3, 20,000 cycles | every packet bit-exact, input ready never low | bit-exact, nothing lost | `make test`, top-level `test_width4_full_rate_mode0` to `test_width4_full_rate_mode3` |
+| The same in the chain of three with 4-bit input, modes 0 and 3 | every frame summed and bit-exact | bit-exact, nothing lost | `make test`, chain `test_width4_full_rate_mode0`, `test_width4_full_rate_mode3` |
+| Fractional-delay error with 4-bit input, one chip | chip -23.98 dB, float64 -24.17 dB on the same 4-bit samples | within 1 dB | `make test`, top-level `test_width4_fractional_delay_accuracy` |
+| Beam SNR with 4-bit input, one chip of 32 antennas | chip 15.271 dB, float64 15.312 dB | within 0.1 dB | `make test`, top-level `test_width4_beam_snr` |
 | Line coverage of the shipped RTL, every bench but the chain | 100.0% of 2,586 lines with the exclusions, 96.2% of 2,860 without | 90% in every file | `make coverage` |
 | Branch coverage of the shipped RTL, every bench but the chain | 99.9% of 802 branches with the exclusions, 98.7% of 873 without | 90% in every file | `make coverage` |
 | Functional cover points of the test plan | 127 of 127 bins hit | every bin hit | `make coverage` |
@@ -111,11 +128,11 @@ one run of `.ci/run` on a clean clone with an empty home folder, on the
 | Deliberate test bugs (mutants) killed | 45 of 47 killed, 2 waived as equivalent, on the 4-bit RTL (`dv/mutants/run.py --jobs 3`) | every mutant killed or waived | `make mutants-ci` |
 | Faults of the crossing FIFO's reset handshake, run by hand | 4 of 7 killed by the wrappers bench, 1 waived on a miter proof of equality, 1 waived on an argument, 1 surviving (see the known issues) | every fault killed or waived | `dv/mutants/run.py --table dv/mutants/cdc_reset.csv` |
 | Murphi states: aligner messages, aligner readout, receiver search | 1,877, 698,121 and 942,274, each under 130 s (last run before this release, the models are unchanged) | under five minutes | `make model` |
-| Core clock at the slow corner, layout estimate of the whole chip | meets 2,778 ps with 147 ps to spare | met (routed slack by unit is the sign-off measure, see Layout) | `make synth` |
-| Link clocks at the slow corner, netlist before buffering | receive +756 ps, transmit +838 ps against 2,560 ps | met | `make synth` |
-| Cells, flops, area of the whole chip | 3,342,601 cells, 661,968 flops, 624,052 um2 with 208 macros | | `make synth` |
-| Layout by unit | 10 of 11 units routed with no violation, no negative slack at WC and BC, proved equal to their RTL and passing gate level. The aligner routes clean, is proved equal and passes gate level, but misses hold at WC by 10 ps (see Layout) | every unit routed, no DRC, no negative slack at WC and BC | `make pnr` |
-| Gate level of the chip with the 64 lane pairs at RTL, netlist of 1,461,015 cells (reset check from X, then `test_full_rate_bitexact`) | reset check: all 23 control outputs known, but the aligner's frame RAM had unknown enables at the first reset edge (known failure), 207 s, peak 11.2 GB; bit-exact test stopped by its limit of 3,000 s at core cycle 2,100 of about 24,000, no assertion failed, peak 13.1 GB | every control output known after reset from X, one bit-exact top-level test passes | `make pnr-gate-top` |
+| Core clock at the slow corner, layout estimate by unit, with the 4-bit input | meets 2,778 ps with 162 ps to spare in every unit, paths across unit borders not timed (147 ps for the whole chip before the 4-bit input) | met (routed slack by unit is the sign-off measure, see Layout) | `make synth` |
+| Link clocks at the slow corner, netlist before buffering | receive +769 ps, transmit +1,247 ps against 2,560 ps | met | `make synth` |
+| Cells, flops, area of the whole chip, with the 4-bit input | 3,591,453 cells, 680,003 flops, 676,308 um2 with 272 macros (before it 3,342,601, 661,968 and 624,052 with 208); the branch filters grew by 13.8% in area, the ingest's macros doubled (see the design review) | | `make synth` |
+| Layout by unit, on the RTL before the 4-bit input | 10 of 11 units routed with no violation, no negative slack at WC and BC, proved equal to their RTL and passing gate level. The aligner routes clean, is proved equal and passes gate level, but misses hold at WC by 10 ps (see Layout). With the 4-bit input the branch filter (setup +481 ps, hold +42 ps at WC) and the beam lane (+565 ps, +41 ps) pass every step, and the other units are not laid out yet | every unit routed, no DRC, no negative slack at WC and BC | `make pnr` |
+| Gate level of the chip with the 64 lane pairs at RTL, with the 4-bit input: netlist of 1,666,927 cells and 335,427 flops | reset check from X: all 23 control outputs known, 150 s, peak 12.8 GB; `test_full_rate_bitexact` stopped by its limit of 1,200 s at core cycle 500 of about 24,000 with no assertion failed, peak 17.5 GB | every control output known after reset from X, one bit-exact top-level test passes | `make pnr-gate-top PNR_TOP_GATE_SECONDS=1200` |
 | `make ci` on 8 cores | 2,544 s, while layout runs held six of the cores | about half an hour | `.ci/run` |
 | `make ci` on 2 cores | 5,701 s for the previous release's commit, on two cores of the 8-core machine while other work loaded the rest. This release adds about 1,600 s of CPU (new tests and proofs), so about 6,500 s now (see the known issues) | 75 minutes | `.ci/run` under `taskset` on two cores |
 
@@ -126,7 +143,7 @@ accepted, which changed a slot counter and no datapath.
 
 ## Layout
 
-The whole chip is 3.27M cells, far past what the stock flow lays out whole in
+The whole chip is 3.6M cells, far past what the stock flow lays out whole in
 a working session, so `make pnr` lays it out unit by unit. Each unit is
 synthesized alone, flattened, from `rtl/ngp_top.f` and `syn/ngp_top.sdc`,
 and laid out whole with its memory macros by the stock OpenROAD-flow-scripts
@@ -149,12 +166,18 @@ started from random values. The beam lane is laid out as lane 0 (antenna 0,
 slot 0), the variant that its bench holds first.
 
 The last runs gave these figures, from `make pnr UNIT=name` on a shared
-machine with 3 cores for the router, on the RTL of this release. The branch
+machine with 3 cores for the router, on the RTL of release 1.0 with the RAM
+wrappers' resets, before the 4-bit input. The branch
 filter keeps the figures of its run made before the RAM wrappers came to
 hold their enables in reset, a change that touched none of its sources, and
 the other units were laid out again after it. Slacks are
 in ps at the WC and BC corners, and times are wall seconds of synthesis,
-layout, equivalence and gate level.
+layout, equivalence and gate level. With the 4-bit input the branch filter
+(7,177 um2, setup +481 ps and +1,223 ps, hold +42 ps and +11 ps) and the beam
+lane (5,736 um2, +565, +1,267, +41 and +11 ps) were laid out again and pass
+every step. The ingest, whose macros doubled, the model engine, the tail,
+the control unit, the aligner and the link units have not been laid out with
+it yet.
 
 | Unit | Cells | Area um2 | Util. | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Unrouted | Equivalence | Gate level | Times s |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|
@@ -180,16 +203,15 @@ without a layout, and every unit passes it.
 `make pnr-gate-top` runs the chip in the top-level bench with every unit at
 gate level except the beam lanes. The whole netlist reached 12.8 GB in the
 simulator before its first test began, so the top is synthesized again with
-`ngp_beam_lane` as a black box. That netlist has 1,461,015 cells and 317,453
-flops, and it instantiates each of the 64 lane pairs by name with its own
-`ANTENNA` and `SLOT`, for which the simulator builds the RTL lane. The lanes
-are therefore at RTL in this run, and they are at gate level only in their
-own bench, as lane 0. Both runs start from X in four states, and the
-bit-exact test starts the cells' flops from random values. Every control
-output of the chip was known after reset, but the reset check fails on the
-aligner's frame RAM, and the bit-exact test does not finish, because the
-netlist simulates only 30 to 60 core cycles a minute (see the known issues).
-The figures are from the RTL of this release with the RAM wrappers' resets.
+`ngp_beam_lane` as a black box. With the 4-bit input that netlist has
+1,666,927 cells and 335,427 flops, and it instantiates each of the 64 lane
+pairs by name with its own `ANTENNA` and `SLOT`, for which the simulator
+builds the RTL lane. The lanes are therefore at RTL in this run, and they are
+at gate level only in their own bench, as lane 0. Both runs start from X in
+four states, and the bit-exact test starts the cells' flops from random
+values. Every control output of the chip is known after reset, but the
+bit-exact test does not finish, because the netlist simulates only about 30
+to 60 core cycles a minute (see the known issues).
 
 The memory macros are placed by `syn/macro_place.tcl`, which the config
 names. It stacks them in columns across the core and turns every pin edge
