@@ -137,9 +137,8 @@ one run of `.ci/run` on a clean clone with an empty home folder, on the
 | `make ci` on 2 cores | 5,701 s for the previous release's commit, on two cores of the 8-core machine while other work loaded the rest. This release adds about 1,600 s of CPU (new tests and proofs), so about 6,500 s now (see the known issues) | 75 minutes | `.ci/run` under `taskset` on two cores |
 
 The synthesis figures are by unit in the output of `make synth`, and the
-excerpts of the last full run are kept with the tools. That run was made
-before the output FIFO was changed to hold a slot until its last beat is
-accepted, which changed a slot counter and no datapath.
+excerpts of the last full run, made with the 4-bit input, are kept with the
+tools.
 
 ## Layout
 
