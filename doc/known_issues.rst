@@ -44,17 +44,27 @@ Targets
 Tests and checks
 ================
 
-* The 4-bit input mode is specified, and the model, the benches and their
-  tests follow it, but the RTL does not have it yet. ``test_registers``, the
-  tests of ``dv/top/test_width4.py`` and those of ``dv/chain/test_width4.py``
-  fail on the RTL for that reason alone, and ``dv/known_failures.txt`` lists
-  them. On the RTL of the first release the top-level ones were run on
-  Verilator, where each stops at its first register or table access of the
-  new map. The chain's were run there only with the register and table
-  responses left unchecked, and they fail at the packet and frame checks. None
-  was run in the simulator. The benches' ``TUSER`` port is still 80 bits wide, and the bench drives it to
-  the port's width, so the junk that the 8-bit tests put on ``TUSER[95:80]``
-  reaches the chip only once the port has grown.
+* The 4-bit input mode is built into every unit and passes its unit tests in
+  both simulators and its top-level and chain tests on Verilator. Still to
+  be done for release 1.1:
+
+  * Layout of the units it changed. The branch filter and the beam lane were
+    laid out with it and pass every step, but the ingest (whose macros
+    doubled), the model engine, the tail, the control unit, the aligner and
+    the link units were not.
+  * The chain runs with 4-bit input only in modes 0 and 3 and with a head of
+    the other width (``dv/chain/test_width4.py``). The chain's accuracy and
+    robustness tests (a CRC error, a lane losing alignment) and a chain
+    whose middle chip has the other width have no 4-bit twins yet.
+  * The 4-bit top-level and chain tests run in CI on Verilator only, like the
+    other top-level and chain tests, and ``make regress`` has not been run.
+  * ``o_bf_sat`` of the beamformer has no unit bench, because the
+    beamformer has none. Its assertions and the top-level tests
+    ``test_width4_filter_saturation`` and the full-rate runs check it.
+  * The beam lane's 4-bit unit tests write the half select and the expansion
+    of the specification on their own, but take Horner and the weights from
+    the model's functions.
+
 * The specification gives no cycle at which a stop ends the counting of
   ``CNT_BF_SAT``. The model stops it with the coarse delay reads, and no test
   reads it across a stop.
@@ -140,6 +150,18 @@ Tests and checks
   was stopped unfinished, so the waivers rest on the rule that a write to an
   index out of range has no effect. The beamformer and the top level have no
   unit in the mutant draw.
+* The proof ``packet_fifo_four_slots`` covers packets of one length. With
+  packets of both widths mixed, PDR did not finish the four-slot FIFO in
+  1,200 s twice, so the mix is proved unbounded with two slots
+  (``packet_fifo``) and bounded at 12 steps with four
+  (``packet_fifo_four_slots_short``).
+* The aligner bench's random run (``test_random_outcomes``) takes an
+  upstream frame's buffer slot at its verdict and leaves out frames that
+  never commit, where the design takes the slot at the header. The random
+  sequence of the first release passes, but one more random draw made the
+  design drop a frame on a full buffer that the bench expected to match.
+  That is a limit of the bench's reference, which the 4-bit random run
+  (``test_random_outcomes_4bit``) shares.
 * Of the seven deliberate faults in the reset handshake of the crossing FIFO
   (``dv/mutants/cdc_reset.csv``, run by hand), the wrappers bench kills four
   and neither proof catches any. A miter proves the late zeroing of the write
