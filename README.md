@@ -109,9 +109,9 @@ one run of `.ci/run` on a clean clone with an empty home folder, on the
 
 | Result | Figure | Target | Measured by |
 |---|---|---|---|
-| Tests, every bench in both simulators (long runs on Verilator only) | 409 passed, 0 failed, no known failure | all pass | `make test` |
+| Tests: every unit bench in both simulators, the top-level and chain benches on Verilator with one test each in the simulator | 444 passed, 0 failed | all pass | `make test` |
 | Throughput and exactness, single role, modes 0 to 3, 20,000 cycles | every frame bit-exact, input ready never low | bit-exact, nothing lost | `make test`, top-level `test_full_rate_bitexact` and `test_full_rate_mode1` to `test_full_rate_mode3` |
-| Throughput and exactness, chain of three (head, middle, tail) in modes 0 to 3 at positions 0 to 2, 20,000 cycles, random lane skew and jitter | every frame summed and bit-exact, input ready never low on any chip | bit-exact, nothing lost | `make test`, chain `test_full_rate_mode0` to `test_full_rate_mode3` |
+| Throughput and exactness, chain of three (head, middle, tail) at positions 0 to 2, 20,000 cycles, random lane skew and jitter | modes 0 and 3: every frame summed and bit-exact, input ready never low on any chip. Modes 1 and 2 run in `make regress`, which has not been run on this RTL (they passed in release 1.0) | bit-exact, nothing lost | `make test`, chain `test_full_rate_mode0` and `test_full_rate_mode3`; `make regress`, chain `test_full_rate_mode1` and `test_full_rate_mode2` |
 | The same at positions 13 to 15 | modes 0 and 3, every frame bit-exact | bit-exact, nothing lost | `make test`, chain `test_full_rate_far_mode0`, `test_full_rate_far_mode3` |
 | Robustness, a CRC error, a slipped word and a lane losing alignment mid-frame | only the frame hit loses its upstream part, no local sample lost | only that frame | `make test`, chain `test_crc_error`, `test_slipped_word`, `test_lane_alignment_loss` |
 | Fractional-delay error over 0.9 of Nyquist, SciPy-designed cubic set | chip -24.05 dB, float64 -24.14 dB (the same through the chain) | within 1 dB | `make test`, top-level `test_fractional_delay_accuracy`, chain `test_chain_fractional_delay_accuracy` |
@@ -121,9 +121,9 @@ one run of `.ci/run` on a clean clone with an empty home folder, on the
 | The same in the chain of three with 4-bit input, modes 0 and 3 | every frame summed and bit-exact | bit-exact, nothing lost | `make test`, chain `test_width4_full_rate_mode0`, `test_width4_full_rate_mode3` |
 | Fractional-delay error with 4-bit input, one chip | chip -23.98 dB, float64 -24.17 dB on the same 4-bit samples | within 1 dB | `make test`, top-level `test_width4_fractional_delay_accuracy` |
 | Beam SNR with 4-bit input, one chip of 32 antennas | chip 15.271 dB, float64 15.312 dB | within 0.1 dB | `make test`, top-level `test_width4_beam_snr` |
-| Line coverage of the shipped RTL, every bench but the chain | 100.0% of 2,586 lines with the exclusions, 96.2% of 2,860 without | 90% in every file | `make coverage` |
-| Branch coverage of the shipped RTL, every bench but the chain | 99.9% of 802 branches with the exclusions, 98.7% of 873 without | 90% in every file | `make coverage` |
-| Functional cover points of the test plan | 127 of 127 bins hit | every bin hit | `make coverage` |
+| Line coverage of the shipped RTL, every bench but the chain | 100.0% of 2,806 lines with the exclusions, 96.5% of 3,086 without | 90% in every file | `make coverage` |
+| Branch coverage of the shipped RTL, every bench but the chain | 99.9% of 878 branches with the exclusions, 98.8% of 949 without | 90% in every file | `make coverage` |
+| Functional cover points of the test plan | 145 of 145 bins hit | every bin hit | `make coverage` |
 | Proofs | 17 of 17 proved, 13 unbounded and 4 bounded (14, 25, 40 and 72 steps), 732 s of CPU | every property of the test plan | `make formal` |
 | Deliberate test bugs (mutants) killed | 45 of 47 killed, 2 waived as equivalent, on the 4-bit RTL (`dv/mutants/run.py --jobs 3`) | every mutant killed or waived | `make mutants-ci` |
 | Faults of the crossing FIFO's reset handshake, run by hand | 4 of 7 killed by the wrappers bench, 1 waived on a miter proof of equality, 1 waived on an argument, 1 surviving (see the known issues) | every fault killed or waived | `dv/mutants/run.py --table dv/mutants/cdc_reset.csv` |
