@@ -23,17 +23,21 @@ Targets
   but its bit-exact test does not finish: the netlist simulates 30 to 60 core
   cycles a minute, so ``test_full_rate_bitexact`` would take about 12 hours,
   and the run is stopped by its time limit (see Layout below).
-* ``make ci`` misses its target of 75 minutes on two cores. A run of
-  ``.ci/run`` on a clean clone, held to two cores of the 8-core machine while
-  other work loaded the other six, took 5,701 s (95 minutes) for the commit
-  of the previous release. This release adds about 1,100 s of CPU in the
-  tests (new reset, aligner and crossing FIFO tests) and about 500 s in the
-  proofs, so a two-core run should now take about 6,500 s (108 minutes),
-  inside the CI limit of 120 minutes but not far inside it. It was not
-  measured again. The largest parts are the chain's and the top bench's
-  Verilator builds (1,735 s and 2,003 s of CPU in the last 8-core run), the
-  chain's Verilator runs (2,756 s), the top-level and chain benches in the
-  simulator (1,371 s and 1,081 s) and the mutants (about 1,700 s).
+* ``make ci`` misses its target of 60 minutes on two cores, and stays inside
+  the CI limit of 120 minutes only by a small margin. A run of ``.ci/run`` on
+  a clean clone with an empty home folder, held to six cores while a
+  two-core run held the other two, took 2,874 s and 11,281 s of user CPU. The
+  two-core run had not finished when these figures were written, 50 minutes
+  in, with its chain shards still running, and 11,500 s of CPU on two cores
+  come to about 96 minutes at best. The chain's Verilator runs take 6,182 s
+  of that CPU, against 2,461 s in the last two-core run of the first release,
+  although they run two fewer tests and three new 4-bit ones; a full-rate
+  chain test takes about 366 s where it took about 155 s before the 4-bit
+  input. The cause of that slow-down is not yet found, and finding it comes
+  before any other work, because a session on a two-core machine must land
+  inside 120 minutes. The other large items are the top-level and chain
+  builds (783 s and 813 s), the unit benches in both simulators (about
+  1,900 s), the mutants (about 1,600 s) and the proofs (697 s).
 * The proof of the link transmitter (``link_tx``, PDR) took from 20 s to
   more than 330 s on the same model from run to run, because the PDR engine
   does not take the same path every time. Three PDR runs now race on it and

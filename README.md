@@ -124,8 +124,8 @@ one run of `.ci/run` on a clean clone with an empty home folder, on the
 | Line coverage of the shipped RTL, every bench but the chain | 100.0% of 2,806 lines with the exclusions, 96.5% of 3,086 without | 90% in every file | `make coverage` |
 | Branch coverage of the shipped RTL, every bench but the chain | 99.9% of 878 branches with the exclusions, 98.8% of 949 without | 90% in every file | `make coverage` |
 | Functional cover points of the test plan | 145 of 145 bins hit | every bin hit | `make coverage` |
-| Proofs | 17 of 17 proved, 13 unbounded and 4 bounded (14, 25, 40 and 72 steps), 732 s of CPU | every property of the test plan | `make formal` |
-| Deliberate test bugs (mutants) killed | 45 of 47 killed, 2 waived as equivalent, on the 4-bit RTL (`dv/mutants/run.py --jobs 3`) | every mutant killed or waived | `make mutants-ci` |
+| Proofs | 18 of 18 proved, 13 unbounded and 5 bounded (12, 14, 25, 40 and 72 steps), 697 s of CPU | every property of the test plan | `make formal` |
+| Deliberate test bugs (mutants) killed | 45 of 47 killed, 2 waived as equivalent | every mutant killed or waived | `make mutants-ci` |
 | Faults of the crossing FIFO's reset handshake, run by hand | 4 of 7 killed by the wrappers bench, 1 waived on a miter proof of equality, 1 waived on an argument, 1 surviving (see the known issues) | every fault killed or waived | `dv/mutants/run.py --table dv/mutants/cdc_reset.csv` |
 | Murphi states: aligner messages, aligner readout, receiver search | 1,877, 698,121 and 942,274, each under 130 s (last run before this release, the models are unchanged) | under five minutes | `make model` |
 | Core clock at the slow corner, layout estimate by unit, with the 4-bit input | meets 2,778 ps with 162 ps to spare in every unit, paths across unit borders not timed (147 ps for the whole chip before the 4-bit input) | met (routed slack by unit is the sign-off measure, see Layout) | `make synth` |
@@ -133,8 +133,8 @@ one run of `.ci/run` on a clean clone with an empty home folder, on the
 | Cells, flops, area of the whole chip, with the 4-bit input | 3,591,453 cells, 680,003 flops, 676,308 um2 with 272 macros (before it 3,342,601, 661,968 and 624,052 with 208); the branch filters grew by 13.8% in area, the ingest's macros doubled (see the design review) | | `make synth` |
 | Layout by unit, on the RTL before the 4-bit input | 10 of 11 units routed with no violation, no negative slack at WC and BC, proved equal to their RTL and passing gate level. The aligner routes clean, is proved equal and passes gate level, but misses hold at WC by 10 ps (see Layout). With the 4-bit input the branch filter (setup +481 ps, hold +42 ps at WC) and the beam lane (+565 ps, +41 ps) pass every step, and the other units are not laid out yet | every unit routed, no DRC, no negative slack at WC and BC | `make pnr` |
 | Gate level of the chip with the 64 lane pairs at RTL, with the 4-bit input: netlist of 1,666,927 cells and 335,427 flops | reset check from X: all 23 control outputs known, 150 s, peak 12.8 GB; `test_full_rate_bitexact` stopped by its limit of 1,200 s at core cycle 500 of about 24,000 with no assertion failed, peak 17.5 GB | every control output known after reset from X, one bit-exact top-level test passes | `make pnr-gate-top PNR_TOP_GATE_SECONDS=1200` |
-| `make ci` on 8 cores | 2,544 s, while layout runs held six of the cores | about half an hour | `.ci/run` |
-| `make ci` on 2 cores | 5,701 s for the previous release's commit, on two cores of the 8-core machine while other work loaded the rest. This release adds about 1,600 s of CPU (new tests and proofs), so about 6,500 s now (see the known issues) | 75 minutes | `.ci/run` under `taskset` on two cores |
+| `make ci` on 6 of the 8 cores, while a two-core run held the other two | 2,874 s, 11,281 s of user CPU | about half an hour on 8 cores | `.ci/run` under `taskset` on six cores |
+| `make ci` on 2 cores | not finished when this was written, 50 minutes in with the chain still running; about 96 minutes by its CPU time (see the known issues) | 60 minutes | `.ci/run` under `taskset` on two cores |
 
 The synthesis figures are by unit in the output of `make synth`, and the
 excerpts of the last full run, made with the 4-bit input, are kept with the
