@@ -31,9 +31,12 @@ Targets
   in, with its chain shards still running, and 11,500 s of CPU on two cores
   come to about 96 minutes at best. The chain's Verilator runs take 6,182 s
   of that CPU, against 2,461 s in the last two-core run of the first release,
-  although they run two fewer tests and three new 4-bit ones; a full-rate
-  chain test takes about 366 s where it took about 155 s before the 4-bit
-  input. The cause of that slow-down is not yet found, and finding it comes
+  although they run two fewer tests and three new 4-bit ones. The chain's
+  ``test_full_rate_mode0`` alone, run on three cores of their own, took 156 s
+  on the commit before the 4-bit input and 390 s on this one, so the 4-bit
+  work made the chain bench about 2.5 times slower. Whether the model, the
+  environment or the larger RTL takes the time is not yet found, and finding
+  it comes
   before any other work, because a session on a two-core machine must land
   inside 120 minutes. The other large items are the top-level and chain
   builds (783 s and 813 s), the unit benches in both simulators (about
