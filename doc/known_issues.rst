@@ -27,9 +27,10 @@ Targets
   the CI limit of 120 minutes only by a small margin. A run of ``.ci/run`` on
   a clean clone with an empty home folder, held to six cores while a
   two-core run held the other two, took 2,874 s and 11,281 s of user CPU. The
-  two-core run had not finished when these figures were written, 50 minutes
-  in, with its chain shards still running, and 11,500 s of CPU on two cores
-  come to about 96 minutes at best. The chain's Verilator runs take 6,182 s
+  two-core run had not finished when these figures were written. After 64
+  minutes two of its four chain shards and all four top-level shards were
+  still to run, and 11,500 s of CPU on two cores come to about 96 minutes at
+  best. The chain's Verilator runs take 6,182 s
   of that CPU, against 2,461 s in the last two-core run of the first release,
   although they run two fewer tests and three new 4-bit ones. The chain's
   ``test_full_rate_mode0`` alone, run on three cores of their own, took 156 s
