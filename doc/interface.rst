@@ -610,6 +610,11 @@ count is thus per AP and sample, up to 64 on one sample tick. A half whose flag
 is set is not counted. ``CNT_BF_SAT`` does not count with 8-bit input, where a
 clamp by ``sat_20`` is not counted either.
 
+For the stop rule of `Starting and stopping`_, the outputs of sample tick ``t``
+reach their stage with the coarse delay read of tick ``t``, the stage at which
+``CNT_UNDERRUN`` counts. Their saturations therefore count if that read comes
+before the stop cycle, even though the filters complete them after it.
+
 The rounding to 1/16 step adds about ``1.1e-3`` step^2 of noise per complex
 sample at the lane output (the four branches' rounding noise weighted by the
 Horner sum and averaged over ``mu``). That is about 22 dB below the

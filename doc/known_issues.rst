@@ -73,10 +73,6 @@ Tests and checks
     of the specification on their own, but take Horner and the weights from
     the model's functions.
 
-* The specification gives no cycle at which a stop ends the counting of
-  ``CNT_BF_SAT``. The model stops it with the coarse delay reads, and no test
-  reads it across a stop.
-
 * From a start until the run's first row reaches the aligner, about 30
   cycles after the timebase passes ``T_START``, the upstream buffer still
   compares its head with the schedule's frame, because the aligner takes

@@ -379,6 +379,14 @@ branch filters in the split form of the specification.
      - a coefficient set and input runs of -8 and 7 that drive 4-bit branch
        outputs past 64 steps, and exactly to -64 steps, with ``CNT_BF_SAT``
      - Verilator
+   * - ``test_width4_filter_saturation_stop``
+     - the same set with outputs saturating through a clear of ``ENABLE``.
+       Late beats in every cycle around the write make ``CNT_IN_LATE`` give
+       the stop cycle, and ``CNT_BF_SAT`` must equal the model's count for
+       that cycle, which differs from its count a sample earlier or later.
+       It is read again 1,500 cycles later, with input still arriving, and
+       must not have moved
+     - Verilator
    * - ``test_width4_power_and_flags``
      - ``POWER`` of 64 APs and ``FLAGCNT`` of 32 antennas
      - Verilator

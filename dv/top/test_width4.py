@@ -3,11 +3,13 @@
 import numpy as np
 
 from ngp_env import (APS, FD_BAND, FD_LENGTH, NARROW_ANTENNAS, NARROW_APS, NARROW_BEAMS, OKAY, REGS, SLVERR,
-                     SNR_BAND, SNR_LENGTH, Config, check_counters, check_stream, fd_error_of_rows, model_lags,
+                     SNR_BAND, SNR_LENGTH, Config, InBeat, check_counters, check_stream, fd_error_of_rows, model_lags,
                      packet_rows, point_source, power_address, random_bank, random_coefs, random_samples,
                      random_scales, read_counters, read_probe, snr_db, soft, sparse_flags, stream)
 from ngp_model import engine, lane, reference
 from ngp_model.tables import Bank
+from ngp_runs import busy_phases, chip_model, write_ctrl_clear_of
+from test_start_stop import COUNTERS, check_packets
 from test_top import (SLACK, Run, arm_epoch, bench_test, bring_up, check_timing, epoch_stamps, first_stamp,
                       wait_epoch_done, wait_frames)
 
@@ -139,43 +141,114 @@ async def test_width4_halves_at_coarse_extremes(bench):
 
 # saturation of the 4-bit branch outputs
 
-@bench_test(cycles=20000)
-async def test_width4_filter_saturation(bench):
-    rng = bench.rng
-    # branch 1 gains nearly 16 over the taps, branch 2 exactly 8, so a run of -8 gives
-    # -128 steps on branch 1 and exactly -64 steps, which fits, on branch 2
+def saturating_config(rng, scales):
+    """Mode 1 with a coefficient set whose branch 1 gains nearly 16 over the taps and branch 2
+    exactly 8, so that a run of -8 gives -128 steps on branch 1 and exactly -64 steps, which
+    fits, on branch 2."""
     coefs = random_coefs(rng, 1 << 12)
     coefs[0] = [0, 0, 0, 65536, 0, 0, 0, 0]
     coefs[1] = (1 << 17) - 1
     coefs[2] = 65536
-    scales = np.full(64, 1 | 20 << 16)
-    config = Config(mode=1, width=WIDTH, coarse=rng.integers(0, 8, NARROW_ANTENNAS), coefs=coefs, scales=scales)
-    bank = random_bank(rng, c0_samples=4.0, width=WIDTH)
-    load = int(rng.integers(0, 1 << 40))
-    run = await bring_up(bench, config, bank, load)
-    n = config.n
+    return Config(mode=1, width=WIDTH, coarse=rng.integers(0, 8, NARROW_ANTENNAS), coefs=coefs, scales=scales)
 
-    # small input, then a window of full-scale runs on a few APs, then small input again
-    lead = 64 * n
-    last = run.t_start + 64 * 16
-    stamps = np.arange(first_stamp(bench, lead, n, run), last + 64 + SLACK + lead, n)
+
+def loud_samples(rng, stamps, window):
+    """Small input, with full-scale runs of -8 and 7 on twelve APs inside the window."""
     samples = rng.integers(-1, 1, (stamps.size, NARROW_APS, 2))
-    window = (stamps >= run.t_start + 64 * 4) & (stamps < run.t_start + 64 * 9)
     loud = rng.choice(NARROW_APS, 12, replace=False)
     level = np.where(np.arange(stamps.size) // 12 % 2, 7, -8)
     for ap in loud:
         samples[window, ap, 0] = level[window]
         samples[window, ap, 1] = -level[window] - 1
+    return samples
+
+
+@bench_test(cycles=20000)
+async def test_width4_filter_saturation(bench):
+    rng = bench.rng
+    config = saturating_config(rng, np.full(64, 1 | 20 << 16))
+    bank = random_bank(rng, c0_samples=4.0, width=WIDTH)
+    load = int(rng.integers(0, 1 << 40))
+    run = await bring_up(bench, config, bank, load)
+    n = config.n
+
+    lead = 64 * n
+    last = run.t_start + 64 * 16
+    stamps = np.arange(first_stamp(bench, lead, n, run), last + 64 + SLACK + lead, n)
+    window = (stamps >= run.t_start + 64 * 4) & (stamps < run.t_start + 64 * 9)
+    samples = loud_samples(rng, stamps, window)
     bench.send(narrow_stream(rng, stamps, n, lead, samples, frame_lengths=(1, 64)))
     await wait_frames(bench, run, last)
     counters = await read_counters(bench, INPUT_COUNTERS)
 
     model = run.model(bench, last + 64)
     assert model.counters["CNT_BF_SAT"] > 0, "stimulus: no 4-bit output saturated"
-    assert np.abs(coefs).sum(axis=1).max() / 65536 < 64, "stimulus: the small input can saturate"
+    assert np.abs(config.coefs).sum(axis=1).max() / 65536 < 64, "stimulus: the small input can saturate"
     soft(bench, check_stream, bench.take_packets(), model, run.t_start, last)
     soft(bench, check_counters, counters, model)
     bench.log.info("CNT_BF_SAT %d, model %d", counters["CNT_BF_SAT"], model.counters["CNT_BF_SAT"])
+
+
+def late_in_hole(rng, stamps, n, lead, samples, hole):
+    """4-bit input in which the beats due in the hole of TBs give way to late beats, one a cycle.
+
+    CNT_IN_LATE then tells the stop cycle of a write inside the hole to the cycle. The stamps
+    left out are read only after the stop.
+    """
+    kept = (stamps - lead < hole[0]) | (stamps - lead >= hole[1])
+    beats = narrow_stream(rng, stamps[kept], n, lead, samples[kept], frame_lengths=(1, 64))
+    split = next(index for index, beat in enumerate(beats) if beat.tb >= hole[1])
+    late = [InBeat(stamp, tb, np.zeros((NARROW_APS, 2)), stamp, width=WIDTH)
+            for tb in range(*hole) for stamp in [(tb - 4) // n * n]]
+    return beats[:split] + late + beats[split:]
+
+
+@bench_test(cycles=30000)
+async def test_width4_filter_saturation_stop(bench):
+    rng = bench.rng
+    config = saturating_config(rng, np.full(64, 1 | 20 << 16))
+    bank = random_bank(rng, c0_samples=4.0, width=WIDTH)
+    load = int(rng.integers(0, 1 << 40))
+    run = await bring_up(bench, config, bank, load)
+    n = config.n
+
+    # loud from frame 4 until well after the stop
+    lead = 64 * n
+    stop_tick = run.t_start + 64 * 12
+    hole = (stop_tick - 16, stop_tick + 48)
+    stamps = np.arange(first_stamp(bench, lead, n, run), stop_tick + 4000, n)
+    samples = loud_samples(rng, stamps, stamps >= run.t_start + 64 * 4)
+    bench.send(late_in_hole(rng, stamps, n, lead, samples, hole))
+
+    await bench.until_tb(stop_tick)
+    stop_first, stop_last = await write_ctrl_clear_of(bench, config.ctrl, busy_phases(0, False))
+    bench.log.info("ENABLE cleared by a write from TB %d to %d", stop_first, stop_last)
+    assert hole[0] < stop_first and stop_last + 1 < hole[1], f"stimulus: the write is outside the late beats {hole}"
+    names = COUNTERS + ["CNT_BF_SAT"]
+    await bench.cycles(600)
+    packets = bench.take_packets()
+    counters = await read_counters(bench, names)
+    await bench.cycles(1500)
+    assert bench.pending_index < len(bench.pending), "stimulus: the input ended before the second read"
+    again = await read_counters(bench, names)
+
+    # The input checks are made in the cycle that takes the beat, so CNT_IN_LATE gives the stop
+    # cycle. SAT_CNT cannot, because the specification gives the tail's scaling stage no cycle.
+    models = {tb: chip_model(run, bench.model_beats(), tb, stop=tb) for tb in range(stop_first - 1, stop_last + 4)}
+    fits = [tb for tb in range(stop_first + 1, stop_last + 2)
+            if models[tb].counters["CNT_IN_LATE"] == counters["CNT_IN_LATE"]]
+    assert len(fits) == 1, f"CNT_IN_LATE {counters['CNT_IN_LATE']} fits stops at TB {fits}, a write from " \
+                           f"TB {stop_first} to {stop_last}"
+    stop = fits[0]
+    model = models[stop]
+    near = [models[stop - n].counters["CNT_BF_SAT"], models[stop + n].counters["CNT_BF_SAT"]]
+    assert model.counters["CNT_BF_SAT"] not in near, \
+        f"stimulus: CNT_BF_SAT of the model is {model.counters['CNT_BF_SAT']} a sample either side of the stop"
+    check_packets(bench, packets, model, run.t_start)
+    soft(bench, check_counters, counters, model)
+    soft(bench, check_counters, again, model)
+    bench.log.info("stopped at TB %d: CNT_BF_SAT %d, then %d, model %d (%d and %d a sample before and after)", stop,
+                   counters["CNT_BF_SAT"], again["CNT_BF_SAT"], model.counters["CNT_BF_SAT"], *near)
 
 
 # power and flag counts of 64 APs and 32 antennas
