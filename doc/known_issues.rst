@@ -159,13 +159,6 @@ Tests and checks
   1,200 s twice, so the mix is proved unbounded with two slots
   (``packet_fifo``) and bounded at 12 steps with four
   (``packet_fifo_four_slots_short``).
-* The aligner bench's random run (``test_random_outcomes``) takes an
-  upstream frame's buffer slot at its verdict and leaves out frames that
-  never commit, where the design takes the slot at the header. The random
-  sequence of the first release passes, but one more random draw made the
-  design drop a frame on a full buffer that the bench expected to match.
-  That is a limit of the bench's reference, which the 4-bit random run
-  (``test_random_outcomes_4bit``) shares.
 * Of the seven deliberate faults in the reset handshake of the crossing FIFO
   (``dv/mutants/cdc_reset.csv``, run by hand), the wrappers bench kills four
   and neither proof catches any. A miter proves the late zeroing of the write

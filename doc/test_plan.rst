@@ -551,6 +551,18 @@ in every role, and checks that only whole frames leave
 (``test_partial_run_frames``), and a partial frame right after a matched one
 (``test_partial_frame_after_match``).
 
+The aligner bench's reference is the model's upstream buffer. Each upstream
+frame takes its slot at its first column and holds it until its verdict, also
+when the verdict releases it, and a frame cut short without a verdict holds it
+until the flush. The random runs (``test_random_outcomes`` and its 4-bit twin)
+mix matching, stale, far-future, mismatched, bad and wrongly sequenced frames.
+``test_random_outcomes_slot_at_header`` is a draw of the same mix (seed 108)
+in which the upstream frame for local frame 21 finds the buffer full at its
+first column, although a slot is free again by its verdict. The design drops
+it and frame 21 goes out local-only, as the reference says. A reference that
+took the slot at the verdict would have added it, and the test fails if the
+draw stops telling the two rules apart.
+
 The control unit's bench drives ``ngp_ctrl`` alone and checks every counter,
 interrupt and register read against an event model in every cycle, with the
 register map taken from the software header.

@@ -26,6 +26,7 @@ UP_HEADER, UP_PAYLOAD, UP_TRAILER, UP_VERDICT = 0, 1, 2, 3
 READOUT_LAG = 7
 
 TICK_MASK = (1 << 64) - 1
+NEVER = 1 << 62
 LINK_WIDTH_BIT = 77
 COUNT_SUM_BITS = 15
 
@@ -122,6 +123,7 @@ class Upstream:
     width: int = 0
     commit_cycle: int = None
     first_cycle: int = None
+    last_kind: int = None
     done: bool = False
 
 
@@ -342,6 +344,7 @@ class AlignerBench:
         dut.i_up_word.value = word
         if not item.words:
             item.commit_cycle = self.cycle
+            item.last_kind = word >> 521
             item.done = True
             self.sent.append(self.upstream.popleft())
 
@@ -481,9 +484,22 @@ class AlignerBench:
         assert not missing, f"no readout start at cycles {missing[:8]}"
         return expected
 
-    def reference(self, segment, frames, spans=False):
-        """Expected frames and counters from the chip model's aligner, for one segment. With
-        spans, each frame takes its slot at its first column rather than at its commit.
+    def verdict_cycle(self, item):
+        """Cycle in which a frame's slot is committed or released. A frame cut short without
+        its verdict word is released by the next flush, and one still being written holds its
+        slot past the end of the run."""
+        if item.done and item.last_kind == UP_VERDICT:
+            return item.commit_cycle
+        after = item.commit_cycle if item.done else self.cycle
+        return min((cycle for cycle in self.flush_at if cycle > after), default=NEVER)
+
+    def reference(self, segment, frames, slot_at_verdict=False):
+        """Expected frames and counters from the chip model's aligner, for one segment.
+
+        Each frame takes its slot at its first column and holds it to its verdict, and a
+        frame that never commits holds one too. With slot_at_verdict, a frame instead takes
+        its slot at its commit and a frame that never commits takes none. That is not the
+        specification, and serves only to show that a random draw tells the two apart.
 
         A frame of the other input width is handled as one of another mode, so the model
         is given the pair of mode and width where it compares modes."""
@@ -491,18 +507,20 @@ class AlignerBench:
                                readout_lag=segment.offset + READOUT_LAG)
         model.local_frames = [replace(frame, mode=(frame.mode, self.width))
                               for frame in (self.local_frame(tick, segment) for tick in frames)]
-        items = [item for item in self.sent
-                 if item.commits and segment.first_cycle <= item.commit_cycle
-                 and (segment.last_cycle is None or item.commit_cycle <= segment.last_cycle)]
-        if spans:
-            model.upstream = [chip.Upstream(item.commit_cycle,
-                                            replace(item.frame, mode=(item.frame.mode,
-                                                                      item.width)),
-                                            item.first_cycle, True) for item in items]
-        else:
+        last = segment.last_cycle if segment.last_cycle is not None else NEVER
+        items = [item for item in self.sent + list(self.upstream) if item.first_cycle is not None]
+        if slot_at_verdict:
             model.upstream = [(item.commit_cycle,
                                replace(item.frame, mode=(item.frame.mode, item.width)))
-                              for item in items]
+                              for item in items if item.done and item.commits
+                              and segment.first_cycle <= item.commit_cycle <= last]
+        else:
+            model.upstream = [chip.Upstream(self.verdict_cycle(item),
+                                            replace(item.frame, mode=(item.frame.mode,
+                                                                      item.width)),
+                                            item.first_cycle, item.done and item.commits)
+                              for item in items
+                              if segment.first_cycle <= item.first_cycle <= last]
         model.irq_status = set()
         counters = Counter()
         out = model._align(counters)
@@ -511,14 +529,18 @@ class AlignerBench:
     def first_cycle_of(self, frame):
         return next(item.first_cycle for item in self.sent if item.frame is frame)
 
-    def check_against_model(self, segment=None, spans=False):
+    def emitted_ticks(self, segment):
+        emitted = self.emitted_frames()
+        last = segment.last_cycle if segment.last_cycle is not None else self.cycle
+        return sorted(tick for tick, rows in emitted.items()
+                      if segment.first_cycle <= rows[0].cycle - self.hold - ALIGN_LAT <= last)
+
+    def check_against_model(self, segment=None):
         """Rows, frame fields and counters of every emitted frame against the model."""
         segment = segment or self.segments[-1]
         emitted = self.check_frame_out()
-        last = segment.last_cycle if segment.last_cycle is not None else self.cycle
-        ticks = sorted(tick for tick, rows in emitted.items()
-                       if segment.first_cycle <= rows[0].cycle - self.hold - ALIGN_LAT <= last)
-        expected, counters = self.reference(segment, ticks, spans)
+        ticks = self.emitted_ticks(segment)
+        expected, counters = self.reference(segment, ticks)
         assert [frame.tick for frame in expected] == ticks
         for frame in expected:
             outs = emitted[frame.tick]

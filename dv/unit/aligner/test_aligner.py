@@ -151,17 +151,36 @@ async def mixed_run(dut, seed, position, local_mode, frames, clock=True, width=0
     assert len(expected) == frames
     dut._log.info("kinds %s, counters %s", dict((k, chosen.count(k)) for k in set(chosen)),
                   dict(counters))
-    return counters
+    return bench, expected, counters
 
 
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def test_random_outcomes(dut):
     """Random mixes of matching, missing, stale, far-future, mode-mismatched, bad and
     wrongly sequenced upstream frames, in two local modes."""
-    totals = await mixed_run(dut, seed=5, position=1, local_mode=0, frames=40)
+    _, _, totals = await mixed_run(dut, seed=5, position=1, local_mode=0, frames=40)
     assert totals["CNT_UP_MATCH"] > 5 and totals["CNT_UP_STALE"] > 3
-    totals = await mixed_run(dut, seed=6, position=3, local_mode=2, frames=24, clock=False)
+    _, _, totals = await mixed_run(dut, seed=6, position=3, local_mode=2, frames=24, clock=False)
     assert totals["CNT_UP_MATCH"] > 3
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_random_outcomes_slot_at_header(dut):
+    """A random mix in which frames find the buffer full at their first column although a
+    slot is free again by their verdict. They are dropped whole, as the model has it with
+    each slot taken at the first column, and a reference that took the slot at the verdict
+    would have added one of them."""
+    bench, expected, totals = await mixed_run(dut, seed=108, position=1, local_mode=0,
+                                              frames=40)
+    segment = bench.segments[-1]
+    at_verdict, _ = bench.reference(segment, bench.emitted_ticks(segment),
+                                    slot_at_verdict=True)
+    lost = [frame.tick for frame, other in zip(expected, at_verdict)
+            if not matched(frame) and matched(other)]
+    assert totals["CNT_UP_FULL"] > 0 and lost, (
+        "stimulus: no frame is told apart by where its slot is taken")
+    dut._log.info("frames %s go out local-only, dropped on a full buffer at their first column",
+                  [(tick - expected[0].tick) // 64 for tick in lost])
 
 
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
@@ -409,7 +428,7 @@ async def test_input_width(dut):
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def test_random_outcomes_4bit(dut):
     """Random outcomes with 4-bit input, upstream frames of 8-bit input among them."""
-    totals = await mixed_run(dut, seed=7, position=2, local_mode=1, frames=32, width=1)
+    _, _, totals = await mixed_run(dut, seed=7, position=2, local_mode=1, frames=32, width=1)
     assert totals["CNT_UP_MATCH"] > 3 and totals["CNT_UP_MODE"] > 1
 
 
@@ -646,7 +665,7 @@ async def purge_case(dut, seed, delay):
     late = bench.send(bench.make_frame(f[target + 5]), r + delay)
     await run_frames(bench, f[0], 12)
     assert late.first_cycle == r + delay
-    frames, counters = bench.check_against_model(spans=True)
+    frames, counters = bench.check_against_model()
     bench.check_counters(counters, frames)
     return frames, counters
 
