@@ -67,8 +67,12 @@ Tests and checks
   * The 4-bit top-level and chain tests run in CI on Verilator only, like the
     other top-level and chain tests, and ``make regress`` has not been run.
   * ``o_bf_sat`` of the beamformer has no unit bench, because the
-    beamformer has none. Its assertions and the top-level tests
-    ``test_width4_filter_saturation`` and the full-rate runs check it.
+    beamformer has none. Its assertions check it, and the top-level tests
+    compare ``CNT_BF_SAT`` with the model. ``test_width4_filter_saturation``
+    reads it while running, and ``test_width4_filter_saturation_stop`` at
+    the stop cycle and again while stopped. The four 4-bit full-rate runs
+    read it at their last frame and after their stop, but their coefficient
+    sets cannot saturate, so they show only that nothing is counted wrongly.
   * The beam lane's 4-bit unit tests write the half select and the expansion
     of the specification on their own, but take Horner and the weights from
     the model's functions.

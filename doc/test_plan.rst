@@ -369,7 +369,9 @@ branch filters in the split form of the specification.
      - each mode in the single role over 20,000 cycles with random delays of
        all 32 antennas, tables, gains, coefficients and flags: every 10-beat
        packet bit-exact and on time, input counters and ``CNT_BF_SAT`` equal
-       to the model's, nothing dropped
+       to the model's, nothing dropped. The coefficient sets cannot saturate
+       on any input, and ``CNT_BF_SAT`` is read again after the stop and must
+       still equal the model's zero
      - Verilator
    * - ``test_width4_halves_at_coarse_extremes``
      - antennas ``a`` and ``a + 16`` at coarse delays 0 and 255 and the

@@ -6,7 +6,7 @@ from ngp_env import (APS, FD_BAND, FD_LENGTH, NARROW_ANTENNAS, NARROW_APS, NARRO
                      SNR_BAND, SNR_LENGTH, Config, InBeat, check_counters, check_stream, fd_error_of_rows, model_lags,
                      packet_rows, point_source, power_address, random_bank, random_coefs, random_samples,
                      random_scales, read_counters, read_probe, snr_db, soft, sparse_flags, stream)
-from ngp_model import engine, lane, reference
+from ngp_model import engine, farrow, lane, reference
 from ngp_model.tables import Bank
 from ngp_runs import busy_phases, chip_model, write_ctrl_clear_of
 from test_start_stop import COUNTERS, check_packets
@@ -40,6 +40,13 @@ def quiet_coefs(rng):
     while largest_branch_output(coefs) >= 64:
         coefs //= 2
     return coefs
+
+
+def can_saturate(coefs):
+    """Whether any 4-bit input can clamp a branch output, from the extreme tap sums of each branch."""
+    h = np.asarray(coefs, dtype=np.int64)
+    extremes = np.stack([np.maximum(7 * h, -8 * h).sum(axis=1), np.minimum(7 * h, -8 * h).sum(axis=1)])
+    return bool(farrow.narrow_half(extremes)[1].any())
 
 
 def narrow_config(rng, mode, coarse_limit=48, **settings):
@@ -82,10 +89,17 @@ async def full_rate(bench, mode):
     soft(bench, check_counters, counters, model)
 
     await bench.stop_datapath()
-    sent, drop, frames = (await read_counters(bench, ["CNT_PKT_SENT", "CNT_PKT_DROP", "CNT_FRAMES"])).values()
+    sent, drop, frames, saturated = (await read_counters(bench, ["CNT_PKT_SENT", "CNT_PKT_DROP", "CNT_FRAMES",
+                                                                 "CNT_BF_SAT"])).values()
     received = len(packets) + len(bench.take_packets())
     assert drop == 0, f"CNT_PKT_DROP {drop} with the MAC always ready"
     assert sent == received == frames, f"CNT_PKT_SENT {sent}, CNT_FRAMES {frames}, {received} packets received"
+
+    # The model runs to the last frame only, but no input can saturate this set, so its
+    # count holds up to the stop
+    assert not can_saturate(config.coefs), "stimulus: the coefficient set can saturate"
+    assert saturated == model.counters["CNT_BF_SAT"], \
+        f"CNT_BF_SAT {saturated} after the stop, model {model.counters['CNT_BF_SAT']}"
     bench.log.info("4-bit input, mode %d: %d packets compared", mode, len(packets))
 
 
