@@ -50,9 +50,8 @@ module ngp_beamformer
   localparam int CTX_W = $clog2(NUM_CTX);
   localparam int FRAME_POS_W = $clog2(FRAME_TICKS);
   localparam int CLAMP_W = $clog2(NUM_LANE_PAIR + 1);
-  localparam int CLAMP_GROUP = 8;
-  localparam int NUM_CLAMP_GROUP = NUM_LANE_PAIR / CLAMP_GROUP;
-  localparam int CLAMP_GROUP_W = $clog2(CLAMP_GROUP + 1);
+  localparam int SAT_W = $clog2(NUM_AP_4BIT + 1);
+  localparam int COUNT_GROUP = 8;
   localparam int MISSING_DELAY = BF_LAT + LANE_LAT + TREE_LAT;
 
   // Ingest
@@ -252,79 +251,28 @@ module ngp_beamformer
   end
 
   // Clamp events, counted in two stages after the lane's own register
-  logic [CLAMP_GROUP_W-1:0] clamp_group_nxt[NUM_CLAMP_GROUP];
-  logic [CLAMP_GROUP_W-1:0] clamp_group_r[NUM_CLAMP_GROUP];
-  logic [CLAMP_W-1:0] clamp_nxt;
-  logic [CLAMP_W-1:0] clamp_r;
-
-  always_comb begin
-    for (int group = 0; group < NUM_CLAMP_GROUP; group++) begin
-      clamp_group_nxt[group] = '0;
-      for (int lane = CLAMP_GROUP * group; lane < CLAMP_GROUP * (group + 1); lane++) begin
-        clamp_group_nxt[group] += CLAMP_GROUP_W'(lane_clamp[lane]);
-      end
-    end
-    clamp_nxt = '0;
-    for (int group = 0; group < NUM_CLAMP_GROUP; group++) begin
-      clamp_nxt += CLAMP_W'(clamp_group_r[group]);
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      for (int group = 0; group < NUM_CLAMP_GROUP; group++) begin
-        clamp_group_r[group] <= '0;
-      end
-      clamp_r <= '0;
-    end else begin
-      clamp_group_r <= clamp_group_nxt;
-      clamp_r <= clamp_nxt;
-    end
-  end
-
-  assign o_clamp = clamp_r;
+  ngp_event_count #(
+      .IN_W (NUM_LANE_PAIR),
+      .GROUP(COUNT_GROUP),
+      .OUT_W(CLAMP_W)
+  ) u_clamp_count (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_event(lane_clamp),
+      .o_count(o_clamp)
+  );
 
   // Saturated halves, counted in two stages after the filters' own register
-  localparam int SAT_W = $clog2(NUM_AP_4BIT + 1);
-  localparam int SAT_GROUP = 8;
-  localparam int NUM_SAT_GROUP = NUM_AP * BRANCH_HALVES / SAT_GROUP;
-  localparam int SAT_GROUP_W = $clog2(SAT_GROUP + 1);
-  localparam int SAT_COUNT_STAGES = 2;
-
-  logic [NUM_AP*BRANCH_HALVES-1:0] sat_flat;
-  logic [SAT_GROUP_W-1:0] sat_group_nxt[NUM_SAT_GROUP];
-  logic [SAT_GROUP_W-1:0] sat_group_r[NUM_SAT_GROUP];
-  logic [SAT_W-1:0] sat_nxt;
-  logic [SAT_W-1:0] sat_r;
-
-  assign sat_flat = filter_sat;
-
-  always_comb begin
-    for (int group = 0; group < NUM_SAT_GROUP; group++) begin
-      sat_group_nxt[group] = '0;
-      for (int half = SAT_GROUP * group; half < SAT_GROUP * (group + 1); half++) begin
-        sat_group_nxt[group] += SAT_GROUP_W'(sat_flat[half]);
-      end
-    end
-    sat_nxt = '0;
-    for (int group = 0; group < NUM_SAT_GROUP; group++) begin
-      sat_nxt += SAT_W'(sat_group_r[group]);
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      for (int group = 0; group < NUM_SAT_GROUP; group++) begin
-        sat_group_r[group] <= '0;
-      end
-      sat_r <= '0;
-    end else begin
-      sat_group_r <= sat_group_nxt;
-      sat_r <= sat_nxt;
-    end
-  end
-
-  assign o_bf_sat = sat_r;
+  ngp_event_count #(
+      .IN_W (NUM_AP * BRANCH_HALVES),
+      .GROUP(COUNT_GROUP),
+      .OUT_W(SAT_W)
+  ) u_sat_count (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_event(filter_sat),
+      .o_count(o_bf_sat)
+  );
 
   // Probe: only the selected lane pair reports, so an OR merges them
   probe_capture_t probe_nxt;
@@ -407,14 +355,6 @@ module ngp_beamformer
 
   // The saturation count leaves BF_SAT_LAG cycles after the coarse delay read
   // of its sample, so the top's running history lines up with it
-  a_bf_sat_lag :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
-      i_rst_n, SAT_COUNT_STAGES
-  ) |-> 32'(o_bf_sat) == $countones(
-      $past(filter_sat, SAT_COUNT_STAGES)
-  ))
-  else $error("saturation count out of step with the filters");
-
   a_bf_sat_sample :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_bf_sat != '0 |-> $past(
       ingest_data.strobe && ingest_tag.run && i_width == WIDTH_4BIT, BF_SAT_LAG - INGEST_LAT

@@ -16,6 +16,7 @@ rtl/ngp_ingest.sv
 rtl/ngp_branch_filter.sv
 rtl/ngp_beam_lane.sv
 rtl/ngp_adder_tree.sv
+rtl/ngp_event_count.sv
 rtl/ngp_beamformer.sv
 rtl/ngp_phasor.sv
 rtl/ngp_table_axi.sv
