@@ -234,67 +234,99 @@ def tile_edges(depth, tile_depth):
     return sorted(edges)
 
 
-async def run_ram_1rw(dut, unit, depth, width, tile_depth, seed, cycles=1500):
+def reset_pulses(rng, cycles):
+    """Reset in bursts of one to six cycles, about a third of the time."""
+    pattern = []
+    while len(pattern) < cycles:
+        pattern += [False] * rng.randrange(1, 12)
+        pattern += [True] * rng.randrange(1, 7)
+    return pattern[:cycles]
+
+
+async def run_ram_1rw(dut, unit, depth, width, tile_depth, seed, cycles=1500, reset_pattern=None):
+    """Random reads and writes against a model, after a first write of every word.
+
+    reset_pattern(rng, cycles) gives the cycles of the random part that are
+    held in reset, where the enables must neither write nor read.
+    """
     port = Ports(dut, unit)
     rng = random.Random(seed)
     edges = tile_edges(depth, tile_depth)
     await start_core(dut)
+    resets = [False] * depth + (reset_pattern(rng, cycles) if reset_pattern else [False] * cycles)
+
+    # Busier enables under reset pulses
+    p_enable, p_write = (0.9, 0.5) if reset_pattern else (0.8, 0.4)
 
     # Every word gets a known value first
     memory = {}
     expected = None
     read_word = None
-    for step in range(depth + cycles):
+    ignored = 0
+    for step, in_reset in enumerate(resets):
         await FallingEdge(dut.i_clk)
         if step < depth:
             enable, write, addr = True, True, step
         else:
-            enable = rng.random() < 0.8
-            write = rng.random() < 0.4
+            enable = rng.random() < p_enable
+            write = rng.random() < p_write
             addr = pick_address(rng, depth, edges)
         wdata = rng.getrandbits(width)
+        dut.i_rst_n.value = 0 if in_reset else 1
         port.i_en.value = int(enable)
         port.i_we.value = int(write)
         port.i_addr.value = addr
         port.i_wdata.value = wdata
         await ReadOnly()
 
-        # A read shows the cycle after and holds through writes and idle cycles
+        # A read shows the cycle after and holds through writes, idle cycles and resets
         if read_word is not None:
             expected = read_word
             read_word = None
         if expected is not None:
             rdata = read(port.o_rdata)
             assert rdata == expected, f"step {step}: read {rdata:#x}, expected {expected:#x}"
-        if enable and write:
+        if enable and in_reset:
+            ignored += 1
+        elif enable and write:
             memory[addr] = wdata
         elif enable:
             read_word = memory[addr]
+    if reset_pattern:
+        assert ignored > cycles // 5, f"only {ignored} enabled cycles in reset"
 
 
-async def run_ram_1r1w(dut, unit, depth, width, tile_depth, seed, cycles=1500):
+async def run_ram_1r1w(dut, unit, depth, width, tile_depth, seed, cycles=1500, reset_pattern=None):
+    """Random reads and writes against a model, with resets as in run_ram_1rw.
+
+    Without resets a quarter of the writes are read back in the same cycle.
+    """
     port = Ports(dut, unit)
     rng = random.Random(seed)
     edges = tile_edges(depth, tile_depth)
     await start_core(dut)
+    resets = [False] * depth + (reset_pattern(rng, cycles) if reset_pattern else [False] * cycles)
+    p_write, p_read = (0.7, 0.7) if reset_pattern else (0.5, 0.6)
 
     memory = {}
     expected = None
     read_word = None
     collisions = 0
-    for step in range(depth + cycles):
+    ignored = 0
+    for step, in_reset in enumerate(resets):
         await FallingEdge(dut.i_clk)
         if step < depth:
             write, waddr, read_enable = True, step, False
         else:
-            write = rng.random() < 0.5
+            write = rng.random() < p_write
             waddr = pick_address(rng, depth, edges)
-            read_enable = rng.random() < 0.6
-        if step >= depth and write and rng.random() < 0.25:
+            read_enable = rng.random() < p_read
+        if not reset_pattern and step >= depth and write and rng.random() < 0.25:
             raddr = waddr
         else:
             raddr = pick_address(rng, depth, edges)
         wdata = rng.getrandbits(width)
+        dut.i_rst_n.value = 0 if in_reset else 1
         port.i_we.value = int(write)
         port.i_waddr.value = waddr
         port.i_wdata.value = wdata
@@ -308,6 +340,9 @@ async def run_ram_1r1w(dut, unit, depth, width, tile_depth, seed, cycles=1500):
         if expected is not None:
             rdata = read(port.o_rdata)
             assert rdata == expected, f"step {step}: read {rdata:#x}, expected {expected:#x}"
+        if in_reset:
+            ignored += int(write or read_enable)
+            continue
 
         # A read of the word written in the same cycle gets the old word
         if read_enable:
@@ -315,7 +350,10 @@ async def run_ram_1r1w(dut, unit, depth, width, tile_depth, seed, cycles=1500):
             collisions += int(write and raddr == waddr)
         if write:
             memory[waddr] = wdata
-    assert collisions > 20, f"only {collisions} same-word read and write cycles"
+    if reset_pattern:
+        assert ignored > cycles // 5, f"only {ignored} enabled cycles in reset"
+    else:
+        assert collisions > 20, f"only {collisions} same-word read and write cycles"
 
 
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
@@ -351,125 +389,32 @@ async def test_ram_1r1w_flops(dut):
 # RAM enables in reset
 
 
-def reset_pulses(rng, cycles):
-    """Reset in bursts of one to six cycles, about a third of the time."""
-    pattern = []
-    while len(pattern) < cycles:
-        pattern += [False] * rng.randrange(1, 12)
-        pattern += [True] * rng.randrange(1, 7)
-    return pattern[:cycles]
-
-
-async def run_ram_1rw_reset(dut, unit, depth, width, tile_depth, seed, cycles=1200):
-    port = Ports(dut, unit)
-    rng = random.Random(seed)
-    edges = tile_edges(depth, tile_depth)
-    await start_core(dut)
-    resets = [False] * depth + reset_pulses(rng, cycles)
-
-    # Enables stay busy through every reset, where they must do nothing
-    memory = {}
-    expected = None
-    read_word = None
-    ignored = 0
-    for step, in_reset in enumerate(resets):
-        await FallingEdge(dut.i_clk)
-        if step < depth:
-            enable, write, addr = True, True, step
-        else:
-            enable = rng.random() < 0.9
-            write = rng.random() < 0.5
-            addr = pick_address(rng, depth, edges)
-        wdata = rng.getrandbits(width)
-        dut.i_rst_n.value = 0 if in_reset else 1
-        port.i_en.value = int(enable)
-        port.i_we.value = int(write)
-        port.i_addr.value = addr
-        port.i_wdata.value = wdata
-        await ReadOnly()
-
-        if read_word is not None:
-            expected = read_word
-            read_word = None
-        if expected is not None:
-            rdata = read(port.o_rdata)
-            assert rdata == expected, f"step {step}: read {rdata:#x}, expected {expected:#x}"
-        if enable and in_reset:
-            ignored += 1
-        elif enable and write:
-            memory[addr] = wdata
-        elif enable:
-            read_word = memory[addr]
-    assert ignored > cycles // 5, f"only {ignored} enabled cycles in reset"
-
-
-async def run_ram_1r1w_reset(dut, unit, depth, width, tile_depth, seed, cycles=1200):
-    port = Ports(dut, unit)
-    rng = random.Random(seed)
-    edges = tile_edges(depth, tile_depth)
-    await start_core(dut)
-    resets = [False] * depth + reset_pulses(rng, cycles)
-
-    memory = {}
-    expected = None
-    read_word = None
-    ignored = 0
-    for step, in_reset in enumerate(resets):
-        await FallingEdge(dut.i_clk)
-        if step < depth:
-            write, waddr, read_enable = True, step, False
-        else:
-            write = rng.random() < 0.7
-            waddr = pick_address(rng, depth, edges)
-            read_enable = rng.random() < 0.7
-        raddr = pick_address(rng, depth, edges)
-        wdata = rng.getrandbits(width)
-        dut.i_rst_n.value = 0 if in_reset else 1
-        port.i_we.value = int(write)
-        port.i_waddr.value = waddr
-        port.i_wdata.value = wdata
-        port.i_re.value = int(read_enable)
-        port.i_raddr.value = raddr
-        await ReadOnly()
-
-        if read_word is not None:
-            expected = read_word
-            read_word = None
-        if expected is not None:
-            rdata = read(port.o_rdata)
-            assert rdata == expected, f"step {step}: read {rdata:#x}, expected {expected:#x}"
-        if in_reset:
-            ignored += int(write or read_enable)
-            continue
-        if read_enable:
-            read_word = memory[raddr]
-        if write:
-            memory[waddr] = wdata
-    assert ignored > cycles // 5, f"only {ignored} enabled cycles in reset"
-
-
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def test_ram_1rw_stacked_reset(dut):
     """512 x 32 single-port RAM: no write or read in reset, and the read word holds."""
-    await run_ram_1rw_reset(dut, "ram_stack", depth=512, width=32, tile_depth=256, seed=51)
+    await run_ram_1rw(dut, "ram_stack", depth=512, width=32, tile_depth=256, seed=51, cycles=1200,
+                      reset_pattern=reset_pulses)
 
 
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def test_ram_1rw_flops_reset(dut):
     """64 x 16 single-port RAM in flops: no write or read in reset."""
-    await run_ram_1rw_reset(dut, "ram_flops", depth=64, width=16, tile_depth=64, seed=53)
+    await run_ram_1rw(dut, "ram_flops", depth=64, width=16, tile_depth=64, seed=53, cycles=1200,
+                      reset_pattern=reset_pulses)
 
 
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def test_ram_1r1w_tiles_reset(dut):
     """160 x 40 1R1W RAM in tiles: no write or read in reset, and the read word holds."""
-    await run_ram_1r1w_reset(dut, "rf_tiles", depth=160, width=40, tile_depth=32, seed=61)
+    await run_ram_1r1w(dut, "rf_tiles", depth=160, width=40, tile_depth=32, seed=61, cycles=1200,
+                       reset_pattern=reset_pulses)
 
 
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def test_ram_1r1w_flops_reset(dut):
     """48 x 24 1R1W RAM in flops: no write or read in reset."""
-    await run_ram_1r1w_reset(dut, "rf_flops", depth=48, width=24, tile_depth=48, seed=62)
+    await run_ram_1r1w(dut, "rf_flops", depth=48, width=24, tile_depth=48, seed=62, cycles=1200,
+                       reset_pattern=reset_pulses)
 
 
 # Asynchronous FIFO
