@@ -15,7 +15,7 @@ from ngp_env import (register_table, ANTENNAS, APS, BEAMS, CORE_PERIOD_PS, DECER
                      signed, snr_db, soft, sparse_flags, stream)
 from ngp_model import reference
 from ngp_model.chip import ROLE_TAIL
-from ngp_model.tables import Bank
+from ngp_model.tables import SHAPES, Bank
 from ngp_runs import ReadyRecord, busy_phases, chip_model, fifo_drops_settled, write_ctrl_clear_of
 
 # Input runs this long past the last compared frame, and a frame is awaited at most
@@ -57,9 +57,17 @@ class Run:
         return model
 
 
-async def bring_up(bench, config, bank, load, switch_tick=None, beams=None):
-    """Configures the chip, enables it, loads the timebase and arms the first table switch."""
-    await bench.configure(config, bank, beams)
+async def bring_up(bench, config, bank, load, switch_tick=None, beams=None, tables_kept=False):
+    """Configures the chip, enables it, loads the timebase and arms the first table switch.
+
+    With tables_kept the inactive bank still holds bank from before a core reset,
+    so it is read back in part instead of written.
+    """
+    await bench.configure(config, None if tables_kept else bank, beams)
+    if tables_kept:
+        words, resp = await bench.read_table(0, 4)
+        assert resp == OKAY and words == [bank.words()[8 * i] for i in range(4)], \
+            f"pair 0 reads {[hex(w) for w in words]} after a core reset"
     t_start = await bench.start_timebase(load)
     assert t_start == 512 * (load // 512 + 3)
     run = Run(config, load, t_start)
@@ -261,6 +269,19 @@ async def test_registers(bench):
 
 # full-rate traffic
 
+async def check_every_frame_sent(bench, packets):
+    """Stops the datapath, then every frame must have been sent and received with the MAC always ready.
+
+    packets are those taken so far, and the rest are taken here.
+    """
+    await bench.stop_datapath()
+    sent, drop, frames = (await read_counters(bench, ["CNT_PKT_SENT", "CNT_PKT_DROP", "CNT_FRAMES"])).values()
+    received = len(packets) + len(bench.take_packets())
+    assert drop == 0, f"CNT_PKT_DROP {drop} with the MAC always ready"
+    assert sent == received, f"CNT_PKT_SENT {sent}, {received} packets received"
+    assert frames == sent, f"CNT_FRAMES {frames}, CNT_PKT_SENT {sent}"
+
+
 @bench_test(cycles=45000)
 async def test_full_rate_bitexact(bench):
     rng = bench.rng
@@ -286,12 +307,7 @@ async def test_full_rate_bitexact(bench):
     soft(bench, check_timing, packets, 0)
     soft(bench, check_counters, counters, model)
 
-    await bench.stop_datapath()
-    sent, drop, frames = (await read_counters(bench, ["CNT_PKT_SENT", "CNT_PKT_DROP", "CNT_FRAMES"])).values()
-    received = len(packets) + len(bench.take_packets())
-    assert drop == 0, f"CNT_PKT_DROP {drop} with the MAC always ready"
-    assert sent == received, f"CNT_PKT_SENT {sent}, {received} packets received"
-    assert frames == sent, f"CNT_FRAMES {frames}, CNT_PKT_SENT {sent}"
+    await check_every_frame_sent(bench, packets)
 
 
 @bench_test(cycles=30000)
@@ -790,24 +806,27 @@ async def test_tail_role_local_only(bench):
     soft(bench, check_counters, counters, stopped)
 
 
-@bench_test(cycles=20000)
-async def test_tail_saturation(bench):
+async def tail_saturation(bench, width, mode):
+    """Saturation counts of the tail against the model, on a full-scale tone and extreme scales."""
     rng = bench.rng
     scales = random_scales(rng, 6.0, 12.0)
     scales[0:8] = [0xFFFF | 8 << 16, 0xFFFF, 1 | 11 << 16, 3 | 12 << 16, 0x8000 | 31 << 16, 0x7FFF | 20 << 16,
                    0x4000 | 16 << 16, 2 | 12 << 16]
-    config = Config(mode=0, scales=scales)
-    bank = Bank()
+    antennas, _, aps = SHAPES[width]
+    config = Config(mode=mode, width=width, coarse=np.zeros(antennas, dtype=np.int64), scales=scales)
+    assert config.beams == 4, f"mode {mode} leaves some of the eight fixed scales unused"
+    n = config.n
     load = int(rng.integers(0, 1 << 40))
-    run = await bring_up(bench, config, bank, load)
+    run = await bring_up(bench, config, Bank(width=width), load)
 
     # one full-scale tone on every antenna and polarization
-    lead = 64
-    stamps = np.arange(first_stamp(bench, lead, 1, run), run.t_start + 64 * 24)
+    lead = 64 * n
+    stamps = np.arange(first_stamp(bench, lead, n, run), run.t_start + 64 * 24, n)
     phase = 2 * np.pi * 0.0371 * stamps
-    tone = np.stack([np.round(127 * np.cos(phase)), np.round(127 * np.sin(phase))], axis=-1)
-    samples = np.broadcast_to(tone[:, None, :], (stamps.size, APS, 2))
-    bench.send(stream(rng, stamps, 1, lead, samples, None, (1, 300)))
+    full_scale = (1 << (width - 1)) - 1
+    tone = np.stack([np.round(full_scale * np.cos(phase)), np.round(full_scale * np.sin(phase))], axis=-1)
+    samples = np.broadcast_to(tone[:, None, :], (stamps.size, aps, 2))
+    bench.send(stream(rng, stamps, n, lead, samples, None, (1, 300), width=width))
 
     last = run.t_start + 64 * 30
     await wait_frames(bench, run, last)
@@ -819,6 +838,11 @@ async def test_tail_saturation(bench):
     for i in range(64):
         assert sat[i] == model.sat_cnt[i], f"SAT_CNT[{i}] (beam {i // 2} pol {'XY'[i % 2]}): read {sat[i]}, " \
                                            f"model {model.sat_cnt[i]}"
+
+
+@bench_test(cycles=20000)
+async def test_tail_saturation(bench):
+    await tail_saturation(bench, 8, 0)
 
 
 # epochs
@@ -946,17 +970,8 @@ async def test_mode_change_epoch(bench):
             bench.take_packets()
         config = Config(mode=0, coarse=rng.integers(0, 24, ANTENNAS), scales=scales)
         load = int(rng.integers(0, 1 << 40))
-        if phase:
-            # the tables keep their contents through a core reset
-            await bench.configure(config, beams=BEAMS)
-            words, resp = await bench.read_table(0, 4)
-            assert resp == OKAY and words == [bank.words()[8 * i] for i in range(4)], \
-                f"pair 0 reads {[hex(w) for w in words]} after a core reset"
-            t_start = await bench.start_timebase(load)
-            _, arm_tb = await bench.arm_switch(t_start)
-            run = Run(config, load, t_start, [(arm_tb, t_start, bank)])
-        else:
-            run = await bring_up(bench, config, bank, load, beams=BEAMS)
+        # the tables keep their contents through a core reset
+        run = await bring_up(bench, config, bank, load, beams=BEAMS, tables_kept=phase > 0)
 
         first = 512 * -(-(bench.tb + 2048 + 200) // 512)
         await bench.write(regs.MODE, 3)
@@ -990,28 +1005,29 @@ async def test_mode_change_epoch(bench):
 
 # accuracy
 
-@bench_test(cycles=30000)
-async def test_fractional_delay_accuracy(bench):
+async def fractional_delay_accuracy(bench, width, scale):
+    """Fractional-delay error of the beams of mode 2, one mu step each, against float64."""
     rng = bench.rng
     coefs = reference.quantize_coefs(reference.design_farrow_cubic(FD_BAND))
-    steps = 16
+    config = Config(mode=2, width=width, coefs=coefs, scales=np.full(64, scale))
+    steps = config.beams
     mu = np.array([(s * 65536) // steps + 65536 // (2 * steps) for s in range(steps)])
-    config = Config(mode=2, coefs=coefs, scales=np.full(64, FD_SCALE))
-    bank = Bank(c0=np.tile(mu, 2))
+    _, table_beams, aps = SHAPES[width]
+    bank = Bank(width=width, c0=np.tile(mu, table_beams // steps))
     load = int(rng.integers(0, 1 << 40))
     run = await bring_up(bench, config, bank, load)
     n = config.n
 
     # one period of the multitone repeats on every AP
-    x = reference.multitone(FD_BAND, FD_LENGTH, seed=1)
+    x = reference.multitone(FD_BAND, FD_LENGTH, seed=1, width=width)
     lead = 256
     origin = run.t_start
     stamps = np.arange(first_stamp(bench, lead, n, run), origin + n * (FD_LENGTH + 200), n)
     index = ((stamps - origin) // n) % FD_LENGTH
-    samples = np.zeros((stamps.size, APS, 2), dtype=np.int64)
+    samples = np.zeros((stamps.size, aps, 2), dtype=np.int64)
     samples[:, :, 0] = x.real[index][:, None]
     samples[:, :, 1] = x.imag[index][:, None]
-    bench.send(stream(rng, stamps, n, lead, samples, None, (1, 64)))
+    bench.send(stream(rng, stamps, n, lead, samples, None, (1, 64), width=width))
 
     settle = 64
     last = origin + n * (settle + FD_LENGTH) + 64
@@ -1019,22 +1035,25 @@ async def test_fractional_delay_accuracy(bench):
     packets = bench.take_packets()
     model = run.model(bench, last + 64)
     soft(bench, check_stream, packets, model, run.t_start, last)
+    assert model.sat_cnt.sum() == 0, "stimulus: output samples saturate"
 
-    chip_db = fd_error_of_rows(packet_rows(packets), x, mu, origin, n, settle)
-    float_db = reference.fd_error_db(coefs, FD_BAND, fixed=False, mu_steps=steps, length=FD_LENGTH, seed=1)
-    bench.log.info("fractional-delay error over %.2f of Nyquist: chip %.2f dB, float64 %.2f dB",
-                   FD_BAND, chip_db, float_db)
-    print(f"fractional-delay error: chip {chip_db:.2f} dB, float64 {float_db:.2f} dB")
+    chip_db = fd_error_of_rows(packet_rows(packets), x, mu, origin, n, settle, scale=scale, width=width)
+    float_db = reference.fd_error_db(coefs, FD_BAND, fixed=False, mu_steps=steps, length=FD_LENGTH, seed=1,
+                                     width=width)
+    bench.log.info("%d-bit fractional-delay error over %.2f of Nyquist: chip %.2f dB, float64 %.2f dB",
+                   width, FD_BAND, chip_db, float_db)
+    print(f"{width}-bit fractional-delay error: chip {chip_db:.2f} dB, float64 {float_db:.2f} dB")
     assert abs(chip_db - float_db) <= 1.0, f"chip error {chip_db:.2f} dB, float64 {float_db:.2f} dB, more than 1 dB apart"
 
 
-@bench_test(cycles=20000)
-async def test_beam_snr(bench):
+async def beam_snr(bench, width, scale):
+    """SNR of beam 0 on a noise-like point source, against a float64 delay-and-sum."""
     rng = bench.rng
     coefs = reference.quantize_coefs(reference.design_farrow_cubic(SNR_BAND))
-    samples, c0, beam, target = point_source(coefs)
-    config = Config(mode=0, coefs=coefs, scales=np.full(64, SNR_SCALE))
-    bank = Bank(c0=np.repeat(c0[:, None], BEAMS, axis=1))
+    samples, c0, beam, target = point_source(coefs, width=width)
+    config = Config(mode=0, width=width, coefs=coefs, scales=np.full(64, scale))
+    _, table_beams, aps = SHAPES[width]
+    bank = Bank(width=width, c0=np.repeat(c0[:, None], table_beams, axis=1))
     load = int(rng.integers(0, 1 << 40))
     run = await bring_up(bench, config, bank, load)
 
@@ -1042,10 +1061,10 @@ async def test_beam_snr(bench):
     settle = 256
     stamps = np.arange(first_stamp(bench, 8, 1, run), origin + settle + SNR_LENGTH + 600)
     index = (stamps - origin) % SNR_LENGTH
-    data = np.zeros((stamps.size, APS, 2), dtype=np.int64)
+    data = np.zeros((stamps.size, aps, 2), dtype=np.int64)
     data[:, 0::2, 0] = samples.real[:, index].T
     data[:, 0::2, 1] = samples.imag[:, index].T
-    bench.send(stream(rng, stamps, 1, 8, data, None, (1, 64)))
+    bench.send(stream(rng, stamps, 1, 8, data, None, (1, 64), width=width))
 
     window = np.arange(origin + settle, origin + settle + SNR_LENGTH)
     last = window[-1] // 64 * 64
@@ -1058,6 +1077,17 @@ async def test_beam_snr(bench):
     wrapped = (window - origin) % SNR_LENGTH
     chip_db = snr_db(chip, target[wrapped])
     float_db = snr_db(beam[wrapped], target[wrapped])
-    bench.log.info("beam SNR: chip %.3f dB, float64 delay-and-sum %.3f dB", chip_db, float_db)
-    print(f"beam SNR: chip {chip_db:.3f} dB, float64 {float_db:.3f} dB")
+    bench.log.info("%d-bit beam SNR over %d antennas: chip %.3f dB, float64 delay-and-sum %.3f dB",
+                   width, config.antennas, chip_db, float_db)
+    print(f"{width}-bit beam SNR: chip {chip_db:.3f} dB, float64 {float_db:.3f} dB")
     assert abs(chip_db - float_db) <= 0.1, f"beam SNR of the chip {chip_db:.3f} dB, float64 {float_db:.3f} dB"
+
+
+@bench_test(cycles=30000)
+async def test_fractional_delay_accuracy(bench):
+    await fractional_delay_accuracy(bench, 8, FD_SCALE)
+
+
+@bench_test(cycles=20000)
+async def test_beam_snr(bench):
+    await beam_snr(bench, 8, SNR_SCALE)

@@ -2,14 +2,14 @@
 
 import numpy as np
 
-from ngp_env import (APS, FD_BAND, FD_LENGTH, NARROW_ANTENNAS, NARROW_APS, NARROW_BEAMS, OKAY, REGS, SLVERR,
-                     SNR_BAND, SNR_LENGTH, Config, check_counters, check_stream, fd_error_of_rows, model_lags,
-                     packet_rows, point_source, power_address, random_bank, random_coefs, random_samples,
-                     random_scales, read_counters, read_probe, snr_db, soft, sparse_flags, stream)
-from ngp_model import engine, lane, reference
+from ngp_env import (APS, NARROW_ANTENNAS, NARROW_APS, NARROW_BEAMS, REGS, SLVERR, Config, check_counters,
+                     check_stream, model_lags, power_address, random_bank, random_coefs, random_samples, random_scales,
+                     read_counters, read_probe, soft, sparse_flags, stream)
+from ngp_model import engine, lane
 from ngp_model.tables import Bank
-from test_top import (SLACK, Run, arm_epoch, bench_test, bring_up, check_timing, epoch_stamps, first_stamp,
-                      wait_epoch_done, wait_frames)
+from test_top import (SLACK, Run, arm_epoch, beam_snr, bench_test, bring_up, check_every_frame_sent, check_timing,
+                      epoch_stamps, first_stamp, fractional_delay_accuracy, tail_saturation, wait_epoch_done,
+                      wait_frames)
 
 WIDTH = 4
 
@@ -79,11 +79,7 @@ async def full_rate(bench, mode):
     soft(bench, check_timing, packets, 0)
     soft(bench, check_counters, counters, model)
 
-    await bench.stop_datapath()
-    sent, drop, frames = (await read_counters(bench, ["CNT_PKT_SENT", "CNT_PKT_DROP", "CNT_FRAMES"])).values()
-    received = len(packets) + len(bench.take_packets())
-    assert drop == 0, f"CNT_PKT_DROP {drop} with the MAC always ready"
-    assert sent == received == frames, f"CNT_PKT_SENT {sent}, CNT_FRAMES {frames}, {received} packets received"
+    await check_every_frame_sent(bench, packets)
     bench.log.info("4-bit input, mode %d: %d packets compared", mode, len(packets))
 
 
@@ -209,77 +205,12 @@ async def test_width4_power_and_flags(bench):
 
 @bench_test(cycles=30000)
 async def test_width4_fractional_delay_accuracy(bench):
-    rng = bench.rng
-    coefs = reference.quantize_coefs(reference.design_farrow_cubic(FD_BAND))
-    config = Config(mode=2, width=WIDTH, coefs=coefs, scales=np.full(64, FD_SCALE_4BIT))
-    steps = config.beams
-    mu = np.array([(s * 65536) // steps + 65536 // (2 * steps) for s in range(steps)])
-    bank = Bank(width=WIDTH, c0=np.tile(mu, NARROW_BEAMS // steps))
-    load = int(rng.integers(0, 1 << 40))
-    run = await bring_up(bench, config, bank, load)
-    n = config.n
-
-    # one period of the 4-bit multitone repeats on every AP
-    x = reference.multitone(FD_BAND, FD_LENGTH, seed=1, width=WIDTH)
-    lead = 256
-    origin = run.t_start
-    stamps = np.arange(first_stamp(bench, lead, n, run), origin + n * (FD_LENGTH + 200), n)
-    index = ((stamps - origin) // n) % FD_LENGTH
-    samples = np.zeros((stamps.size, NARROW_APS, 2), dtype=np.int64)
-    samples[:, :, 0] = x.real[index][:, None]
-    samples[:, :, 1] = x.imag[index][:, None]
-    bench.send(narrow_stream(rng, stamps, n, lead, samples, frame_lengths=(1, 64)))
-
-    settle = 64
-    last = origin + n * (settle + FD_LENGTH) + 64
-    await wait_frames(bench, run, last)
-    packets = bench.take_packets()
-    model = run.model(bench, last + 64)
-    soft(bench, check_stream, packets, model, run.t_start, last)
-    assert model.sat_cnt.sum() == 0, "stimulus: output samples saturate"
-
-    chip_db = fd_error_of_rows(packet_rows(packets), x, mu, origin, n, settle, scale=FD_SCALE_4BIT, width=WIDTH)
-    float_db = reference.fd_error_db(coefs, FD_BAND, fixed=False, mu_steps=steps, length=FD_LENGTH, seed=1,
-                                     width=WIDTH)
-    bench.log.info("4-bit fractional-delay error over %.2f of Nyquist: chip %.2f dB, float64 %.2f dB",
-                   FD_BAND, chip_db, float_db)
-    print(f"4-bit fractional-delay error: chip {chip_db:.2f} dB, float64 {float_db:.2f} dB")
-    assert abs(chip_db - float_db) <= 1.0, f"chip error {chip_db:.2f} dB, float64 {float_db:.2f} dB, more than 1 dB apart"
+    await fractional_delay_accuracy(bench, WIDTH, FD_SCALE_4BIT)
 
 
 @bench_test(cycles=20000)
 async def test_width4_beam_snr(bench):
-    rng = bench.rng
-    coefs = reference.quantize_coefs(reference.design_farrow_cubic(SNR_BAND))
-    samples, c0, beam, target = point_source(coefs, width=WIDTH)
-    config = Config(mode=0, width=WIDTH, coefs=coefs, scales=np.full(64, SNR_SCALE_4BIT))
-    bank = Bank(width=WIDTH, c0=np.repeat(c0[:, None], NARROW_BEAMS, axis=1))
-    load = int(rng.integers(0, 1 << 40))
-    run = await bring_up(bench, config, bank, load)
-
-    origin = run.t_start
-    settle = 256
-    stamps = np.arange(first_stamp(bench, 8, 1, run), origin + settle + SNR_LENGTH + 600)
-    index = (stamps - origin) % SNR_LENGTH
-    data = np.zeros((stamps.size, NARROW_APS, 2), dtype=np.int64)
-    data[:, 0::2, 0] = samples.real[:, index].T
-    data[:, 0::2, 1] = samples.imag[:, index].T
-    bench.send(narrow_stream(rng, stamps, 1, 8, data, frame_lengths=(1, 64)))
-
-    window = np.arange(origin + settle, origin + settle + SNR_LENGTH)
-    last = window[-1] // 64 * 64
-    await wait_frames(bench, run, last)
-    packets = bench.take_packets()
-    model = run.model(bench, last + 64)
-    soft(bench, check_stream, packets, model, run.t_start, last)
-    rows = packet_rows(packets)
-    chip = np.array([rows[t][0] for t in window])
-    wrapped = (window - origin) % SNR_LENGTH
-    chip_db = snr_db(chip, target[wrapped])
-    float_db = snr_db(beam[wrapped], target[wrapped])
-    bench.log.info("4-bit beam SNR over 32 antennas: chip %.3f dB, float64 delay-and-sum %.3f dB", chip_db, float_db)
-    print(f"4-bit beam SNR: chip {chip_db:.3f} dB, float64 {float_db:.3f} dB")
-    assert abs(chip_db - float_db) <= 0.1, f"beam SNR of the chip {chip_db:.3f} dB, float64 {float_db:.3f} dB"
+    await beam_snr(bench, WIDTH, SNR_SCALE_4BIT)
 
 
 # the width in CTRL
@@ -523,17 +454,8 @@ async def test_width4_mode_change_epoch(bench):
             bench.take_packets()
         config = narrow_config(rng, old, coarse_limit=24, scales=scales)
         load = int(rng.integers(0, 1 << 40))
-        if phase:
-            # the tables keep their contents through a core reset
-            await bench.configure(config, beams=NARROW_BEAMS)
-            words, resp = await bench.read_table(0, 4)
-            assert resp == OKAY and words == [bank.words()[8 * i] for i in range(4)], \
-                f"pair 0 reads {[hex(w) for w in words]} after a core reset"
-            t_start = await bench.start_timebase(load)
-            _, arm_tb = await bench.arm_switch(t_start)
-            run = Run(config, load, t_start, [(arm_tb, t_start, bank)])
-        else:
-            run = await bring_up(bench, config, bank, load, beams=NARROW_BEAMS)
+        # the tables keep their contents through a core reset
+        run = await bring_up(bench, config, bank, load, beams=NARROW_BEAMS, tables_kept=phase > 0)
 
         first = 512 * -(-(bench.tb + 2048 + 200) // 512)
         await bench.write(regs.MODE, new)
@@ -570,31 +492,4 @@ async def test_width4_mode_change_epoch(bench):
 
 @bench_test(cycles=20000)
 async def test_width4_tail_saturation(bench):
-    rng = bench.rng
-    scales = random_scales(rng, 6.0, 12.0)
-    scales[0:8] = [0xFFFF | 8 << 16, 0xFFFF, 1 | 11 << 16, 3 | 12 << 16, 0x8000 | 31 << 16, 0x7FFF | 20 << 16,
-                   0x4000 | 16 << 16, 2 | 12 << 16]
-    # mode 1 gives four beams, so that the eight scales above are used
-    config = Config(mode=1, width=WIDTH, coarse=np.zeros(NARROW_ANTENNAS, dtype=np.int64), scales=scales)
-    n = config.n
-    load = int(rng.integers(0, 1 << 40))
-    run = await bring_up(bench, config, Bank(width=WIDTH), load)
-
-    # one full-scale tone on every antenna of both halves and both polarizations
-    lead = 64 * n
-    stamps = np.arange(first_stamp(bench, lead, n, run), run.t_start + 64 * 24, n)
-    phase = 2 * np.pi * 0.0371 * stamps
-    tone = np.stack([np.round(7 * np.cos(phase)), np.round(7 * np.sin(phase))], axis=-1)
-    samples = np.broadcast_to(tone[:, None, :], (stamps.size, NARROW_APS, 2))
-    bench.send(narrow_stream(rng, stamps, n, lead, samples, frame_lengths=(1, 300)))
-
-    last = run.t_start + 64 * 30
-    await wait_frames(bench, run, last)
-    sat = [await bench.read(REGS.SAT_CNT(i)) for i in range(64)]
-    model = run.model(bench, last + 64)
-    assert model.sat_cnt[:8].max() > 0 and (model.sat_cnt[:8] == 0).any(), \
-        f"stimulus: saturation counts {model.sat_cnt[:8]}"
-    soft(bench, check_stream, bench.take_packets(), model, run.t_start, last)
-    for i in range(64):
-        assert sat[i] == model.sat_cnt[i], f"SAT_CNT[{i}] (beam {i // 2} pol {'XY'[i % 2]}): read {sat[i]}, " \
-                                           f"model {model.sat_cnt[i]}"
+    await tail_saturation(bench, WIDTH, 1)
