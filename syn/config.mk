@@ -52,7 +52,9 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # beam lane (10,904) still need a core larger than their cells, so they are
 # placed at a lower utilization. The aligner (52 macros, 95 % of its area),
 # the ingest (64 macros) and the model engine (32 macros) are placed lower
-# too, because at 50 % the channels between their macros did not route.
+# too, because at 50 % the channels between their macros did not route. The
+# ingest has 128 macros with the 4-bit input, and at 30 % they still fit in
+# 12 columns with channels of 48 um, which route clean.
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 utilization_ngp_ctrl = 30
 utilization_ngp_beam_lane = 22
