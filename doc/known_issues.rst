@@ -56,10 +56,10 @@ Tests and checks
   both simulators and its top-level and chain tests on Verilator. Still to
   be done for release 1.1:
 
-  * Layout of the units it changed. The branch filter and the beam lane were
-    laid out with it and pass every step, but the ingest (whose macros
-    doubled), the model engine, the tail, the control unit, the aligner and
-    the link units were not.
+  * Layout of the units it changed. The branch filter, the beam lane and
+    the ingest were laid out with it and pass every step, but the model
+    engine, the tail, the control unit, the aligner and the link units were
+    not.
   * The chain runs with 4-bit input only in modes 0 and 3 and with a head of
     the other width (``dv/chain/test_width4.py``). The chain's accuracy and
     robustness tests (a CRC error, a lane losing alignment) and a chain
@@ -322,7 +322,8 @@ Layout
   a few picoseconds of zero, so these units keep a hold margin of 10 ps
   (``HOLD_SLACK_MARGIN``). Input ports have 5 % of the period (139 ps) for
   hold against clock latencies of 300 to 740 ps, so hold repair adds about
-  8,000 buffers to the ingest and about 35,000 to the aligner. In the chip
+  22,600 buffers to the ingest (about 8,000 before the 4-bit input) and
+  about 35,000 to the aligner. In the chip
   these ports are driven by registers of other units on the same clock, but
   a unit laid out alone is checked as if the driving register had no clock
   latency at all.

@@ -131,7 +131,7 @@ one run of `.ci/run` on a clean clone with an empty home folder, on the
 | Core clock at the slow corner, layout estimate by unit, with the 4-bit input | meets 2,778 ps with 162 ps to spare in every unit, paths across unit borders not timed (147 ps for the whole chip before the 4-bit input) | met (routed slack by unit is the sign-off measure, see Layout) | `make synth` |
 | Link clocks at the slow corner, netlist before buffering | receive +769 ps, transmit +1,247 ps against 2,560 ps | met | `make synth` |
 | Cells, flops, area of the whole chip, with the 4-bit input | 3,591,453 cells, 680,003 flops, 676,308 um2 with 272 macros (before it 3,342,601, 661,968 and 624,052 with 208); the branch filters grew by 13.8% in area, the ingest's macros doubled (see the design review) | | `make synth` |
-| Layout by unit, on the RTL before the 4-bit input | 10 of 11 units routed with no violation, no negative slack at WC and BC, proved equal to their RTL and passing gate level. The aligner routes clean, is proved equal and passes gate level, but misses hold at WC by 10 ps (see Layout). With the 4-bit input the branch filter (setup +481 ps, hold +42 ps at WC) and the beam lane (+565 ps, +41 ps) pass every step, and the other units are not laid out yet | every unit routed, no DRC, no negative slack at WC and BC | `make pnr` |
+| Layout by unit, on the RTL before the 4-bit input | 10 of 11 units routed with no violation, no negative slack at WC and BC, proved equal to their RTL and passing gate level. The aligner routes clean, is proved equal and passes gate level, but misses hold at WC by 10 ps (see Layout). With the 4-bit input the branch filter (setup +481 ps, hold +42 ps at WC), the beam lane (+565 ps, +41 ps) and the ingest (+364 ps, +31 ps) pass every step, and the other units are not laid out yet | every unit routed, no DRC, no negative slack at WC and BC | `make pnr` |
 | Gate level of the chip with the 64 lane pairs at RTL, with the 4-bit input: netlist of 1,666,927 cells and 335,427 flops | reset check from X: all 23 control outputs known, 150 s, peak 12.8 GB; `test_full_rate_bitexact` stopped by its limit of 1,200 s at core cycle 500 of about 24,000 with no assertion failed, peak 17.5 GB | every control output known after reset from X, one bit-exact top-level test passes | `make pnr-gate-top PNR_TOP_GATE_SECONDS=1200` |
 | `make ci` on 6 of the 8 cores, while a two-core run held the other two | 2,874 s, 11,281 s of user CPU | about half an hour on 8 cores | `.ci/run` under `taskset` on six cores |
 | `make ci` on 2 cores | not finished when this was written: 64 minutes in, two of the four chain shards and the top-level shards were still to run; about 96 minutes or more by its CPU time (see the known issues) | 60 minutes | `.ci/run` under `taskset` on two cores |
@@ -166,7 +166,8 @@ slot 0), the variant that its bench holds first.
 
 The last runs gave these figures, from `make pnr UNIT=name` on a shared
 machine with 3 cores for the router, on the RTL of release 1.0 with the RAM
-wrappers' resets, before the 4-bit input. The branch
+wrappers' resets, before the 4-bit input. The ingest's row is the exception,
+laid out on the 4-bit RTL with 2 cores for the router. The branch
 filter keeps the figures of its run made before the RAM wrappers came to
 hold their enables in reset, a change that touched none of its sources, and
 the other units were laid out again after it. Slacks are
@@ -174,9 +175,21 @@ in ps at the WC and BC corners, and times are wall seconds of synthesis,
 layout, equivalence and gate level. With the 4-bit input the branch filter
 (7,177 um2, setup +481 ps and +1,223 ps, hold +42 ps and +11 ps) and the beam
 lane (5,736 um2, +565, +1,267, +41 and +11 ps) were laid out again and pass
-every step. The ingest, whose macros doubled, the model engine, the tail,
-the control unit, the aligner and the link units have not been laid out with
-it yet.
+every step. The model engine, the tail, the control unit, the aligner and
+the link units have not been laid out with it yet.
+
+With the 4-bit input the ingest holds 128 register files, twice as many as
+before, because each antenna buffer is split into two halves with their own
+macros. We kept its settings. At 30 % utilization the core is 391 um wide,
+and the 128 macros fit in 12 columns with channels of 48 um, which route
+with no violation. Its cells grew from 80,427 to 138,646. Of these, 22,557
+are hold buffers (about 8,000 before), 21,990 are tap and end cells, and
+10,496 are tie cells on the macros' constant pins, 82 for each macro. Hold
+at BC is the tightest figure, +5 ps from a write flag register to a
+write-data pin of a coarse-delay macro. The ingest's gate-level test runs in
+8-bit mode only, so its 4-bit test of the split halves was also run on the
+routed netlist, and it passes in 636 s
+(`make build/pnr/ngp_ingest/gate.done ngp_ingest.gate_test=test_ingest.test_4bit_half_delays`).
 
 | Unit | Cells | Area um2 | Util. | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Unrouted | Equivalence | Gate level | Times s |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|
@@ -187,7 +200,7 @@ it yet.
 | ngp_beam_lane | 46,983 | 5,718 | 0.28 | +575 | +41 | +1,287 | +9 | 0 | 0 | proved | pass | 11, 282, 73, 115 |
 | ngp_model_engine | 52,097 | 16,929 | 0.38 | +360 | +33 | +760 | +9 | 0 | 0 | proved | pass | 15, 293, 26, 57 |
 | ngp_tail | 58,602 | 9,399 | 0.57 | +480 | +31 | +1,373 | +12 | 0 | 0 | proved | pass | 15, 322, 48, 93 |
-| ngp_ingest | 80,427 | 26,878 | 0.33 | +250 | +29 | +731 | +10 | 0 | 0 | proved | pass | 20, 499, 37, 779 |
+| ngp_ingest | 138,646 | 50,366 | 0.33 | +364 | +31 | +765 | +5 | 0 | 0 | proved | pass | 14, 582, 66, 1,130 |
 | ngp_aligner | 97,167 | 84,836 | 0.32 | +150 | -10 | +1,096 | +4 | 0 | 0 | proved | pass | 11, 987, 26, 116 |
 | ngp_link_tx | 28,028 | 7,746 | 0.54 | +1,319 | +23 | +1,516 | +8 | 0 | 0 | proved | pass | 7, 197, 16, 82 |
 | ngp_link_rx | 32,670 | 9,802 | 0.54 | +1,160 | +40 | +1,465 | +10 | 0 | 0 | proved | pass | 7, 294, 24, 40 |
