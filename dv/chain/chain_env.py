@@ -116,9 +116,9 @@ class ChipRun:
     switches: list = field(default_factory=list)
     epochs: list = field(default_factory=list)
 
-    def model(self, bench, end, beats=None):
+    def model(self, bench, end, beats=None, upstream=(), stop=None):
         model = run_model(self.config, self.load, self.switches, bench.model_beats() if beats is None else beats,
-                          end, self.epochs)
+                          end, self.epochs, upstream, stop)
         assert model.t_start == self.t_start
         return model
 

@@ -4,15 +4,15 @@ from chain_env import ROLE_NAMES, SLACK, FrameWatch, chain_test, check_sent_fram
 from ngp_env import check_stream, random_bank, read_counters
 
 
-async def faulty_run(bench, mode, faults, frames=48):
-    """Full traffic with faults [(link, frame number, place, costly)].
+async def faulty_run(bench, mode, faults, frames=48, width=8):
+    """Full traffic with faults [(link, frame number, place, costly)], every chip of one input width.
 
     place(channel, align_index) adds the fault, and costly says whether the frame
     it hits is lost. A harmless fault is a control bit flipped on a data word.
     """
     rng = bench.rng
-    configs = [chip_settings(bench, index, mode, rng) for index in range(3)]
-    banks = [random_bank(rng) for _ in range(3)]
+    configs = [chip_settings(bench, index, mode, rng, width=width) for index in range(3)]
+    banks = [random_bank(rng, width=width) for _ in range(3)]
     load = int(rng.integers(1 << 32, 1 << 40))
     runs = await bench.bring_up(configs, banks, load)
     t_start = runs[0].t_start

@@ -1139,8 +1139,12 @@ class Bench:
         return packets
 
 
-def run_model(config, t_start_tb, switches, beats, end, epochs=()):
-    """ChipModel of config, enabled at t_start_tb, with switches (arm_tb, tick, bank) and the accepted beats."""
+def run_model(config, t_start_tb, switches, beats, end, epochs=(), upstream=(), stop=None):
+    """ChipModel of config, enabled at t_start_tb, with switches (arm_tb, tick, bank) and the accepted beats.
+
+    upstream holds the frames committed from the link, each just before its readout, and
+    stop is the TB of the first cycle with ENABLE clear.
+    """
     model = config.model()
     model.enable(t_start_tb)
     for epoch in epochs:
@@ -1149,5 +1153,9 @@ def run_model(config, t_start_tb, switches, beats, end, epochs=()):
     for arm_tb, tick, bank in switches:
         model.arm_switch(arm_tb, tick, bank)
     model.add_beats(beats)
+    for frame in upstream:
+        model.add_upstream(frame)
+    if stop is not None:
+        model.stop(stop)
     model.run(end)
     return model
