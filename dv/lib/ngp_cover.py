@@ -68,8 +68,8 @@ def branch_saturation(hit):
     pass
 
 
-@CoverPoint("ngp.width_mismatch", bins=[True])
-def width_mismatch(hit):
+@CoverPoint("ngp.width_mismatch", bins=list(WIDTHS))
+def width_mismatch(width):
     pass
 
 
@@ -278,7 +278,7 @@ class ChipCover:
         if name == "SAT_CNT" and self.role == "tail":
             tail_saturation("tail")
         if address == self.up_mode and self.upstream is not None and self.upstream.width != self.width:
-            width_mismatch(True)
+            width_mismatch(self.width)
 
     def _probe_state(self, state):
         """A done capture of a 4-bit lane pair with a valid table and an offset in range shows its half contributing."""
