@@ -41,7 +41,9 @@ Targets
   before any other work, because a session on a two-core machine must land
   inside 120 minutes. The other large items are the top-level and chain
   builds (783 s and 813 s), the unit benches in both simulators (about
-  1,900 s), the mutants (about 1,600 s) and the proofs (697 s).
+  1,900 s), the mutants (about 1,600 s) and the proofs (697 s). The four
+  4-bit chain tests added to CI since then take about 470 s of CPU more on
+  Verilator (see the test plan).
 * The proof of the link transmitter (``link_tx``, PDR) took from 20 s to
   more than 330 s on the same model from run to run, because the PDR engine
   does not take the same path every time. Three PDR runs now race on it and
@@ -60,12 +62,14 @@ Tests and checks
     laid out with it and pass every step, but the ingest (whose macros
     doubled), the model engine, the tail, the control unit, the aligner and
     the link units were not.
-  * The chain runs with 4-bit input only in modes 0 and 3 and with a head of
-    the other width (``dv/chain/test_width4.py``). The chain's accuracy and
-    robustness tests (a CRC error, a lane losing alignment) and a chain
-    whose middle chip has the other width have no 4-bit twins yet.
+  * The chain's 4-bit full-rate runs in modes 1 and 2 are left to
+    ``make regress``, like the 8-bit ones. Of the link faults only a CRC
+    error and a lane losing alignment mid-frame have 4-bit runs, in one test.
   * The 4-bit top-level and chain tests run in CI on Verilator only, like the
     other top-level and chain tests, and ``make regress`` has not been run.
+    Outside it, the chain's ``test_width4_link_faults`` has passed in the
+    simulator and ``test_width4_full_rate_mode1`` and
+    ``test_width4_full_rate_mode2`` on Verilator.
   * ``o_bf_sat`` of the beamformer has no unit bench, because the
     beamformer has none. Its assertions and the top-level tests
     ``test_width4_filter_saturation`` and the full-rate runs check it.
@@ -85,8 +89,8 @@ Tests and checks
   and no test covers it.
 * In CI the top-level and chain benches run on Verilator, with one short
   test each in the simulator, and the chain's full-rate runs in modes 1 and 2
-  are left out, because the simulator takes about ten times as long over
-  these benches and CI must fit in an hour on two cores. The test plan gives
+  of either input width are left out, because the simulator takes about ten
+  times as long over these benches and CI must fit in an hour on two cores. The test plan gives
   the lists. ``make regress`` runs every test in both simulators, and it has
   not been run in this release.
 * The chain's Verilator model is built without line and branch coverage. It

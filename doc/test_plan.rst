@@ -28,8 +28,11 @@ two cores, so it leaves out runs that repeat what it already checks:
      - every test on Verilator, and ``test_table_end_decerr`` in the simulator
      - every other test in the simulator
    * - chain
-     - every test on Verilator but ``test_full_rate_mode1`` and
-       ``test_full_rate_mode2``, and ``test_wrong_position`` in the simulator
+     - every test on Verilator but the full-rate runs in modes 1 and 2 of
+       either input width (``test_full_rate_mode1``,
+       ``test_full_rate_mode2``, ``test_width4_full_rate_mode1`` and
+       ``test_width4_full_rate_mode2``), and ``test_wrong_position`` in the
+       simulator
      - the chain's modes 1 and 2 on Verilator, every other test in the
        simulator
 
@@ -40,7 +43,9 @@ the chip, or the chain's three chips, in the simulator, so a construct that
 only the simulator refuses fails CI. The chain's full-rate runs in modes 1 and
 2 are left to ``make regress`` because the single-role runs check those modes
 at full rate, the chain's runs in modes 0 and 3 check the sums over the
-links, and the chain's mode-change tests pass through modes 1 and 2. The Makefile holds these lists
+links, and the chain's mode-change tests pass through modes 1 and 2. The same
+holds for the 4-bit runs, whose single-role twins in modes 1 and 2 run in CI.
+The Makefile holds these lists
 (``NAME.SIM.ci`` and ``NAME.regress``), so a new test of either bench runs on
 Verilator in CI without further change. The test tables below give, for each
 test, where CI runs it.
@@ -143,6 +148,21 @@ says ``make test``.
    * - Chain, ``test_wrong_position`` in the simulator (compile included)
      - 139 s
      - 1,283 s
+   * - Chain, ``test_width4_chain_beam_snr``,
+       ``test_width4_chain_fractional_delay_accuracy``,
+       ``test_width4_link_faults`` and ``test_width4_middle_of_other_width``,
+       each alone on Verilator (``make test`` with a test filter)
+     - 118 s, 164 s, 83 s and 107 s
+     - 120 s, 164 s, 88 s and 116 s on 2 cores
+   * - Chain, ``test_width4_full_rate_mode1`` and
+       ``test_width4_full_rate_mode2`` on Verilator, in one run with three
+       other tests (``make test`` with a test filter)
+     -
+     - 408 s and 459 s
+   * - Chain, ``test_width4_link_faults`` in the simulator, compile included
+       (``make test`` with a test filter)
+     - 106 s
+     - 104 s on 2 cores
 
 The C++ compiler takes most of a large Verilator build, and the model's
 per-cycle code (Verilator's fast files) takes most of the compiler's time. At
@@ -416,11 +436,78 @@ branch filters in the split form of the specification.
        ``SAT_CNT[2*beta + pol]`` equal to the model's
      - Verilator
 
-``dv/chain/test_width4.py`` runs the chain with 4-bit input in modes 0 and 3
-(``test_width4_full_rate_mode0`` and ``test_width4_full_rate_mode3``), and
-``test_width4_upstream_of_other_width`` gives the head 4-bit input and the
-middle and tail 8-bit input, so that the middle drops every head frame as a
-mode mismatch and the tail still adds the middle's frames.
+``dv/chain/test_width4.py`` runs the chain with 4-bit input on every chip,
+or with chips of both widths. Its accuracy and link fault tests are the 8-bit
+chain tests' own procedures called with the width, and they are described in
+the chain's table below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it shows
+     - In CI
+   * - ``test_width4_full_rate_mode0``, ``test_width4_full_rate_mode3``
+     - the mode at positions 0 to 2 over 20,000 cycles with 4-bit input on
+       every chip: every frame summed, tail packets bit-exact, nothing
+       dropped, input ready never low
+     - Verilator
+   * - ``test_width4_full_rate_mode1``, ``test_width4_full_rate_mode2``
+     - the same in modes 1 and 2
+     - none (``make regress``)
+   * - ``test_width4_chain_beam_snr``,
+       ``test_width4_chain_fractional_delay_accuracy``
+     - the accuracy targets through the chain of 96 antennas, against
+       float64 on the same 4-bit samples
+     - Verilator
+   * - ``test_width4_link_faults``
+     - a CRC error on the head's link in frame 2 and three words dropped
+       from one lane of the middle's link in frame 5, in one run of eight
+       frames: each frame hit loses only its upstream part, the receive
+       counters equal the receiver model's, and every packet is bit-exact
+     - Verilator
+   * - ``test_width4_upstream_of_other_width``
+     - a 4-bit head ahead of an 8-bit middle and tail: the middle drops every
+       head frame as a mode mismatch and the tail still adds the middle's
+       frames
+     - Verilator
+   * - ``test_width4_middle_of_other_width``
+     - an 8-bit head and tail around a 4-bit middle, so that frames are
+       dropped in both directions (see below)
+     - Verilator
+
+In ``test_width4_middle_of_other_width`` every frame reaches the next chip
+and is committed, so only the width can drop it. The middle drops each head
+frame at its readout and sends its own frame local-only with the
+upstream-missing flag, and the tail does the same with every frame of the
+middle. The frames on both links and the tail's packets are compared frame by
+frame with the chain rule. To read exact counters the chips are stopped in
+turn: the head once frame ``f`` has left its aligner, the middle in its
+readout of frame ``f`` and the tail in its readout of ``f - 64``, so every
+upstream buffer is empty at its stop. With ten frames from ``T_START`` this
+gives, for example:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Chip
+     - ``CNT_UP_MODE``
+     - ``CNT_UP_MISSING``, ``CNT_FRAMES``
+     - ``CNT_UP_MATCH``
+   * - middle (4-bit)
+     - 10
+     - 9
+     - 0
+   * - tail (8-bit)
+     - 9
+     - 8
+     - 0
+
+The last readout of each is cut by the stop, so it is dropped and counted in
+``CNT_UP_MODE`` but never sent. The counters are also compared with each
+chip's model run with its committed upstream frames up to its stop, and
+``IRQ_STATUS.UP_MISSING`` must be set. The test arms no delay probe, because
+the stops would cut a capture short.
 
 The model's own tests in ``dv/model/test_model.py`` (run with ``pytest``)
 check the split filter against a direct sum with exact fractions, the 8-bit
@@ -472,11 +559,14 @@ cycle watchdog.
      - bit flips, repeated, dropped and inserted words mid-frame on either
        link: the frame hit loses only its upstream part, the receive counters
        equal the receiver model's, and a control bit flipped on a data word
-       costs nothing
+       costs nothing. ``test_width4_link_faults`` runs the same procedure with
+       4-bit input
      - Verilator
    * - ``test_chain_beam_snr``,
        ``test_chain_fractional_delay_accuracy``
-     - the accuracy targets through the chain, against float64
+     - the accuracy targets through the chain, against float64. The 4-bit
+       twins run the same procedures with each chip's 32 antennas of 4-bit
+       samples, beam ``beta = 0`` being the sum of slots 0 and 2
      - Verilator
    * - ``test_mu_wrap_switch_mode0``, ``test_mu_wrap_switch_mode3``
      - mu wrapping just before a block edge where a switch reverses the
@@ -675,7 +765,7 @@ not hold exactly the bins of ``dv/lib/ngp_cover.py``.
      - one bin
      - a read of ``CNT_BF_SAT`` has stepped
    * - ``ngp.width_mismatch``
-     - one bin
+     - 8-bit and 4-bit input of the chip that drops
      - a read of ``CNT_UP_MODE`` has stepped in the chain while the chip
        upstream was last set to the other input width
 
@@ -685,8 +775,8 @@ The last four points are hit on Verilator in CI. The 4-bit bins of
 top level's full-rate tests. ``ngp.half`` comes from
 ``test_width4_delay_probe`` and ``test_width4_mu_wrap_switch``,
 ``ngp.branch_saturation`` from ``test_width4_filter_saturation``, and
-``ngp.width_mismatch`` only from the chain's
-``test_width4_upstream_of_other_width``.
+``ngp.width_mismatch`` from the chain's ``test_width4_upstream_of_other_width``
+(8-bit) and ``test_width4_middle_of_other_width`` (both bins).
 
 Line and branch coverage
 ========================
