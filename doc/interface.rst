@@ -1166,6 +1166,11 @@ with ``M`` and ``R`` from ``TAIL_SCALE[2*beta + pol]``. A saturated sample
 increments ``SAT_CNT[2*beta + pol]``. A row thus gives 4 output samples, and
 ``TAIL_SCALE`` and ``SAT_CNT`` 32 to 63 are not used.
 
+For the stop rule of `Starting and stopping`_, a row reaches the tail scaling
+stage in the cycle in which it leaves the aligner. Its saturations therefore
+count if it left the aligner before the stop cycle, as those of every row of
+an emitted frame do, even though the tail completes them after it.
+
 Each frame becomes one beam packet of 18 beats: two header beats and 16
 payload beats. With 4-bit input a packet has 10 beats: two header beats and 8
 payload beats. Packets are sent in the single and tail roles only.
