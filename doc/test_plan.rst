@@ -334,6 +334,19 @@ Stops and limits
 ``dv/top/test_start_stop.py`` compares a stop and restart, a timebase load
 while running and random MAC stalls with the model.
 
+Its ``test_stop_cycle_counts`` and ``test_stop_cycle_after_frame`` clear
+``ENABLE`` in mode 0 with a late beat in every cycle around the write, so
+that ``CNT_IN_LATE`` gives the stop cycle. The samples read around the stop
+are missing, and the tail gain saturates nearly every output sample. The
+packets, the counters and ``SAT_CNT`` must equal the model's for that cycle,
+and the model's ``SAT_CNT`` sum and ``CNT_UNDERRUN`` must change for a stop a
+cycle earlier or later, so that a stage placed a cycle off fails. The first
+test stops in the middle of a frame at the aligner output. The second stops
+in the cycle after a frame's last row left the aligner, and that frame must
+go out. Its write is placed two cycles ahead of that stop, which is where a
+``CTRL`` write of this bench takes effect, and a stop elsewhere fails the test
+as a stimulus error.
+
 ``dv/top/test_limits.py`` holds four short tests. ``test_link_lane_skew_steps``
 steps the skew of each lane through seven settings between frames, so that
 every lane sits in every skew bin of the cover points below while frames are

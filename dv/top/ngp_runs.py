@@ -78,6 +78,23 @@ def busy_phases(hold, role_reads_upstream):
     return phases
 
 
+def clear_tb(tb, phases, boundary=None):
+    """First TB from tb whose write window misses the phases and, with boundary, its multiples."""
+    while True:
+        window = range(tb, tb + WRITE_WINDOW + 1)
+        if not any(t % 64 in phases for t in window) and (boundary is None or all(t % boundary for t in window[1:])):
+            return tb
+        tb += 1
+
+
+async def write_ctrl_at(bench, tb, value):
+    """Writes CTRL from TB tb and returns the TB window of the write."""
+    await bench.until_tb(tb)
+    first, last = await bench.write(REGS.CTRL, value)
+    assert last - first < WRITE_WINDOW, f"CTRL write took TB {first} to {last}"
+    return first, last
+
+
 async def write_ctrl_clear_of(bench, value, phases, boundary=None, phase=None):
     """Writes CTRL once the TB window of the write misses the given phases, and, with
     boundary, every multiple of it. With phase, the write starts at that TB phase.

@@ -3,10 +3,11 @@
 import numpy as np
 from cocotb.triggers import FallingEdge
 
-from ngp_env import ANTENNAS, REGS, Config, InBeat, check_stream, random_bank, random_coefs, random_samples, \
+from ngp_env import ANTENNAS, APS, REGS, Config, InBeat, check_stream, random_bank, random_coefs, random_samples, \
     random_scales, stream
 from ngp_model.tail import output_fifo
-from ngp_runs import ReadyRecord, busy_phases, chip_model, fifo_drops_settled, output_lags, write_ctrl_clear_of
+from ngp_runs import ReadyRecord, busy_phases, chip_model, clear_tb, fifo_drops_settled, output_lags, \
+    write_ctrl_at, write_ctrl_clear_of
 from test_top import SLACK, bench_test, bring_up, check_counters, check_irq, first_stamp, read_counters, soft
 
 COUNTERS = ["CNT_IN_LATE", "CNT_IN_EARLY", "CNT_IN_TS", "CNT_UNDERRUN", "CNT_CLAMP", "CNT_FRAMES", "CNT_PKT_SENT",
@@ -132,6 +133,98 @@ async def test_stop_and_restart(bench):
     soft(bench, check_counters, counters, restarted)
     soft(bench, check_irq, status, restarted)
     sat_model(bench, sat, models)
+
+
+def late_around(rng, stamps, lead, samples, hole):
+    """Full-rate input whose beats due in the hole of TBs give way to late beats, one a cycle.
+
+    The stamps left out of the hole are read only after a stop inside it.
+    """
+    kept = (stamps - lead < hole[0]) | (stamps - lead >= hole[1])
+    beats = stream(rng, stamps[kept], 1, lead, samples[kept], None, (1, 64))
+    split = next(index for index, beat in enumerate(beats) if beat.tb >= hole[1])
+    late = [InBeat(tb - 4, tb, np.zeros((APS, 2)), tb - 4) for tb in range(*hole)]
+    return beats[:split] + late + beats[split:]
+
+
+async def stop_among_late_beats(bench, place_write):
+    """Clears ENABLE in mode 0 under a tail gain high enough that nearly every output sample
+    saturates, and compares the outcome with the model of the stop cycle.
+
+    place_write gives the TB of the write from T_START. Late beats in every cycle around the
+    write make CNT_IN_LATE give the stop cycle, and the samples read around it are missing,
+    so that a stage placed a cycle early or late changes both SAT_CNT and CNT_UNDERRUN.
+    Returns the run, the stop and its model.
+    """
+    rng = bench.rng
+    scales = random_scales(rng)
+    scales[:8] = rng.integers(0x8000, 0x10000, 8) | rng.integers(6, 12, 8) << 16
+    config = Config(mode=0, coarse=rng.integers(0, 8, ANTENNAS), coefs=random_coefs(rng), scales=scales)
+    run = await bring_up(bench, config, random_bank(rng), int(rng.integers(0, 1 << 40)))
+
+    write_tb = place_write(run.t_start)
+    lead = 64
+    hole = (write_tb - 16, write_tb + 48)
+    stamps = np.arange(first_stamp(bench, lead, 1, run), write_tb + 2000)
+    stamps = stamps[(stamps < write_tb - 14) | (stamps >= write_tb + 32)]
+    bench.send(late_around(rng, stamps, lead, random_samples(rng, stamps.size), hole))
+
+    stop_first, stop_last = await write_ctrl_at(bench, write_tb, config.ctrl)
+    bench.log.info("ENABLE cleared by a write from TB %d to %d", stop_first, stop_last)
+    assert hole[0] < stop_first and stop_last + 1 < hole[1], f"stimulus: the write is outside the late beats {hole}"
+    await bench.cycles(600)
+    packets = bench.take_packets()
+    counters = await read_counters(bench, COUNTERS)
+    sat = await read_sat(bench)
+
+    # The input checks are made in the cycle that takes the beat, so CNT_IN_LATE gives the stop
+    models = {tb: chip_model(run, bench.model_beats(), tb, stop=tb) for tb in range(stop_first, stop_last + 3)}
+    fits = [tb for tb in range(stop_first + 1, stop_last + 2)
+            if models[tb].counters["CNT_IN_LATE"] == counters["CNT_IN_LATE"]]
+    assert len(fits) == 1, f"CNT_IN_LATE {counters['CNT_IN_LATE']} fits stops at TB {fits}, a write from " \
+                           f"TB {stop_first} to {stop_last}"
+    stop = fits[0]
+    model = models[stop]
+
+    near = [models[stop - 1], models[stop + 1]]
+    sat_near = [int(other.sat_cnt.sum()) for other in near]
+    underrun_near = [other.counters["CNT_UNDERRUN"] for other in near]
+    assert int(model.sat_cnt.sum()) not in sat_near, \
+        f"stimulus: SAT_CNT of the model sums to {model.sat_cnt.sum()} a cycle either side of the stop"
+    assert model.counters["CNT_UNDERRUN"] not in underrun_near, \
+        f"stimulus: CNT_UNDERRUN of the model is {model.counters['CNT_UNDERRUN']} a cycle either side of the stop"
+    bench.log.info("stopped at TB %d (T_START + %d), %d frames out: SAT_CNT sum %d, model %d (%d and %d a cycle "
+                   "before and after), CNT_UNDERRUN %d, model %d (%d and %d)", stop, stop - run.t_start,
+                   len(model.frames), sat.sum(), model.sat_cnt.sum(), *sat_near, counters["CNT_UNDERRUN"],
+                   model.counters["CNT_UNDERRUN"], *underrun_near)
+    soft(bench, check_packets, bench, packets, model, run.t_start)
+    soft(bench, check_counters, counters, model)
+    soft(bench, check_sat, sat, model)
+    return run, stop, model
+
+
+@bench_test(cycles=12000)
+async def test_stop_cycle_counts(bench):
+    rng = bench.rng
+    phases = busy_phases(0, False)
+    _, _, model = await stop_among_late_beats(
+        bench, lambda t_start: clear_tb(t_start + 64 * 6 + int(rng.integers(0, 64)), phases))
+    assert model.cut_frame is not None, "stimulus: no frame was leaving the aligner at the stop"
+
+
+# A CTRL write started at TB w stops the datapath at TB w + 2 in this bench
+CTRL_WRITE_STOP = 2
+
+
+@bench_test(cycles=12000)
+async def test_stop_cycle_after_frame(bench):
+    # stop in the cycle after the last row of frame 6 leaves the aligner
+    frame_end = 64 * 6 + 63 + output_lags()["align_lag"]
+    run, stop, model = await stop_among_late_beats(bench, lambda t_start: t_start + frame_end + 1 - CTRL_WRITE_STOP)
+    assert stop == run.t_start + frame_end + 1, \
+        f"stimulus: the stop came at T_START + {stop - run.t_start}, not in the cycle after T_START + {frame_end}"
+    assert model.cut_frame is None and model.frames[-1].tick == run.t_start + 64 * 6, \
+        "stimulus: the model's last frame is not the one whose last row left just before the stop"
 
 
 @bench_test(cycles=40000)

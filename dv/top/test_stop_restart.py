@@ -7,7 +7,7 @@ from ngp_env import (ANTENNAS, APS, OKAY, REGS, SLVERR, Config, check_stream, ra
                      random_samples, random_scales, stream)
 from ngp_model.chip import ROLE_TAIL, Upstream, UpstreamBuffer
 from ngp_model.link import check_frame, pack_frame
-from ngp_runs import WRITE_WINDOW, busy_phases, chip_model
+from ngp_runs import WRITE_WINDOW, busy_phases, chip_model, clear_tb, write_ctrl_at
 from test_link import UP_COUNTERS, Link, check_link_counters, expect, local_config, send_input, send_tb, \
     stop_in_readout, upstream_frame
 from test_start_stop import check_packets
@@ -19,15 +19,6 @@ COUNTERS = ["CNT_IN_LATE", "CNT_IN_EARLY", "CNT_IN_TS", "CNT_UNDERRUN", "CNT_CLA
 
 # planned stops and starts
 
-def clear_tb(tb, phases, boundary=None):
-    """First TB from tb whose write window misses the phases and, with boundary, its multiples."""
-    while True:
-        window = range(tb, tb + WRITE_WINDOW + 1)
-        if not any(t % 64 in phases for t in window) and (boundary is None or all(t % boundary for t in window[1:])):
-            return tb
-        tb += 1
-
-
 def without_windows(stamps, lead, windows):
     """Stamps whose beats are not presented within a few cycles of a CTRL write window."""
     presented = stamps - lead
@@ -35,14 +26,6 @@ def without_windows(stamps, lead, windows):
     for first in windows:
         keep &= (presented < first - 2) | (presented > first + WRITE_WINDOW + 2)
     return stamps[keep]
-
-
-async def write_ctrl_at(bench, tb, value):
-    """Writes CTRL from TB tb and returns the TB window of the write."""
-    await bench.until_tb(tb)
-    first, last = await bench.write(REGS.CTRL, value)
-    assert last - first < WRITE_WINDOW, f"CTRL write took TB {first} to {last}"
-    return first, last
 
 
 def plan(stop_from, restart_after, phase=(64, 400)):

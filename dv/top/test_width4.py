@@ -247,7 +247,7 @@ async def test_width4_filter_saturation_stop(bench):
     again = await read_counters(bench, names)
 
     # The input checks are made in the cycle that takes the beat, so CNT_IN_LATE gives the stop
-    # cycle. SAT_CNT cannot, because the specification gives the tail's scaling stage no cycle.
+    # cycle
     models = {tb: chip_model(run, bench.model_beats(), tb, stop=tb) for tb in range(stop_first - 1, stop_last + 4)}
     fits = [tb for tb in range(stop_first + 1, stop_last + 2)
             if models[tb].counters["CNT_IN_LATE"] == counters["CNT_IN_LATE"]]
