@@ -48,13 +48,15 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # Floorplan
 #
-# Pins take every track on the edge. The control unit (8,436 port bits) and a
-# beam lane (10,904) still need a core larger than their cells, so they are
-# placed at a lower utilization. The aligner (52 macros, 95 % of its area),
-# the ingest (64 macros) and the model engine (32 macros) are placed lower
-# too, because at 50 % the channels between their macros did not route.
+# Pins take every track on the edge. The control unit (10,237 port bits) and
+# a beam lane (10,904) still need a core larger than their cells, so they are
+# placed at a lower utilization. With the 4-bit input the control unit's pins
+# outnumber the 9,736 pin positions of a die at 30 %, so it is placed at
+# 25 %. The aligner (52 macros, 95 % of its area), the ingest (64 macros) and
+# the model engine (32 macros) are placed lower too, because at 50 % the
+# channels between their macros did not route.
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
-utilization_ngp_ctrl = 30
+utilization_ngp_ctrl = 25
 utilization_ngp_beam_lane = 22
 utilization_ngp_aligner = 30
 utilization_ngp_ingest = 30
