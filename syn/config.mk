@@ -29,6 +29,9 @@ pin_guard_ngp_aligner = 1
 pin_guard_ngp_ingest = 1
 pin_guard_ngp_link_tx = 1
 pin_guard_ngp_model_engine = 1
+# With the 4-bit input the tail's two right-facing columns of register files
+# kept 30 M4 violations at their pin edges, as the guarded units did before.
+pin_guard_ngp_tail = 1
 export MACRO_PIN_GUARD = $(or $(pin_guard_$(DESIGN_NAME)),0)
 back_gap_ngp_aligner = 0.1
 back_gap_ngp_model_engine = 0.1
