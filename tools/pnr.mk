@@ -30,16 +30,19 @@ $(BUILD)/pnr/%/synth/netlist.v: tools/synth.tcl $(SYNTH_SDC) $(TOP_FILES) $(SYNT
 	@mv $(@D)/$*.v $@
 
 # Layout. The flow's own synthesis step is skipped, because make is told
-# that its netlist and constraints are made already.
+# that its netlist and constraints are made already. ROUTED_REPAIR_TCL is
+# the repair after detailed routing, which syn/config.mk gives the units
+# that need it as their POST_DETAIL_ROUTE_TCL.
 pnr_flow = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) DESIGN_NAME=$1 \
   WORK_HOME=$(abspath $(call pnr_dir,$1))/flow \
   OPENROAD_EXE=$(PNR_ROUTER) NUM_CORES=$(PNR_CORES) \
   SYNTH_NETLIST_FILES=$(abspath $(call pnr_dir,$1))/synth/netlist.v \
+  ROUTED_REPAIR_TCL=$(abspath tools/routed_repair.tcl) \
   -o $(abspath $(call pnr_results,$1))/1_2_yosys.v -o $(abspath $(call pnr_results,$1))/1_2_yosys.sdc
 
 $(BUILD)/pnr/%/flow.done: $(BUILD)/pnr/%/synth/netlist.v $(PNR_CONFIG) $(SYNTH_SDC) syn/pnr_signoff.tcl \
-  syn/macro_place.tcl syn/cts_repair.tcl
+  syn/macro_place.tcl syn/cts_repair.tcl tools/routed_repair.tcl
 	@rm -rf $(call pnr_dir,$*)/flow $@
 	@mkdir -p $(call pnr_results,$*)
 	@cp $< $(call pnr_results,$*)/1_2_yosys.v
