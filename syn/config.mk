@@ -90,3 +90,13 @@ ifneq ($(HOLD_BUFFER_PERCENT),)
 export SKIP_CTS_REPAIR_TIMING = 1
 export POST_CTS_TCL = $(project_dir)/syn/cts_repair.tcl
 endif
+
+# The aligner's hold repair after global routing ends at its margin, but on
+# an estimate that puts its skewed clock tree and long read-data wires later
+# than the routed design has them, and the skew buffer's RAM read registers
+# came out 10 ps short at WC. It repairs again after detailed routing, on
+# extracted parasitics (ROUTED_REPAIR_TCL, given by the layout step).
+routed_repair_ngp_aligner = 1
+ifneq ($(routed_repair_$(DESIGN_NAME)),)
+export POST_DETAIL_ROUTE_TCL = $(ROUTED_REPAIR_TCL)
+endif
