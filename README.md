@@ -131,7 +131,7 @@ one run of `.ci/run` on a clean clone with an empty home folder, on the
 | Core clock at the slow corner, layout estimate by unit, with the 4-bit input | meets 2,778 ps with 162 ps to spare in every unit, paths across unit borders not timed (147 ps for the whole chip before the 4-bit input) | met (routed slack by unit is the sign-off measure, see Layout) | `make synth` |
 | Link clocks at the slow corner, netlist before buffering | receive +769 ps, transmit +1,247 ps against 2,560 ps | met | `make synth` |
 | Cells, flops, area of the whole chip, with the 4-bit input | 3,591,453 cells, 680,003 flops, 676,308 um2 with 272 macros (before it 3,342,601, 661,968 and 624,052 with 208); the branch filters grew by 13.8% in area, the ingest's macros doubled (see the design review) | | `make synth` |
-| Layout by unit, on the RTL before the 4-bit input | 10 of 11 units routed with no violation, no negative slack at WC and BC, proved equal to their RTL and passing gate level. The aligner routes clean, is proved equal and passes gate level, but misses hold at WC by 10 ps (see Layout). With the 4-bit input the branch filter (setup +481 ps, hold +42 ps at WC) and the beam lane (+565 ps, +41 ps) pass every step, and the other units are not laid out yet | every unit routed, no DRC, no negative slack at WC and BC | `make pnr` |
+| Layout by unit, with the 4-bit input | the branch filter, the beam lane, the model engine, the tail, the control unit, the aligner and both link units route with no violation, have no negative slack at WC and BC, are proved equal to their RTL and pass gate level; the ingest is not laid out with it yet, and the adder tree and the phasor keep their runs on the RTL of release 1.0, which passed every step (see Layout) | every unit routed, no DRC, no negative slack at WC and BC | `make pnr` |
 | Gate level of the chip with the 64 lane pairs at RTL, with the 4-bit input: netlist of 1,666,927 cells and 335,427 flops | reset check from X: all 23 control outputs known, 150 s, peak 12.8 GB; `test_full_rate_bitexact` stopped by its limit of 1,200 s at core cycle 500 of about 24,000 with no assertion failed, peak 17.5 GB | every control output known after reset from X, one bit-exact top-level test passes | `make pnr-gate-top PNR_TOP_GATE_SECONDS=1200` |
 | `make ci` on 6 of the 8 cores, while a two-core run held the other two | 2,874 s, 11,281 s of user CPU | about half an hour on 8 cores | `.ci/run` under `taskset` on six cores |
 | `make ci` on 2 cores | not finished when this was written: 64 minutes in, two of the four chain shards and the top-level shards were still to run; about 96 minutes or more by its CPU time (see the known issues) | 60 minutes | `.ci/run` under `taskset` on two cores |
@@ -164,33 +164,32 @@ known after reset. One bit-exact test of the bench then runs with the netlist
 started from random values. The beam lane is laid out as lane 0 (antenna 0,
 slot 0), the variant that its bench holds first.
 
-The last runs gave these figures, from `make pnr UNIT=name` on a shared
-machine with 3 cores for the router, on the RTL of release 1.0 with the RAM
-wrappers' resets, before the 4-bit input. The branch
-filter keeps the figures of its run made before the RAM wrappers came to
-hold their enables in reset, a change that touched none of its sources, and
-the other units were laid out again after it. Slacks are
-in ps at the WC and BC corners, and times are wall seconds of synthesis,
-layout, equivalence and gate level. With the 4-bit input the branch filter
-(7,177 um2, setup +481 ps and +1,223 ps, hold +42 ps and +11 ps) and the beam
-lane (5,736 um2, +565, +1,267, +41 and +11 ps) were laid out again and pass
-every step. The ingest, whose macros doubled, the model engine, the tail,
-the control unit, the aligner and the link units have not been laid out with
-it yet.
+The rows of the control unit, the model engine, the tail, the aligner and the
+link units are from runs on the RTL with the 4-bit input, made with `make pnr
+UNIT=name PNR_CORES=2 PNR_THREADS=2` on a shared machine. The other rows are
+from runs on the RTL of release 1.0 with the RAM wrappers' resets, with 3
+cores for the router. The branch filter keeps the figures of its run made
+before the RAM wrappers came to hold their enables in reset, a change that
+touched none of its sources. Slacks are in ps at the WC and BC corners, and
+times are wall seconds of synthesis, layout, equivalence and gate level. With
+the 4-bit input the branch filter (7,177 um2, setup +481 ps and +1,223 ps,
+hold +42 ps and +11 ps) and the beam lane (5,736 um2, +565, +1,267, +41 and
++11 ps) were laid out again and pass every step too. The ingest, whose macros
+doubled, has not been laid out with it yet.
 
 | Unit | Cells | Area um2 | Util. | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Unrouted | Equivalence | Gate level | Times s |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|
 | ngp_adder_tree | 1,922 | 231 | 0.64 | +854 | +84 | +1,396 | +36 | 0 | 0 | proved | pass | 1, 133, 4, 15 |
 | ngp_phasor | 11,795 | 1,710 | 0.53 | +710 | +41 | +1,756 | +12 | 0 | 0 | proved | pass | 5, 179, 16, 79 |
-| ngp_ctrl | 37,921 | 4,517 | 0.38 | +582 | +53 | +834 | +20 | 0 | 0 | proved | pass | 9, 246, 19, 167 |
+| ngp_ctrl | 43,054 | 5,005 | 0.32 | +596 | +52 | +844 | +17 | 0 | 0 | proved | pass | 10, 356, 33, 188 |
 | ngp_branch_filter | 47,798 | 6,358 | 0.57 | +573 | +45 | +1,264 | +12 | 0 | 0 | proved | pass | 19, 523, 52, 62 |
 | ngp_beam_lane | 46,983 | 5,718 | 0.28 | +575 | +41 | +1,287 | +9 | 0 | 0 | proved | pass | 11, 282, 73, 115 |
-| ngp_model_engine | 52,097 | 16,929 | 0.38 | +360 | +33 | +760 | +9 | 0 | 0 | proved | pass | 15, 293, 26, 57 |
-| ngp_tail | 58,602 | 9,399 | 0.57 | +480 | +31 | +1,373 | +12 | 0 | 0 | proved | pass | 15, 322, 48, 93 |
+| ngp_model_engine | 61,608 | 18,308 | 0.38 | +323 | +5 | +737 | +9 | 0 | 0 | proved | pass | 15, 271, 37, 67 |
+| ngp_tail | 61,404 | 9,747 | 0.57 | +452 | +41 | +1,239 | +8 | 0 | 0 | proved | pass | 12, 285, 47, 90 |
 | ngp_ingest | 80,427 | 26,878 | 0.33 | +250 | +29 | +731 | +10 | 0 | 0 | proved | pass | 20, 499, 37, 779 |
-| ngp_aligner | 97,167 | 84,836 | 0.32 | +150 | -10 | +1,096 | +4 | 0 | 0 | proved | pass | 11, 987, 26, 116 |
-| ngp_link_tx | 28,028 | 7,746 | 0.54 | +1,319 | +23 | +1,516 | +8 | 0 | 0 | proved | pass | 7, 197, 16, 82 |
-| ngp_link_rx | 32,670 | 9,802 | 0.54 | +1,160 | +40 | +1,465 | +10 | 0 | 0 | proved | pass | 7, 294, 24, 40 |
+| ngp_aligner | 110,242 | 85,765 | 0.32 | +365 | +30 | +1,194 | +12 | 0 | 0 | proved | pass | 9, 768, 16, 110 |
+| ngp_link_tx | 28,027 | 7,759 | 0.54 | +1,355 | +13 | +1,554 | +10 | 0 | 0 | proved | pass | 4, 157, 16, 66 |
+| ngp_link_rx | 33,571 | 9,858 | 0.55 | +1,157 | +41 | +1,445 | +12 | 0 | 0 | proved | pass | 8, 283, 35, 34 |
 
 The gate-level runs take each unit's own bench. The phasor's test reads the
 side channel's width from the port, the beam lane's bench holds lane 0 alone,
@@ -215,18 +214,37 @@ to 60 core cycles a minute (see the known issues).
 The memory macros are placed by `syn/macro_place.tcl`, which the config
 names. It stacks them in columns across the core and turns every pin edge
 towards a channel, because a register-file macro has all its 212 pins on M4
-along one edge. The transmitter, the model engine, the ingest and the
-aligner guard their pin edges against the router's vias, and pairs of columns
-placed back to back are kept apart, as the known issues explain. Cells count the standard
-cells with taps and buffers, without fillers, and the area holds the macros.
+along one edge. The transmitter, the model engine, the ingest, the aligner
+and the tail guard their pin edges against the router's vias, and pairs of
+columns placed back to back are kept apart, as the known issues explain. The
+tail needs the guard since the 4-bit input. Without it, its two right-facing
+columns kept 34 violations at their pins. Cells count the standard cells
+with taps and buffers, without fillers, and the area holds the macros.
 
-The aligner misses hold at WC by 10 ps, on two paths from the read data of
-the skew buffer's frame-field register file to the read register of its RAM
-wrapper. Its clock tree gives the macros their clock 200 to 400 ps before
-the registers, and its 1,474 input bits have 139 ps of hold budget
-against latencies of up to 740 ps, so it needs about 35,000 hold buffers.
-The stock flow's hold repair after the clock tree stops at 20 % of the cells
-in buffers, which left the aligner at -50 ps. The aligner skips that repair
-and makes the same one with a limit of 60 % in `syn/cts_repair.tcl`, which
-the config names for it alone, and the repair then completes before and
-after global routing. The known issues give the runs and what is left.
+Pins take every track on the die edge, so a unit with many port bits needs a
+core larger than its cells. The beam lane is placed at 22 % and the control
+unit at 25 %. With the 4-bit input the control unit has 10,237 pins, which is
+more than the 9,736 pin positions on the edge of a die at its former 30 %.
+
+The aligner is the hardest unit for hold. Its clock tree gives the macros
+their clock 200 to 400 ps before the registers, and its 1,474 input bits have
+139 ps of hold budget against latencies of up to 740 ps, so the repairs add
+about 50,000 hold buffers with the 4-bit input. The stock flow's hold repair
+after the clock tree stops at 20 % of the cells in buffers, which left the
+aligner at -50 ps. The aligner skips that repair and makes the same one with a
+limit of 60 % in `syn/cts_repair.tcl`, which the config names for it alone,
+and the repair then completes before and after global routing.
+
+That still left hold at WC 10 ps short after detailed routing, in release 1.0
+and again on the first run with the 4-bit input. The misses were on paths from
+the read data of the skew buffer's frame-field register file to the read
+register of its RAM wrapper. The repair after global routing works on an
+estimate of the wires. On the worst of these paths the estimate put the
+register's clock 127 ps later but the read data 188 ps later than extraction
+of the routed layout did, so it saw +55 ps where sign-off found -10 ps. The
+aligner therefore repairs once more right after detailed routing, on extracted
+parasitics, and routes the changed nets again (`POST_DETAIL_ROUTE_TCL` in the
+config, with the router's own repair named in
+[tools/README.rst](tools/README.rst)). On the 4-bit RTL that step found hold
+at -10.5 ps and added 1,342 hold buffers. The unit then signed off at +30 ps
+at WC and +12 ps at BC, with setup 1 ps lower at WC.
