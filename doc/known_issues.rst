@@ -11,13 +11,13 @@ corrupts data or hangs the chip.
 Targets
 =======
 
-* ``make pnr`` does not pass, because the aligner misses hold at WC by 10 ps
-  after two attempts this release (see Layout below). The other ten units
-  route with no violation, meet setup and hold at WC and BC, are proved equal
-  to their RTL and pass gate level. These layouts were made on the RTL before
-  the 4-bit input (see below), and the branch filter was not laid out again
-  after the RAM wrappers came to hold their enables in reset, which changed
-  none of its sources.
+* ``make pnr`` has not been run on every unit with the 4-bit input. The
+  ingest is not laid out with it yet (see below). The other units that it
+  changed (the branch filter, the beam lane, the model engine, the tail, the
+  control unit, the aligner and both link units) route with no violation,
+  meet setup and hold at WC and BC, are proved equal to their RTL and pass
+  gate level. The adder tree and the phasor keep their layouts on the RTL of
+  release 1.0, which passed every step.
 * The chip's netlist must pass one top-level test. ``make pnr-gate-top``, with
   the beam lanes at RTL, leaves reset from X with every control output known,
   but its bit-exact test does not finish: the netlist simulates 30 to 60 core
@@ -56,10 +56,8 @@ Tests and checks
   both simulators and its top-level and chain tests on Verilator. Still to
   be done for release 1.1:
 
-  * Layout of the units it changed. The branch filter and the beam lane were
-    laid out with it and pass every step, but the ingest (whose macros
-    doubled), the model engine, the tail, the control unit, the aligner and
-    the link units were not.
+  * Layout of the ingest, whose macros doubled. Every other unit that it
+    changed was laid out with it and passes every step.
   * The chain runs with 4-bit input only in modes 0 and 3 and with a head of
     the other width (``dv/chain/test_width4.py``). The chain's accuracy and
     robustness tests (a CRC error, a lane losing alignment) and a chain
@@ -303,12 +301,14 @@ Layout
   power pins of ``fakeregfile_128x64`` end 0.048 um inside its pin edge and
   count as wide metal. Where an M5 track lay at the pin's inner end, the via
   and its minimum-area patch reached them, and a whole column kept about one
-  M4 violation per pin. The transmitter, the model engine, the ingest and the
-  aligner therefore guard their pin edges (``MACRO_PIN_GUARD``): right-facing
-  columns take the phase to the M5 tracks of left-facing ones, and M5 is
-  blocked from 0.036 um outside each pin edge to the macro's M4 obstruction.
-  The other units with macros (the tail and the receiver) route clean without
-  the guard and were not laid out with it.
+  M4 violation per pin. The transmitter, the model engine, the ingest, the
+  aligner and the tail therefore guard their pin edges (``MACRO_PIN_GUARD``):
+  right-facing columns take the phase to the M5 tracks of left-facing ones,
+  and M5 is blocked from 0.036 um outside each pin edge to the macro's M4
+  obstruction. The receiver routes clean without the guard. The tail did too
+  before the 4-bit input, but with it the two right-facing columns of its
+  eight ``fakeregfile_128x64`` kept 34 violations at their pin edges, and
+  with the guard it routes clean.
 * Columns placed back to back need a gap, because the RAMs' M4 obstruction
   reaches their edges and counts as wide metal. Two RAMs 0.044 um apart broke
   the 0.072 um spacing. The model engine's and the aligner's pairs are
@@ -322,14 +322,17 @@ Layout
   a few picoseconds of zero, so these units keep a hold margin of 10 ps
   (``HOLD_SLACK_MARGIN``). Input ports have 5 % of the period (139 ps) for
   hold against clock latencies of 300 to 740 ps, so hold repair adds about
-  8,000 buffers to the ingest and about 35,000 to the aligner. In the chip
+  8,000 buffers to the ingest and, with the 4-bit input, about 50,000 to the
+  aligner. In the chip
   these ports are driven by registers of other units on the same clock, but
   a unit laid out alone is checked as if the driving register had no clock
   latency at all.
-* The aligner (``make pnr UNIT=ngp_aligner``) misses hold at WC by 10 ps. It
-  routes with no violation, is proved equal to its RTL and passes gate
-  level, with 97,167 cells, 84,836 um2 and 0.32 utilization. Setup is
-  +150 ps at WC and +1,096 ps at BC, and hold at BC is +4 ps.
+* The aligner closes hold only with a second repair after detailed routing,
+  on extracted parasitics (``POST_DETAIL_ROUTE_TCL``). Without it, hold at WC
+  ended 10 ps short in release 1.0 and again on the first run with the 4-bit
+  input. That run routed with no violation, was proved equal to its RTL and
+  passed gate level, with 108,893 cells, setup +366 ps at WC and hold +4 ps
+  at BC.
 
   Its clock tree is built with skew on purpose. At WC the clock pins of the
   macros see 270 to 630 ps of latency and the registers 570 to 740 ps,
@@ -340,39 +343,42 @@ Layout
   global routing stopped at 14,955, which left -50 ps at WC and -24 ps at
   BC. The aligner therefore skips the flow's repair after the clock tree and
   makes the same repair with a limit of 60 % in ``syn/cts_repair.tcl``. It
-  then completes at both steps, with 26,170 and 8,665 buffers.
+  then completes at both steps. A run with a limit of 40 % stopped after the
+  clock tree, where the repair reached that limit at 24,776 buffers with
+  48 ps still missing.
 
-  The two paths that still miss run from the read data of the skew buffer's
+  The paths that still missed run from the read data of the skew buffer's
   frame-field register file (``fakeregfile_64x64``) to the read register of
-  its RAM wrapper. The macro's clock pin gets the clock about 320 ps before
-  that register, so the 218 ps from clock to read data and the mux in front
-  of the register have to cover the rest. After detailed routing these paths
-  came out 20 ps faster than the global-route estimate that the repair used.
+  its RAM wrapper, five of them on the 4-bit RTL. The macro's clock pin gets
+  the clock about 360 ps before that register, so the 218 ps from clock to
+  read data and the mux in front of the register have to cover the rest. The
+  repair after global routing works on an estimate of the wires, and on the
+  worst of these paths it put the register's clock 127 ps later but the read
+  data 188 ps later than extraction after detailed routing did. It saw
+  +55 ps where sign-off found -10 ps, so no margin that it is given fits
+  every path. A margin of 30 ps made the miss larger and took most of the
+  setup slack at WC. The repair after detailed routing found -10.5 ps, added
+  1,342 hold buffers and routed their nets again with no violation.
 
-  These runs were made on the RTL before the RAM wrappers held their
-  enables in reset, and the last one gave the same figures on the new RTL.
-  Every run routed with no violation, was proved equal and passed gate
-  level. A run with a limit of 40 % stopped after the clock tree, where the
-  repair reached that limit at 24,776 buffers with 48 ps still missing.
+  ======================  ===========  =============  =======  ========  =======  ========  =======
+  Hold repair after tree  Hold margin  After routing  Cells    Setup WC  Hold WC  Setup BC  Hold BC
+  ======================  ===========  =============  =======  ========  =======  ========  =======
+  flow's, 20 %            10 ps        none           89,691   +142      -50      +1,095    -24
+  own, 60 %               10 ps        none           97,167   +150      -10      +1,096    +4
+  own, 60 %               30 ps        none           100,711  +16       -18      +967      +17
+  own, 60 %, 4-bit RTL    10 ps        none           108,893  +366      -10      +1,203    +4
+  own, 60 %, 4-bit RTL    10 ps        extracted      110,242  +365      +30      +1,194    +12
+  ======================  ===========  =============  =======  ========  =======  ========  =======
 
-  ======================  ===========  =======  ========  =======  ========  =======
-  Hold repair after tree  Hold margin  Cells    Setup WC  Hold WC  Setup BC  Hold BC
-  ======================  ===========  =======  ========  =======  ========  =======
-  flow's, 20 %            10 ps        89,691   +142      -50      +1,095    -24
-  own, 60 %               10 ps        97,167   +150      -10      +1,096    +4
-  own, 60 %               30 ps        100,711  +16       -18      +967      +17
-  ======================  ===========  =======  ========  =======  ========  =======
-
-  A margin of 30 ps therefore made the miss larger and took most of the
-  setup slack at WC, so the margin stays at 10 ps. The clock tree step was
-  also run alone on the placed aligner with sink clusters of 20 sinks and
-  50 um, of 64 sinks and 150 um, with 100 um between buffers, and with large
-  buffers alone and non-default rules on every level. Each left the macros'
-  clock pins 200 to 400 ps ahead of the registers and made the latest
-  latency 17 to 60 ps longer, so none of them was laid out. Closing hold
-  needs a shorter tree than these settings give, or a port budget for hold
-  that counts the latency of the driving register in the chip, which is a
-  change of the constraints of every unit.
+  The first three runs were on the RTL of release 1.0. The clock tree step
+  was also run alone on the placed aligner with sink clusters of 20 sinks
+  and 50 um, of 64 sinks and 150 um, with 100 um between buffers, and with
+  large buffers alone and non-default rules on every level. Each left the
+  macros' clock pins 200 to 400 ps ahead of the registers and made the
+  latest latency 17 to 60 ps longer, so none of them was laid out. Closing
+  hold before routing needs a shorter tree than these settings give, or a
+  port budget for hold that counts the latency of the driving register in
+  the chip, which is a change of the constraints of every unit.
 * The router warns on the receiver that a clock wire on M7 lies near the
   die's edge, which counts only if another block abuts there.
 
