@@ -29,6 +29,9 @@ pin_guard_ngp_aligner = 1
 pin_guard_ngp_ingest = 1
 pin_guard_ngp_link_tx = 1
 pin_guard_ngp_model_engine = 1
+# With the 4-bit input the tail's two right-facing columns of register files
+# kept 30 M4 violations at their pin edges, as the guarded units did before.
+pin_guard_ngp_tail = 1
 export MACRO_PIN_GUARD = $(or $(pin_guard_$(DESIGN_NAME)),0)
 back_gap_ngp_aligner = 0.1
 back_gap_ngp_model_engine = 0.1
@@ -48,15 +51,17 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # Floorplan
 #
-# Pins take every track on the edge. The control unit (8,436 port bits) and a
-# beam lane (10,904) still need a core larger than their cells, so they are
-# placed at a lower utilization. The aligner (52 macros, 95 % of its area),
-# the ingest (64 macros) and the model engine (32 macros) are placed lower
-# too, because at 50 % the channels between their macros did not route. The
-# ingest has 128 macros with the 4-bit input, and at 30 % they still fit in
-# 12 columns with channels of 48 um, which route clean.
+# Pins take every track on the edge. The control unit (10,237 port bits) and
+# a beam lane (10,904) still need a core larger than their cells, so they are
+# placed at a lower utilization. With the 4-bit input the control unit's pins
+# outnumber the 9,736 pin positions of a die at 30 %, so it is placed at
+# 25 %. The aligner (52 macros, 95 % of its area), the ingest (64 macros) and
+# the model engine (32 macros) are placed lower too, because at 50 % the
+# channels between their macros did not route. The ingest has 128 macros with
+# the 4-bit input, and at 30 % they still fit in 12 columns with channels of
+# 48 um, which route clean.
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
-utilization_ngp_ctrl = 30
+utilization_ngp_ctrl = 25
 utilization_ngp_beam_lane = 22
 utilization_ngp_aligner = 30
 utilization_ngp_ingest = 30
@@ -86,4 +91,14 @@ export HOLD_BUFFER_PERCENT = $(hold_buffer_percent_$(DESIGN_NAME))
 ifneq ($(HOLD_BUFFER_PERCENT),)
 export SKIP_CTS_REPAIR_TIMING = 1
 export POST_CTS_TCL = $(project_dir)/syn/cts_repair.tcl
+endif
+
+# The aligner's hold repair after global routing ends at its margin, but on
+# an estimate that puts its skewed clock tree and long read-data wires later
+# than the routed design has them, and the skew buffer's RAM read registers
+# came out 10 ps short at WC. It repairs again after detailed routing, on
+# extracted parasitics (ROUTED_REPAIR_TCL, given by the layout step).
+routed_repair_ngp_aligner = 1
+ifneq ($(routed_repair_$(DESIGN_NAME)),)
+export POST_DETAIL_ROUTE_TCL = $(ROUTED_REPAIR_TCL)
 endif
