@@ -139,12 +139,26 @@ Tests and checks
   ``CNT_PKT_SENT`` reads 6 where the model gives 7. ``CNT_UNDERRUN`` equals
   the model in both. Both tests fail on Verilator and are listed in
   ``dv/known_failures.txt``.
-* The specification gives no cycle at which a row has passed the tail
-  scaling stage, which ends an epoch, so ``test_stop_with_epoch_pending``
-  accepts the end of an epoch from the cycle
-  in which the row tagged ``E`` reaches the aligner to a frame after the
-  model's end. The design ended it about 45 cycles after the timebase passed
-  ``E`` (mode 1 to 2, stopped), and the model about 109.
+* A timebase load while running does not stop the datapath as a clear of
+  ``ENABLE`` does in the cycle after the load. In
+  ``test_timebase_load_stop_cycle`` (bench seed 3090790410, ``i_sync`` in the
+  cycle of old TB ``T_START + 439``, so the stop is at ``T_START + 440``),
+  ``CNT_UNDERRUN`` reads 1,264 where the model gives 160 and 144 and 176 for
+  a stop a cycle earlier or later. The missing samples go on being counted
+  for about 69 ticks past the stop, as if the schedule's tags issued before
+  the load were still read out. ``CNT_IN_LATE`` reads 63 where the model gives
+  64, so the late beat of one cycle around the load is counted by neither
+  run, although ``ENABLE`` stays 1 and the timebase runs. ``SAT_CNT`` sums to
+  3,088 and fits the model of a stop two cycles early, where the fault of the
+  tail above accounts for one. The packets and the other counters equal the
+  model. The test fails on Verilator and is listed in
+  ``dv/known_failures.txt``.
+* ``test_stop_with_epoch_pending`` still accepts the end of an epoch from the
+  cycle in which the row tagged ``E`` reaches the aligner to a frame after the
+  model's end. The model now ends an epoch in the cycle after that row leaves
+  the aligner, which the specification (Tail output) places at the tail
+  scaling stage, and ``test_epoch_end_status`` compares the end with the model
+  while running.
 * The model counts the clamped offsets of a stopped datapath up to the ticks
   whose rows reach the aligner, while the design counts them up to the ticks
   whose offsets reach the lanes, about 12 ticks later. No test reads

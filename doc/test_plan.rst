@@ -235,6 +235,10 @@ header, and a cycle watchdog in every test.
    * - ``test_epoch_shadow_refused``
      - shadow writes and a second arm refused while an epoch is pending
      - Verilator
+   * - ``test_epoch_end_status``
+     - ``STATUS`` read back to back across the end of an epoch, against the
+       model's end in the cycle after the row tagged ``E`` leaves the aligner
+     - Verilator
    * - ``test_mode_change_epoch``
      - mode changes at epochs under traffic with input leads of 0, 64 and 255
        ticks
@@ -366,6 +370,22 @@ in the cycle after a frame's last row left the aligner, and that frame must
 go out. Its write is placed two cycles ahead of that stop, which is where a
 ``CTRL`` write of this bench takes effect, and a stop elsewhere fails the test
 as a stimulus error.
+
+``test_timebase_load_stop_cycle`` loads the timebase while running, with the
+``i_sync`` cycle driven by the bench and clear of frame completions at the
+aligner output. The cycle after the load is the stop cycle of the old run and
+the first cycle of the new one. A late beat is presented in every cycle around
+the load, stamped late under either timebase, and the samples read around the
+stop are missing. The packets, the counters and ``SAT_CNT`` must equal the
+model of the old run stopped in that cycle, with the input counters of the new
+run added, before the new ``T_START``. The model's ``CNT_UNDERRUN`` and
+``SAT_CNT`` sum must change for a stop a cycle earlier or later, and the test
+logs which stops from two cycles before to three after fit each of them.
+
+``test_epoch_end_status`` reads ``STATUS`` back to back from 24 cycles before
+to 24 cycles after the model's end of an epoch. A read must show
+``EPOCH_PENDING`` as the model does unless the model changes within the TB
+window of the read.
 
 ``dv/top/test_limits.py`` holds four short tests. ``test_link_lane_skew_steps``
 steps the skew of each lane through seven settings between frames, so that

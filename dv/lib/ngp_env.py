@@ -178,15 +178,17 @@ LATENCIES, UNRESOLVED = read_latencies()
 def model_lags():
     """Model parameters for the latencies that the specification leaves to the design.
 
-    We take the buffer read lag as the ingest read lag, the aligner readout as the
-    time a row takes to reach the aligner, and the tail as that plus the aligner and
-    tail stages. A name missing from the package counts as zero.
+    We take the buffer read lag as the ingest read lag and the aligner readout as the
+    time a row takes to reach the aligner. The epoch end is not left to the design: the
+    row tagged E is in the tail scaling stage in the cycle it leaves the aligner, after
+    the aligner's own stages, and the epoch ends in the next cycle. A name missing from
+    the package counts as zero.
     """
     get = LATENCIES.get
     to_aligner = sum(get(n, 0) for n in ("INGEST_READ_LAG", "INGEST_LAT", "BF_LAT", "LANE_LAT", "TREE_LAT"))
     return {"read_lag": get("INGEST_READ_LAG", 0),
             "readout_lag": to_aligner,
-            "tail_lag": to_aligner + get("ALIGN_LAT", 0) + get("TAIL_LAT", 0)}
+            "tail_lag": to_aligner + get("ALIGN_LAT", 0) + 1}
 
 
 def out_latency():

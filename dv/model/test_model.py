@@ -947,6 +947,16 @@ def test_start_keeps_the_coarse_delay_buffers():
     assert bare.counters["CNT_UNDERRUN"] > chip.counters["CNT_UNDERRUN"]
 
 
+def test_epoch_ends_after_its_row_leaves_the_aligner():
+    chip = ChipModel(role=ROLE_TAIL, position=2, mode=0, readout_lag=26, align_lag=36, out_lag=110)
+    chip.enable(5000)
+    epoch = 512 * 20
+    assert chip.arm_epoch(6000, epoch, mode=1)
+    assert chip.epochs[0].done_tb == epoch + 512 + 36 + 1
+    assert chip.pending_at(epoch + 512 + 36)[0] and not chip.pending_at(epoch + 512 + 37)[0]
+    assert ChipModel(readout_lag=26, tail_lag=50).tail_lag == 50
+
+
 def test_epoch_pending_at_a_stop_ends_on_time_while_stopped():
     chip, t_start, beats, rng = stopped_chip(55)
     epoch = 512 * ((t_start + 2048 + 600) // 512 + 1)

@@ -1,5 +1,8 @@
 """Top-level tests of stopping and restarting the datapath, and of the output FIFO under MAC stalls."""
 
+from dataclasses import replace
+from types import SimpleNamespace
+
 import numpy as np
 from cocotb.triggers import FallingEdge
 
@@ -356,3 +359,92 @@ async def test_mac_stalls_drop_whole_packets(bench):
                              f"the model's FIFO (frame numbers from T_START)"
     soft(bench, check_counters, counters, model)
     soft(bench, check_irq, status, model)
+
+
+@bench_test(cycles=12000)
+async def test_timebase_load_stop_cycle(bench):
+    rng = bench.rng
+    regs = REGS
+    scales = random_scales(rng)
+    scales[:8] = rng.integers(0x8000, 0x10000, 8) | rng.integers(6, 12, 8) << 16
+    config = Config(mode=0, coarse=rng.integers(0, 8, ANTENNAS), coefs=random_coefs(rng), scales=scales)
+    run = await bring_up(bench, config, random_bank(rng), int(rng.integers(1 << 20, 1 << 40)))
+    old_value, old_cycle = bench.load_value, bench.load_cycle
+    new_load = int(rng.integers(1 << 20, 1 << 40))
+
+    def cycle_of(tb):
+        return tb - old_value + old_cycle + 1
+
+    def old_tb(cycle):
+        return old_value + cycle - old_cycle - 1
+
+    # Plan the load clear of frame completions at the aligner output, with a few cycles
+    # either side for the place of the sync among the falling edges.
+    phases = busy_phases(0, False)
+    planned = clear_tb(run.t_start + 64 * 6 + int(rng.integers(0, 64)) - 4, phases) + 4
+    sync_planned = cycle_of(planned - 1)
+
+    # Input up to a gap of missing stamps, then a late beat in every cycle around the
+    # load. The stamps are late under either timebase, whichever cycle the sync falls in.
+    lead = 64
+    stamps = np.arange(first_stamp(bench, lead, 1, run), planned - 17)
+    beats = stream(rng, stamps, 1, lead, random_samples(rng, stamps.size), None, (1, 64))
+    hole = range(cycle_of(planned - 16), cycle_of(planned + 48))
+    for cycle in hole:
+        stamp = min(old_tb(cycle), new_load + cycle - sync_planned - 4) - 4
+        beats.append(InBeat(stamp, None, np.zeros((APS, 2)), stamp, cycle=cycle))
+    bench.send(beats)
+
+    await bench.write64(regs.TB_LOAD_LO, regs.TB_LOAD_HI, new_load)
+    await bench.write(regs.TB_ARM, regs.ARM)
+    await bench.until_tb(planned - 3)
+    bench.load_value = new_load
+    bench.sync_request = True
+    while bench.sync_request:
+        await FallingEdge(bench.dut.clk)
+    bench.load_cycle = bench.sync_cycle
+    stop = old_tb(bench.sync_cycle) + 1
+    assert abs(stop - planned) <= 3 and hole[0] + 8 < bench.sync_cycle < hole[-1] - 8, \
+        f"stimulus: sync in cycle {bench.sync_cycle}, late beats from cycle {hole[0]} to {hole[-1]}"
+    bench.log.info("timebase loaded with %d, i_sync in the cycle of old TB %d (T_START + %d)", new_load, stop - 1,
+                   stop - 1 - run.t_start)
+    await bench.cycles(600)
+    packets = bench.take_packets()
+    counters = await read_counters(bench, COUNTERS)
+    sat = await read_sat(bench)
+    assert bench.tb < 512 * (new_load // 512 + 3), "stimulus: counters read after the new T_START"
+
+    # The old run sees every beat on its own timebase, the new run those after the load
+    raw = bench.accepted_raw
+    assert len(raw) == len(bench.accepted)
+    old_beats = [replace(beat, tb=old_tb(cycle)) for (cycle, _, _), beat in zip(raw, bench.accepted)]
+    new_beats = [beat for (cycle, _, _), beat in zip(raw, bench.accepted) if cycle > bench.sync_cycle]
+    models = {tb: chip_model(run, old_beats, tb, stop=tb) for tb in range(stop - 2, stop + 4)}
+    model = models[stop]
+    restarted = model.restarted(new_load)
+    restarted.add_beats(new_beats)
+    restarted.run(restarted.t_start + 64)
+    expected = dict(model.counters)
+    for name in ("CNT_IN_LATE", "CNT_IN_EARLY", "CNT_IN_TS"):
+        expected[name] = restarted.counters[name]
+
+    underrun = {tb: other.counters["CNT_UNDERRUN"] for tb, other in models.items()}
+    assert underrun[stop] not in (underrun[stop - 1], underrun[stop + 1]), \
+        f"stimulus: CNT_UNDERRUN of the model is {underrun[stop]} a cycle either side of the stop, {underrun}"
+    assert model.cut_frame is None or model.cut_frame.tick + 63 + output_lags()["align_lag"] > stop + 3, \
+        "stimulus: a frame completes at the aligner output next to the stop"
+    fits = [tb - stop for tb, value in underrun.items() if value == counters["CNT_UNDERRUN"]]
+    sat_sums = {tb: int(other.sat_cnt.sum()) for tb, other in models.items()}
+    sat_fits = [tb - stop for tb, other in models.items() if np.array_equal(sat, other.sat_cnt)]
+    assert sat_sums[stop] not in (sat_sums[stop - 1], sat_sums[stop + 1]), \
+        f"stimulus: SAT_CNT of the model sums to {sat_sums[stop]} a cycle either side of the stop, {sat_sums}"
+    bench.log.info("SAT_CNT sums to %d, model %s by stop from TB %d, fits stops %s cycles from TB %d", sat.sum(),
+                   list(sat_sums.values()), stop - 2, sat_fits, stop)
+    bench.log.info("old run stopped at TB %d by the load, %d frames out: CNT_UNDERRUN %d, model %s by stop from "
+                   "TB %d, fits stops %s cycles from it", stop, len(model.frames), counters["CNT_UNDERRUN"],
+                   list(underrun.values()), stop - 2, fits)
+    soft(bench, check_packets, bench, packets, model, run.t_start)
+    soft(bench, check_counters, counters, SimpleNamespace(counters=expected))
+    soft(bench, check_sat, sat, model)
+    assert fits == [0], f"the load stopped the datapath at old TB {stop} + {fits} (CNT_UNDERRUN " \
+                        f"{counters['CNT_UNDERRUN']}, model {underrun}), the cycle after the load is old TB {stop}"

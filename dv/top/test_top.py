@@ -945,6 +945,54 @@ async def test_epoch_shadow_refused(bench):
     soft(bench, check_stream, bench.take_packets(), model, run.t_start, last)
 
 
+def pending_misreads(reads, model):
+    """STATUS reads whose EPOCH_PENDING differs from the model in every TB the read can have sampled."""
+    wrong = []
+    for first, last, value in reads:
+        expected = {model.pending_at(tb)[0] for tb in range(first, last + 1)}
+        if len(expected) == 1 and bool(value & REGS.STATUS_EPOCH_PENDING) not in expected:
+            wrong.append((first, last, bool(value & REGS.STATUS_EPOCH_PENDING)))
+    return wrong
+
+
+@bench_test(cycles=12000)
+async def test_epoch_end_status(bench):
+    rng = bench.rng
+    regs = REGS
+    config = Config(mode=0, coarse=rng.integers(0, 32, ANTENNAS), coefs=random_coefs(rng), scales=random_scales(rng))
+    run = await bring_up(bench, config, random_bank(rng), int(rng.integers(0, 1 << 40)), beams=8)
+    new = dict(mode=1, coarse=rng.integers(0, 32, ANTENNAS), coefs=random_coefs(rng), tail_scales=random_scales(rng))
+    await write_shadows(bench, new["mode"], new["coarse"], new["coefs"], new["tail_scales"])
+    epoch = 512 * -(-(bench.tb + 2048 + 200) // 512)
+    _, arm_tb = await arm_epoch(bench, epoch)
+    run.epochs.append((arm_tb, epoch, new))
+    model = chip_model(run, bench.model_beats(), epoch + 128)
+    done = model.epochs[0].done_tb
+
+    # STATUS read back to back across the model's end
+    await bench.until_tb(done - 24)
+    reads = []
+    while bench.tb < done + 24:
+        first = bench.tb
+        value = await bench.read(regs.STATUS)
+        reads.append((first, bench.tb, value))
+    spans = {last - first for first, last, _ in reads}
+    assert reads[0][1] < done <= reads[-1][0], "stimulus: the reads do not reach both sides of the model's end"
+    pending = [last for _, last, value in reads if value & regs.STATUS_EPOCH_PENDING]
+    cleared = [first for first, _, value in reads if not value & regs.STATUS_EPOCH_PENDING]
+    bench.log.info("epoch %d: EPOCH_PENDING last read set by TB %s, first read clear from TB %s, model ends it at "
+                   "TB %d (E + %d), reads of %s cycles", epoch, max(pending, default=None),
+                   min(cleared, default=None), done, done - epoch, sorted(spans))
+    wrong = pending_misreads(reads, model)
+    soft(bench, expect_none, wrong, f"EPOCH_PENDING against the model's end at TB {done}, (first TB, last TB, read) "
+                                    f"of the reads that differ")
+    await bench.expect(regs.MODE_ACTIVE, new["mode"], "MODE_ACTIVE after the epoch")
+
+
+def expect_none(items, what):
+    assert not items, f"{what}: {items[:4]}{' ...' if len(items) > 4 else ''} ({len(items)})"
+
+
 def split_stream(rng, stamps, edges, *args):
     """Frames of random length that never straddle the epochs; args are the strides of each part, then the lead."""
     *strides, lead = args

@@ -321,7 +321,7 @@ class UpstreamBuffer:
 
 class ChipModel:
     def __init__(self, role=ROLE_SINGLE, position=0, mode=0, coarse=None, coefs=None,
-                 tail_scales=None, pwr_samples=1024, read_lag=0, tail_lag=64, readout_lag=64,
+                 tail_scales=None, pwr_samples=1024, read_lag=0, tail_lag=None, readout_lag=64,
                  align_lag=None, out_lag=None, width=8):
         self.role = role
         self.position = position
@@ -329,15 +329,18 @@ class ChipModel:
         self.pwr_samples = pwr_samples
 
         # Latencies that the specification leaves to the design. They decide only
-        # the exact cycle of epoch completion, buffer reads and aligner readouts.
+        # the exact cycle of buffer reads and aligner readouts.
         self.read_lag = read_lag
-        self.tail_lag = tail_lag
         self.readout_lag = readout_lag
 
         # Row t leaves the aligner at TB t + H + align_lag, and the packet of frame f
         # can be presented from TB f + H + out_lag (OUT_LATENCY).
         self.align_lag = readout_lag if align_lag is None else align_lag
         self.out_lag = out_lag
+
+        # A row is in the tail scaling stage in the cycle it leaves the aligner, so an
+        # epoch E is pending up to TB E + H + align_lag and ends in the next cycle.
+        self.tail_lag = self.align_lag + 1 if tail_lag is None else tail_lag
         self.stop_tb = None
         self.idle_until = None
         self.previous = None
