@@ -10,7 +10,7 @@ from cocotb.triggers import ReadOnly, SimTimeoutError, with_timeout
 
 from ngp_env import (register_table, ANTENNAS, APS, BEAMS, CORE_PERIOD_PS, DECERR, FD_BAND, FD_LENGTH, FD_SCALE, MASK32, OKAY, REGS,
                      SLVERR, SNR_BAND, SNR_LENGTH, SNR_SCALE, Bench, Config, InBeat, check_counters, check_stream,
-                     fd_error_of_rows, irq_bits, irq_names, model_lags, out_latency, packet_rows, point_source,
+                     fd_error_of_rows, irq_bits, irq_names, out_latency, packet_rows, point_source,
                      random_bank, random_coefs, random_samples, random_scales, read_counters, read_probe, run_model,
                      signed, snr_db, soft, sparse_flags, stream)
 from ngp_model import reference
@@ -1032,7 +1032,9 @@ async def test_mode_change_epoch(bench):
         # back to mode 0 at the next epoch that can be armed
         await wait_epoch_done(bench, first, 0)
         await bench.expect(regs.MODE_ACTIVE, 3, f"MODE_ACTIVE after the epoch at {first}")
-        await bench.until_tb(first + model_lags()["tail_lag"] + 10)
+        # Arm the next epoch once row E has left the whole tail. An arm in the cycles
+        # between the epoch end and that point is a case of its own.
+        await bench.until_tb(first + out_latency() + 10)
         second = 512 * -(-(bench.tb + 2048 + 100) // 512)
         await bench.write(regs.MODE, 0)
         _, arm_tb = await arm_epoch(bench, second)

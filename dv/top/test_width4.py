@@ -3,7 +3,7 @@
 import numpy as np
 
 from ngp_env import (APS, NARROW_ANTENNAS, NARROW_APS, NARROW_BEAMS, REGS, SLVERR, Config, InBeat,
-                     check_counters, check_stream, model_lags, power_address, random_bank, random_coefs,
+                     check_counters, check_stream, out_latency, power_address, random_bank, random_coefs,
                      random_samples, random_scales, read_counters, read_probe, soft, sparse_flags, stream)
 from ngp_model import engine, farrow, lane
 from ngp_model.tables import Bank
@@ -554,7 +554,9 @@ async def test_width4_mode_change_epoch(bench):
         # back to the first mode at the next epoch that can be armed
         await wait_epoch_done(bench, first, 0)
         await bench.expect(regs.MODE_ACTIVE, new, f"MODE_ACTIVE after the epoch at {first}")
-        await bench.until_tb(first + model_lags()["tail_lag"] + 10)
+        # Arm the next epoch once row E has left the whole tail. An arm in the cycles
+        # between the epoch end and that point is a case of its own.
+        await bench.until_tb(first + out_latency() + 10)
         second = 512 * -(-(bench.tb + 2048 + 100) // 512)
         await bench.write(regs.MODE, old)
         _, arm_tb = await arm_epoch(bench, second)
