@@ -147,6 +147,19 @@ def run_poppy(args, build, sources, modules):
     os.execvpe(command[0], command, env)
 
 
+def ports_only_options(args, build):
+    """Options that make the toplevel's own signals visible to the tests, and nothing below it.
+
+    Verilator evaluates every combinational block that reads a visible signal
+    once more at the start of each evaluation. We therefore avoid --public-depth,
+    which also opens the modules below the top. In the chain's hierarchical
+    block those are the chip's units, and their filters and lanes then ran on
+    every clock edge of every chip."""
+    control = build / "ports.vlt"
+    control.write_text(f'`verilator_config\npublic_flat_rw -module "{args.toplevel}" -var "*"\n')
+    return ["--no-public-flat-rw", str(control)]
+
+
 def build_verilator(args, build, sources):
     from cocotb_tools.runner import get_runner
 
@@ -165,8 +178,8 @@ def build_verilator(args, build, sources):
             "--assert", "--timing", "-Wno-fatal",
             "--x-assign", "unique", "--x-initial", "unique",
             *([] if args.no_coverage else ["--coverage-line"]),
+            *(ports_only_options(args, build) if args.ports_only else []),
             "-f", str(sources), *args.compile_options, *args.verilator_options,
-            *(["--no-public-flat-rw", "--public-depth", "1"] if args.ports_only else []),
         ],
         timescale=("1ns", "1ps"),
         log_file=build / "build.log",
