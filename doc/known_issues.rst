@@ -5,8 +5,9 @@ This list holds every missed or unmeasured target, every failing test and
 every check that is not done, a line and a reason each. Tests listed here are
 also named in ``dv/known_failures.txt`` and coverage misses in
 ``dv/coverage/known_misses.txt``, so they run in CI and are reported without
-failing it. Every feature of the first release is built, and no known fault
-corrupts data or hangs the chip.
+failing it. Every feature of the first release is built. One known fault
+corrupts data, an epoch armed soon after the previous one has ended (see
+Tests and checks), and none hangs the chip.
 
 Targets
 =======
@@ -148,15 +149,36 @@ Tests and checks
   the aligner, which the specification (Tail output) places at the tail
   scaling stage, and ``test_epoch_end_status`` compares the end with the model
   while running.
-* An epoch armed in the cycles after the previous epoch has ended but before
-  its row has left the whole tail is not yet covered. With the earlier end of
-  the model, ``test_mode_change_epoch`` and ``test_width4_mode_change_epoch``
-  armed their second epoch about 59 cycles after the first (bench seeds of
-  their names), the design answered OKAY, and 2 to 5 frames from about 17
-  frames after the start of the run differed from the model in the lanes'
-  count sums and the missing-input flag. Whether the model or the design is
-  wrong is not decided. Both tests now arm their second epoch ``OUT_LATENCY``
-  plus 10 cycles after the first, as before, and pass.
+* An epoch armed soon after the previous one has ended corrupts the frames
+  that are still filling their history after the previous epoch. This is a
+  design fault, and it corrupts data after a legal register sequence.
+  ``test_epoch_armed_at_previous_end`` (bench seed 776495084) changes from
+  mode 0 to mode 3 at ``E``, reads ``STATUS`` back to back until
+  ``EPOCH_PENDING`` is clear (from ``E + 41``) and at once writes ``MODE``,
+  ``EPOCH`` and ``EPOCH_ARM`` for a return to mode 0 at ``E + 2560``. The arm
+  is answered OKAY by ``E + 56``. The frames ``E + 64`` to ``E + 320``, whose
+  window entries are still flagged for the restart at ``E``, then have fewer
+  contributions than the model gives. In frame ``E + 64`` the count sum of
+  beam 2 reads 0 where the model gives 3, in frame ``E + 192`` beam 3 reads 18
+  where it gives 49, and the payload follows the counts. ``CNT_UNDERRUN``
+  reads 75 more than the model (11,465 against 11,390), so the coarse delay
+  reads return samples as missing that were written in time and are stamped
+  after ``E``. ``SAT_CNT[1]`` reads 207 where the model gives 209. The rule is
+  in Epochs and staged settings and Coarse delay: data tagged before the new
+  epoch uses the active values, and the epoch in force for those ticks is
+  still ``E``, so the arm of the next epoch must not change any of these
+  frames. ``test_width4_epoch_armed_at_previous_end`` (bench seed 1286024099)
+  shows the same with 4-bit input in frames ``E + 128`` to ``E + 320``, and
+  ``CNT_UNDERRUN`` reads 179 more than the model. ``test_mode_change_epoch``
+  and ``test_width4_mode_change_epoch`` arm their second epoch
+  ``OUT_LATENCY`` plus 10 cycles after the first and pass, so the fault needs
+  an arm within some cycles of the end, which are not yet bounded. Software
+  must wait at least that long after ``EPOCH_PENDING`` clears before it arms
+  again. Both tests also find ``EPOCH_PENDING`` still set in a read made
+  wholly from ``E + 38`` to ``E + 41``, where the model ends the epoch at
+  ``E + 38``. ``test_epoch_end_status`` passes, with the last set read ending
+  at ``E + 40``. Both tests fail on Verilator and are listed in
+  ``dv/known_failures.txt``.
 * The model counts the clamped offsets of a stopped datapath up to the ticks
   whose rows reach the aligner, while the design counts them up to the ticks
   whose offsets reach the lanes, about 12 ticks later. No test reads

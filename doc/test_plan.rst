@@ -243,6 +243,12 @@ header, and a cycle watchdog in every test.
      - mode changes at epochs under traffic with input leads of 0, 64 and 255
        ticks
      - Verilator
+   * - ``test_epoch_armed_at_previous_end``
+     - a change from mode 0 to 3 and a second epoch back to mode 0, armed
+       as soon as ``STATUS`` shows the first has ended, with every packet,
+       counter and ``SAT_CNT`` against the model (fails, see the known
+       issues)
+     - Verilator
    * - ``test_fractional_delay_accuracy``
      - the fractional-delay error of a SciPy-designed set against float64
      - Verilator
@@ -387,6 +393,16 @@ to 24 cycles after the model's end of an epoch. A read must show
 ``EPOCH_PENDING`` as the model does unless the model changes within the TB
 window of the read.
 
+``test_epoch_armed_at_previous_end`` reads ``STATUS`` back to back from the
+epoch tick and writes ``MODE``, ``EPOCH`` and ``EPOCH_ARM`` in the cycles
+after the first read that shows ``EPOCH_PENDING`` clear, which is the
+earliest arm the specification allows. The reads are held to the model as in
+``test_epoch_end_status``. The frames between the two epochs must be those of
+the first epoch's settings, whatever the arm time. Counters and ``SAT_CNT``
+move with every row while running, so the test stops the chip once the input
+has run out and compares them with the model of each stop cycle within the
+``CTRL`` write, and one cycle must fit all of them.
+
 ``dv/top/test_limits.py`` holds four short tests. ``test_link_lane_skew_steps``
 steps the skew of each lane through seven settings between frames, so that
 every lane sits in every skew bin of the cover points below while frames are
@@ -472,6 +488,10 @@ branch filters in the split form of the specification.
      - mode changes at epochs under 4-bit traffic, from mode 0 to 3 and back,
        then after a core reset from mode 2 to 1 and back, with every packet
        bit-exact and the input counters equal to the model's
+     - Verilator
+   * - ``test_width4_epoch_armed_at_previous_end``
+     - the 4-bit twin of ``test_epoch_armed_at_previous_end`` (fails, see the
+       known issues)
      - Verilator
    * - ``test_width4_tail_saturation``
      - one full-scale 4-bit tone on all 32 antennas in mode 1, with tail

@@ -13,6 +13,7 @@ from ngp_env import (register_table, ANTENNAS, APS, BEAMS, CORE_PERIOD_PS, DECER
                      fd_error_of_rows, irq_bits, irq_names, out_latency, packet_rows, point_source,
                      random_bank, random_coefs, random_samples, random_scales, read_counters, read_probe, run_model,
                      signed, snr_db, soft, sparse_flags, stream)
+from ngp_env import describe_beat, expected_packets
 from ngp_model import reference
 from ngp_model.chip import ROLE_TAIL
 from ngp_model.tables import SHAPES, Bank
@@ -1051,6 +1052,119 @@ async def test_mode_change_epoch(bench):
         soft(bench, check_stream, bench.take_packets(), model, run.t_start, last)
         counters = await read_counters(bench, ["CNT_IN_TS", "CNT_IN_LATE", "CNT_IN_EARLY"])
         soft(bench, check_counters, counters, model)
+
+
+async def read_until_clear(bench, tick, hold):
+    """Reads STATUS back to back from TB tick until EPOCH_PENDING reads clear.
+
+    Returns the reads as (first TB, last TB, value).
+    """
+    limit = tick + hold + SLACK
+    await bench.until_tb(tick)
+    reads = []
+    while True:
+        first = bench.tb
+        value = await bench.read(REGS.STATUS)
+        reads.append((first, bench.tb, value))
+        if not value & REGS.STATUS_EPOCH_PENDING:
+            return reads
+        assert bench.tb < limit, f"epoch {tick} still pending at TB {bench.tb}"
+
+
+def log_differing_frames(bench, packets, model):
+    """Logs, for every frame that differs from the model, each beat's differing fields."""
+    expected = expected_packets(model)
+    for packet in packets:
+        if packet.tick not in expected:
+            continue
+        beats, n = expected[packet.tick]
+        notes = [describe_beat(packet.tick, index, int(want), int(got), n, packet.width)
+                 for index, (want, got) in enumerate(zip(beats, packet.beats)) if int(want) != int(got)]
+        if notes:
+            bench.log.info("frame %d (E + %d): %d beats differ: %s", packet.tick, packet.tick - model.epochs[0].tick,
+                           len(notes), " | ".join(note[:600] for note in notes[:3]))
+
+
+async def epoch_at_previous_end(bench, config, bank, beams, modes, make_stream, lead):
+    """Two mode changes, the second epoch armed as soon as STATUS shows the first has ended.
+
+    make_stream(rng, stamps, n, lead) gives the input beats of one mode.
+    """
+    rng = bench.rng
+    regs = REGS
+    old, new = modes
+    load = int(rng.integers(0, 1 << 40))
+    run = await bring_up(bench, config, bank, load, beams=beams)
+
+    first = 512 * -(-(bench.tb + 2048 + 200) // 512)
+    await bench.write(regs.MODE, new)
+    _, arm_tb = await arm_epoch(bench, first)
+    run.epochs.append((arm_tb, first, dict(mode=new)))
+    stamps = epoch_stamps(bench, lead, [(first - 640, first, 1 << old), (first, first + 4096 * 8, 1 << new)])
+    bench.send(make_stream(rng, stamps[stamps < first], 1 << old, lead)
+               + make_stream(rng, stamps[stamps >= first], 1 << new, lead))
+
+    # Every write below is refused while the first epoch is pending, so they are
+    # issued back to back from the first read that shows it clear.
+    reads = await read_until_clear(bench, first, 0)
+    ended = reads[-1][0]
+    second = 512 * -(-(bench.tb + 2048 + 64) // 512)
+    await bench.write(regs.MODE, old)
+    _, arm_tb = await arm_epoch(bench, second)
+    run.epochs.append((arm_tb, second, dict(mode=old)))
+    bench.log.info("epoch %d seen clear from TB %d (E + %d), epoch %d armed by TB %d (E + %d)",
+                   first, ended, ended - first, second, arm_tb, arm_tb - first)
+
+    last = second + 64 * 10
+    tail = np.arange(second, last + 64 + SLACK + lead, 1 << old)
+    bench.truncate_input(second)
+    bench.send(make_stream(rng, tail, 1 << old, lead))
+    await wait_epoch_done(bench, second, 0)
+    await bench.expect(regs.MODE_ACTIVE, old, f"MODE_ACTIVE after the epoch at {second}")
+
+    await wait_frames(bench, run, last)
+    packets = bench.take_packets()
+    model = run.model(bench, last + 64)
+    bench.log.info("model: epoch %d ends at TB %d, epoch %d at TB %d", first, model.epochs[0].done_tb, second,
+                   model.epochs[1].done_tb)
+    soft(bench, expect_none, pending_misreads(reads, model), "EPOCH_PENDING against the model, (first TB, last TB, "
+                                                             "read) of the reads that differ")
+    soft(bench, check_stream, packets, model, run.t_start, last)
+    log_differing_frames(bench, packets, model)
+
+    # Counters and SAT_CNT move with every row while running, so they are compared after a
+    # stop once the input has run out. The rows around the stop then have no input and
+    # cannot saturate, and the stop cycle is the one within the write that fits.
+    await bench.until_tb(int(tail[-1]) + 300)
+    ctrl = await bench.read(regs.CTRL)
+    stop_first, stop_last = await write_ctrl_clear_of(bench, ctrl & ~regs.CTRL_ENABLE, busy_phases(0, False))
+    await bench.cycles(400)
+    names = ["CNT_IN_LATE", "CNT_IN_EARLY", "CNT_IN_TS", "CNT_UNDERRUN", "CNT_CLAMP", "CNT_BF_SAT", "CNT_FRAMES",
+             "CNT_PKT_SENT", "CNT_PKT_DROP"]
+    counters = await read_counters(bench, names)
+    sat = np.array([await bench.read(regs.SAT_CNT(i)) for i in range(64)])
+    models = {tb: chip_model(run, bench.model_beats(), tb, stop=tb) for tb in range(stop_first, stop_last + 2)}
+    fits = [tb for tb, stopped in models.items()
+            if all(counters[name] == stopped.counters[name] for name in names)
+            and np.array_equal(sat, stopped.sat_cnt)]
+    bench.log.info("counters and SAT_CNT fit a stop at TB %s of %d to %d", fits, stop_first, stop_last + 1)
+    if not fits:
+        stopped = models[stop_first + 1]
+        soft(bench, check_counters, counters, stopped)
+        wrong = np.flatnonzero(sat != stopped.sat_cnt)
+        soft(bench, expect_none, [(int(i), int(sat[i]), int(stopped.sat_cnt[i])) for i in wrong],
+             f"SAT_CNT against the model stopped at TB {stop_first + 1}, (index, read, model)")
+
+
+@bench_test(cycles=30000)
+async def test_epoch_armed_at_previous_end(bench):
+    rng = bench.rng
+    config = Config(mode=0, coarse=rng.integers(0, 24, ANTENNAS), scales=random_scales(rng))
+
+    def make_stream(rng, stamps, n, lead):
+        return stream(rng, stamps, n, lead, random_samples(rng, stamps.size), None, (1, 64))
+
+    await epoch_at_previous_end(bench, config, random_bank(rng), BEAMS, (0, 3), make_stream, 64)
 
 
 # accuracy

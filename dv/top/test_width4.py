@@ -10,8 +10,8 @@ from ngp_model.tables import Bank
 from ngp_runs import busy_phases, chip_model, write_ctrl_clear_of
 from test_start_stop import COUNTERS, check_packets
 from test_top import (SLACK, Run, arm_epoch, beam_snr, bench_test, bring_up, check_every_frame_sent, check_timing,
-                      epoch_stamps, first_stamp, fractional_delay_accuracy, tail_saturation, wait_epoch_done,
-                      wait_frames)
+                      epoch_at_previous_end, epoch_stamps, first_stamp, fractional_delay_accuracy, tail_saturation,
+                      wait_epoch_done, wait_frames)
 
 WIDTH = 4
 
@@ -575,6 +575,17 @@ async def test_width4_mode_change_epoch(bench):
         soft(bench, check_stream, packets, model, run.t_start, last)
         counters = await read_counters(bench, ["CNT_IN_TS", "CNT_IN_LATE", "CNT_IN_EARLY"])
         soft(bench, check_counters, counters, model)
+
+
+@bench_test(cycles=30000)
+async def test_width4_epoch_armed_at_previous_end(bench):
+    rng = bench.rng
+    config = narrow_config(rng, 0, coarse_limit=24)
+
+    def make_stream(rng, stamps, n, lead):
+        return narrow_stream(rng, stamps, n, lead, frame_lengths=(1, 64))
+
+    await epoch_at_previous_end(bench, config, random_bank(rng, width=WIDTH), NARROW_BEAMS, (0, 3), make_stream, 64)
 
 
 # saturation in the tail
