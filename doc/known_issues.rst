@@ -171,12 +171,15 @@ Tests and checks
   shows the same with 4-bit input in frames ``E + 128`` to ``E + 320``, and
   ``CNT_UNDERRUN`` reads 179 more than the model. ``test_mode_change_epoch``
   and ``test_width4_mode_change_epoch`` arm their second epoch
-  ``OUT_LATENCY`` plus 10 cycles after the first and pass, so the fault needs
-  an arm within some cycles of the end, which are not yet bounded. Software
-  must wait at least that long after ``EPOCH_PENDING`` clears before it arms
-  again. Both tests also find ``EPOCH_PENDING`` still set in a read made
-  wholly from ``E + 38`` to ``E + 41``, where the model ends the epoch at
-  ``E + 38``. ``test_epoch_end_status`` passes, with the last set read ending
+  ``OUT_LATENCY`` plus 10 cycles after the first and pass. With the stimulus
+  of the 8-bit test and the arm delayed by hand, arms answered by ``E + 81``
+  and ``E + 101`` corrupted the frames from ``E + 128``, and arms answered by
+  ``E + 116`` and ``E + 132`` gave every packet, counter and ``SAT_CNT`` of
+  the model. The fault thus needs an arm before about ``E + OUT_LATENCY``,
+  when the row tagged ``E`` leaves the tail, and software must not arm
+  earlier than that until it is fixed. Both tests, and each of these arms,
+  also find ``EPOCH_PENDING`` still set in a read made wholly from ``E + 38``
+  to ``E + 41``, where the model ends the epoch at ``E + 38``. ``test_epoch_end_status`` passes, with the last set read ending
   at ``E + 40``. Both tests fail on Verilator and are listed in
   ``dv/known_failures.txt``.
 * The model counts the clamped offsets of a stopped datapath up to the ticks
