@@ -246,8 +246,7 @@ header, and a cycle watchdog in every test.
    * - ``test_epoch_armed_at_previous_end``
      - a change from mode 0 to 3 and a second epoch back to mode 0, armed
        as soon as ``STATUS`` shows the first has ended, with every packet,
-       counter and ``SAT_CNT`` against the model (fails, see the known
-       issues)
+       counter and ``SAT_CNT`` against the model
      - Verilator
    * - ``test_fractional_delay_accuracy``
      - the fractional-delay error of a SciPy-designed set against float64
@@ -490,8 +489,7 @@ branch filters in the split form of the specification.
        bit-exact and the input counters equal to the model's
      - Verilator
    * - ``test_width4_epoch_armed_at_previous_end``
-     - the 4-bit twin of ``test_epoch_armed_at_previous_end`` (fails, see the
-       known issues)
+     - the 4-bit twin of ``test_epoch_armed_at_previous_end``
      - Verilator
    * - ``test_width4_tail_saturation``
      - one full-scale 4-bit tone on all 32 antennas in mode 1, with tail
