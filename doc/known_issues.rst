@@ -128,19 +128,13 @@ Tests and checks
   ``CNT_PKT_SENT`` reads 6 where the model gives 7. ``CNT_UNDERRUN`` equals
   the model in both. Both tests fail on Verilator and are listed in
   ``dv/known_failures.txt``.
-* A timebase load while running does not stop the datapath as a clear of
-  ``ENABLE`` does in the cycle after the load. In
-  ``test_timebase_load_stop_cycle`` (bench seed 3090790410, ``i_sync`` in the
-  cycle of old TB ``T_START + 439``, so the stop is at ``T_START + 440``),
-  ``CNT_UNDERRUN`` reads 1,264 where the model gives 160 and 144 and 176 for
-  a stop a cycle earlier or later. The missing samples go on being counted
-  for about 69 ticks past the stop, as if the schedule's tags issued before
-  the load were still read out. ``CNT_IN_LATE`` reads 63 where the model gives
-  64, so the late beat of one cycle around the load is counted by neither
-  run, although ``ENABLE`` stays 1 and the timebase runs. ``SAT_CNT`` sums to
-  3,088 and fits the model of a stop two cycles early, where the fault of the
-  tail above accounts for one. The packets and the other counters equal the
-  model. The test fails on Verilator and is listed in
+* After a timebase load while running, ``SAT_CNT`` still shows the tail
+  fault of the previous item. In ``test_timebase_load_stop_cycle`` (bench
+  seed 3090790410, ``i_sync`` in the cycle of old TB ``T_START + 439``, so
+  the stop is at ``T_START + 440``) the ``SAT_CNT`` values sum to 3,096 and
+  fit the model of a stop one cycle early. ``CNT_UNDERRUN`` (160),
+  ``CNT_IN_LATE``, the other counters and the packets equal the model. The
+  test fails on Verilator for this reason alone and is listed in
   ``dv/known_failures.txt``.
 * ``test_stop_with_epoch_pending`` still accepts the end of an epoch from the
   cycle in which the row tagged ``E`` reaches the aligner to a frame after the

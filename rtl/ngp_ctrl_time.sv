@@ -33,6 +33,7 @@ module ngp_ctrl_time
     output logic              o_tb_armed,
     output logic [TICK_W-1:0] o_tb_load,
     output logic              o_running,
+    output logic              o_accept,
     output logic [TICK_W-1:0] o_start_tick,
     output tag_t              o_sched,
 
@@ -69,6 +70,8 @@ module ngp_ctrl_time
   logic [TICK_W-1:0] tb_epoch_limit_r;
   logic tb_load_now;
 
+  logic accept;
+  logic load_stop_r;
   logic running;
   logic started_r;
   logic [TICK_W-1:0] start_tick_r;
@@ -133,15 +136,27 @@ module ngp_ctrl_time
     epoch_before_r   <= epoch_tick_r - 1'b1;
   end
 
-  // Start tick, taken in the first cycle in which the datapath may run
-  assign running = i_enable && tb_running_r && !tb_load_now;
+  // A load while running stops the old run in the next cycle, which is also
+  // the new run's first cycle. The input is accepted in both runs, so accept
+  // stays high through the load while running drops for the stop cycle only.
+  assign accept  = i_enable && tb_running_r;
+  assign running = accept && !load_stop_r;
 
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      load_stop_r <= 1'b0;
+    end else begin
+      load_stop_r <= tb_load_now && tb_running_r;
+    end
+  end
+
+  // Start tick, taken from TB in the first cycle of a run
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       started_r <= 1'b0;
       start_tick_r <= '0;
       start_before_r <= '0;
-    end else if (!running) begin
+    end else if (!accept || tb_load_now) begin
       started_r <= 1'b0;
     end else if (!started_r) begin
       started_r <= 1'b1;
@@ -273,6 +288,7 @@ module ngp_ctrl_time
   assign o_tb_armed = tb_armed_r;
   assign o_tb_load = tb_load_r;
   assign o_running = running;
+  assign o_accept = accept;
   assign o_start_tick = start_tick_r;
   assign o_sched = sched_r;
   assign o_epoch_pending = epoch_pending_r;
@@ -329,6 +345,9 @@ module ngp_ctrl_time
   a_carry_low_last :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       sched_carry_r == (o_sched.tick[TICK_HALF_W-1:0] == TICK_LOW_LAST));
+  a_load_stops_one_cycle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      tb_load_now && running |=> !running && !started_r);
   a_run_after_start :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_sched.run |-> o_sched.tick >= start_tick_r);

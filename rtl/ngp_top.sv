@@ -104,10 +104,15 @@ module ngp_top
       (UNDERRUN_LAG > BF_SAT_LAG ? UNDERRUN_LAG : BF_SAT_LAG) :
       (CLAMP_LAG > BF_SAT_LAG ? CLAMP_LAG : BF_SAT_LAG);
 
+  // Cycles from a schedule tag to the last stage that counts an event of it
+  localparam int SETTLE_CYCLES = INGEST_TAG_DELAY + INGEST_LAT + BF_LAT;
+  localparam int SETTLE_W = $clog2(SETTLE_CYCLES + 1);
+
   // Control
   logic [TICK_W-1:0] tb;
   logic tb_running;
   logic running;
+  logic accept;
   logic [TICK_W-1:0] start_tick;
   tag_t sched;
   role_e role;
@@ -207,6 +212,7 @@ module ngp_top
       .o_tb             (tb),
       .o_tb_running     (tb_running),
       .o_running        (running),
+      .o_accept         (accept),
       .o_start_tick     (start_tick),
       .o_sched          (sched),
       .o_role           (role),
@@ -273,7 +279,7 @@ module ngp_top
       .i_in_tlast     (i_in_tlast),
       .i_width        (width),
       .i_tb           (tb),
-      .i_accept       (running),
+      .i_accept       (accept),
       .i_epoch_pending(epoch_pending),
       .i_epoch_tick   (epoch_tick),
       .i_mode_active  (mode_active),
@@ -438,15 +444,43 @@ module ngp_top
     end
   end
 
+  // Tags issued before a stop still reach the buffer read and the lanes for
+  // up to SETTLE_CYCLES cycles after it, and a load restarts the run in the
+  // next cycle, so we count only once the run has lasted that long. A new
+  // run's first tag with run set comes about 1000 cycles after its start.
+  logic [SETTLE_W-1:0] run_age_r;
+  logic settled;
+  logic [RUNNING_HISTORY-1:0] settled_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      run_age_r <= '0;
+    end else if (!running) begin
+      run_age_r <= '0;
+    end else if (!settled) begin
+      run_age_r <= run_age_r + 1'b1;
+    end
+  end
+
+  assign settled = running && run_age_r == SETTLE_W'(SETTLE_CYCLES);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      settled_r <= '0;
+    end else begin
+      settled_r <= {settled_r[RUNNING_HISTORY-2:0], settled};
+    end
+  end
+
   // Events into the counters
   always_comb begin
     events = '0;
     events.in_late = in_late;
     events.in_early = in_early;
     events.in_ts = in_ts;
-    events.underrun = running_r[UNDERRUN_LAG-1] ? underrun : '0;
-    events.clamp = running_r[CLAMP_LAG-1] ? clamp : '0;
-    events.bf_sat = running_r[BF_SAT_LAG-1] ? bf_sat : '0;
+    events.underrun = running_r[UNDERRUN_LAG-1] && settled_r[UNDERRUN_LAG-1] ? underrun : '0;
+    events.clamp = running_r[CLAMP_LAG-1] && settled_r[CLAMP_LAG-1] ? clamp : '0;
+    events.bf_sat = running_r[BF_SAT_LAG-1] && settled_r[BF_SAT_LAG-1] ? bf_sat : '0;
     events.rx_crc = rx_crc;
     events.rx_align = rx_align;
     events.rx_lane_ovf = rx_lane_ovf;

@@ -69,6 +69,7 @@ module ngp_ctrl_formal
       .o_tb             (),
       .o_tb_running     (),
       .o_running        (),
+      .o_accept         (),
       .o_start_tick     (),
       .o_sched          (),
       .o_role           (),

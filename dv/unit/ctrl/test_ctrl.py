@@ -455,9 +455,13 @@ async def test_timebase(bench):
     reload = rng.randrange(1 << 63)
     first_load = await bench.start_timebase(reload)
     assert bench.trace[first_load]["tb"] == reload, f"TB {bench.trace[first_load]['tb']:#x} after a reload"
-    assert bench.trace[first_load - 1]["running"] == 0, "RUNNING high in the cycle of a reload"
+    # the old run stops in the cycle after the load, which is also the new run's first cycle
+    await bench.cycles(3)
+    assert bench.trace[first_load - 1]["running"] == 1, "RUNNING low in the cycle of a reload"
+    assert bench.trace[first_load]["running"] == 0, "RUNNING high in the stop cycle after a reload"
     first = next(c for c in range(first_load, bench.cycle) if bench.trace[c]["running"])
-    start = t_start(bench.trace[first]["tb"])
+    assert first == first_load + 1, f"RUNNING back {first - first_load} cycles after a reload"
+    start = t_start(reload)
     assert port(bench, "start_tick") == start, f"start tick {port(bench, 'start_tick'):#x} after a reload"
     await bench.until(lambda s: s["sched_tick"] >= start + 40, 3000, "tag of the new start tick")
     check_schedule(bench, first + 2, bench.cycle, start)
