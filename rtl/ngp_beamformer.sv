@@ -94,18 +94,19 @@ module ngp_beamformer
 
   for (genvar ap = 0; ap < NUM_AP; ap++) begin : g_filter
     ngp_branch_filter u_filter (
-        .i_clk        (i_clk),
-        .i_rst_n      (i_rst_n),
-        .i_tag        (ingest_tag),
-        .i_strobe     (ingest_data.strobe),
-        .i_sample     (ingest_data.sample[ap]),
-        .i_width      (i_width),
-        .i_flag       (ingest_data.flag[ap]),
-        .o_sat        (filter_sat[ap]),
-        .i_coef_active(i_coef_active),
-        .i_coef_shadow(i_coef_shadow),
-        .o_tag        (filter_tag[ap]),
-        .o_window     (window[ap])
+        .i_clk          (i_clk),
+        .i_rst_n        (i_rst_n),
+        .i_tag          (ingest_tag),
+        .i_strobe       (ingest_data.strobe),
+        .i_sample       (ingest_data.sample[ap]),
+        .i_width        (i_width),
+        .i_flag         (ingest_data.flag[ap]),
+        .o_sat          (filter_sat[ap]),
+        .i_epoch_pending(i_epoch_pending),
+        .i_coef_active  (i_coef_active),
+        .i_coef_shadow  (i_coef_shadow),
+        .o_tag          (filter_tag[ap]),
+        .o_window       (window[ap])
     );
   end
 

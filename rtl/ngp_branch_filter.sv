@@ -17,6 +17,7 @@ module ngp_branch_filter
     input  width_e                                  i_width,
     input  logic    [BRANCH_HALVES-1:0]             i_flag,
     output logic    [BRANCH_HALVES-1:0]             o_sat,
+    input  logic                                    i_epoch_pending,
     input  logic    [     NUM_COEF-1:0][COEF_W-1:0] i_coef_active,
     input  logic    [     NUM_COEF-1:0][COEF_W-1:0] i_coef_shadow,
     output tag_t                                    o_tag,
@@ -115,6 +116,18 @@ module ngp_branch_filter
     tap_r <= tap_nxt;
   end
 
+  // Staged coefficients in force for the tap stage
+  logic tap_staged;
+
+  ngp_staged_in_force u_tap_staged (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_epoch_pending(i_epoch_pending),
+      .i_staged       (tag_r[STAGE_TAP].staged),
+      .i_restart      (tag_r[STAGE_TAP].restart),
+      .o_staged       (tap_staged)
+  );
+
   // Nibble products, added in pairs of taps
   logic signed [PAIR_W-1:0] pair_r[NUM_COMP][NUM_BRANCH][NUM_NIBBLE][NUM_PAIR_TAPS];
   logic signed [PAIR_W-1:0] pair_nxt[NUM_COMP][NUM_BRANCH][NUM_NIBBLE][NUM_PAIR_TAPS];
@@ -131,9 +144,9 @@ module ngp_branch_filter
           logic signed [PRODUCT_W-1:0] odd_re;
           logic signed [PRODUCT_W-1:0] even_im;
           logic signed [PRODUCT_W-1:0] odd_im;
-          coef_even = tag_r[STAGE_TAP].staged ? i_coef_shadow[NUM_TAP*r+2*j] :
+          coef_even = tap_staged ? i_coef_shadow[NUM_TAP*r+2*j] :
               i_coef_active[NUM_TAP*r+2*j];
-          coef_odd = tag_r[STAGE_TAP].staged ? i_coef_shadow[NUM_TAP*r+2*j+1] :
+          coef_odd = tap_staged ? i_coef_shadow[NUM_TAP*r+2*j+1] :
               i_coef_active[NUM_TAP*r+2*j+1];
           even_re = coef_even * nibble(tap_r[2*j].re, n, wide);
           odd_re = coef_odd * nibble(tap_r[2*j+1].re, n, wide);

@@ -22,6 +22,7 @@ module ngp_coarse_delay
     input  logic        [          NUM_ANT_4BIT-1:0]              i_wr_flag,
     input  logic        [                AXIS_W-1:0]              i_wr_data,
     input  width_e                                                i_width,
+    input  logic                                                  i_epoch_pending,
     input  tag_t                                                  i_tag,
     input  logic        [          NUM_ANT_4BIT-1:0][DELAY_W-1:0] i_delay_active,
     input  logic        [          NUM_ANT_4BIT-1:0][DELAY_W-1:0] i_delay_shadow,
@@ -75,6 +76,18 @@ module ngp_coarse_delay
     end
   end
 
+  // Staged settings in force for the tick read
+  logic staged;
+
+  ngp_staged_in_force u_staged (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_epoch_pending(i_epoch_pending),
+      .i_staged       (i_tag.staged),
+      .i_restart      (i_tag.restart),
+      .o_staged       (staged)
+  );
+
   // Read stage A, stamp, index and tag of every half's read
   logic [SINCE_RESTART_W-1:0]                                     since_restart_r;
   logic [SINCE_RESTART_W-1:0]                                     since_restart;
@@ -101,7 +114,7 @@ module ngp_coarse_delay
     // and not repeated on each difference, which keeps the load on the
     // mode bits of the tag low.
     tick_index = INDEX_W'(i_tag.tick[STAMP_W-1:0] >> i_tag.mode) +
-        (i_tag.staged ? i_offset_shadow : i_offset_active);
+        (staged ? i_offset_shadow : i_offset_active);
 
     // The stamp t - N d differs from t in its low 11 bits and a borrow, so
     // each half subtracts on those bits only and picks one of two high parts
@@ -123,7 +136,7 @@ module ngp_coarse_delay
           delay_active = i_delay_active[a];
           delay_shadow = i_delay_shadow[a];
         end
-        delay = i_tag.staged ? delay_shadow : delay_active;
+        delay = staged ? delay_shadow : delay_active;
         read_index[a][h] = tick_index - INDEX_W'(delay);
         back = {1'b0, i_tag.tick[BACK_W-1:0]} - {1'b0, BACK_W'(delay) << i_tag.mode};
         read_tag[a][h] = {back[BACK_W] ? tick_high_less : tick_high, back[BACK_W-1:STAMP_TAG_LSB]};

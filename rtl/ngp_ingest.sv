@@ -142,6 +142,7 @@ module ngp_ingest
       .i_wr_flag      (wr_flag),
       .i_wr_data      (wr_data),
       .i_width        (i_width),
+      .i_epoch_pending(i_epoch_pending),
       .i_tag          (i_tag),
       .i_delay_active (i_delay_active),
       .i_delay_shadow (i_delay_shadow),

@@ -183,6 +183,18 @@ module ngp_tail
   logic                                                           pkt_sent_r;
   logic                                                           unused_tag;
 
+  // Staged scales in force for the row
+  logic row_staged;
+
+  ngp_staged_in_force u_row_staged (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_epoch_pending(i_epoch_pending),
+      .i_staged       (i_row_tag.staged),
+      .i_restart      (i_row_tag.restart),
+      .o_staged       (row_staged)
+  );
+
   // Stage 1: scale of beam 4j + slot and polarization pol, at index 8j + e,
   // or with 4-bit input of beam 2j + slot at index 4j + e
   assign beam_context = i_row_tag.tick[CONTEXT_W-1:0] & CONTEXT_W'((1 << i_row_tag.mode) - 1);
@@ -219,11 +231,11 @@ module ngp_tail
     epoch_armed1_r <= i_epoch_pending;
     for (int element = 0; element < NUM_ELEM; element++) begin
       if (i_width == WIDTH_4BIT && element < HALF_ELEM) begin
-        scale1_r[element] <= scale_t'(i_row_tag.staged ?
+        scale1_r[element] <= scale_t'(row_staged ?
             i_scale_shadow[HALF_ELEM*beam_context+element] :
             i_scale_active[HALF_ELEM*beam_context+element]);
       end else begin
-        scale1_r[element] <= scale_t'(i_row_tag.staged ?
+        scale1_r[element] <= scale_t'(row_staged ?
             i_scale_shadow[NUM_ELEM*beam_context+element] : i_scale_active[NUM_ELEM*beam_context+element]);
       end
     end

@@ -7,6 +7,7 @@ rtl/ngp_ram_1r1w.sv
 rtl/ngp_fifo.sv
 rtl/ngp_cdc_fifo.sv
 rtl/ngp_tag_delay.sv
+rtl/ngp_staged_in_force.sv
 rtl/ngp_ctrl_time.sv
 rtl/ngp_ctrl.sv
 rtl/ngp_ingest_write.sv

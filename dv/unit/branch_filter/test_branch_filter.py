@@ -226,6 +226,7 @@ class Bench:
         dut.i_strobe.value = 0
         dut.i_sample.value = 0
         dut.i_flag.value = 0
+        dut.i_epoch_pending.value = 0
         dut.i_coef_active.value = pack_coefs(self.active)
         dut.i_coef_shadow.value = pack_coefs(self.shadow)
         Clock(dut.i_clk, CORE_PERIOD_PS, unit="ps").start()
@@ -277,8 +278,10 @@ class Bench:
         flag = int(self.rng.random() < self.flag_rate)
         return flag, flag
 
-    async def step(self, valid=0, run=0, restart=0, staged=0, mode=0, tick=0):
-        """Drive one cycle's tag, and check whatever the DUT presents in this cycle."""
+    async def step(self, valid=0, run=0, restart=0, staged=0, mode=0, tick=0, stale=False):
+        """Drive one cycle's tag, and check whatever the DUT presents in this cycle.
+
+        A stale tick is staged for an epoch that has ended, so it takes the active set."""
         await FallingEdge(self.dut.i_clk)
         self.cycle += 1
         self.check_output()
@@ -291,7 +294,7 @@ class Bench:
             flags = self.new_flags()
             self.dut.i_sample.value = (byte_q << 8) | byte_i
             self.dut.i_flag.value = flags[0] | (flags[1] << 1)
-            coefs = self.shadow if staged else self.active
+            coefs = self.shadow if staged and not stale else self.active
             sat = self.history.add(byte_i, byte_q, flags, coefs, restart, self.width, run)
             if sat:
                 self.expected_sat[self.cycle + self.sat_latency] = sat
@@ -559,3 +562,35 @@ async def test_4bit_flags_per_half(dut):
     one_half = [s for s in bench.history.samples if s["flagged"][0] != s["flagged"][1]]
     assert len(one_half) > 50, "too few entries with one half flagged"
     assert min(bench.sat_seen) > 10, bench.sat_seen
+
+
+@cocotb.test(timeout_time=3000, timeout_unit="us")
+async def test_epoch_armed_before_staged_ticks_end(dut):
+    """The epoch ends while its staged ticks still arrive, and the next one is armed with
+    new shadow coefficients before the last of them. Those ticks keep their own epoch's
+    set, which is active by then."""
+    rng = random.Random(1010)
+    bench = Bench(dut, rng)
+    await bench.start()
+    for _ in range(3):
+        await bench.step()
+    tick = await run_segments(bench, [(0, 40, True, False, "random")], 512 * 170)
+
+    own = random_coefs(rng, "random")
+    bench.set_coefs(shadow=own)
+    dut.i_epoch_pending.value = 1
+    end, arm = 60, 64
+    for n in range(200):
+        if n == end:
+            dut.i_epoch_pending.value = 0
+            bench.set_coefs(active=own)
+        if n == arm:
+            dut.i_epoch_pending.value = 1
+            bench.set_coefs(shadow=random_coefs(rng, "extreme"))
+        await bench.step(1, 1, int(n == 0), 1, 0, tick, stale=n >= arm)
+        tick += 1
+    for _ in range(64):
+        await bench.step(1, 1, 0, 0, 0, tick)
+        tick += 1
+    await bench.drain()
+    assert bench.checked >= 300
