@@ -145,10 +145,15 @@ Second review
        epoch and the tail of a long chain reaching it.
      - medium
      - An epoch stays pending until the row tagged with it has left the tail
-       scaling stage. Shadow writes and arms are refused meanwhile.
-     - Top-level ``test_epoch_shadow_refused`` and unit ``ctrl``
-       ``test_epochs``. The assertion ``a_no_shadow_change_pending`` in
-       ``ngp_ctrl_time``.
+       scaling stage. Shadow writes and arms are refused meanwhile. Ticks
+       still tagged staged when their epoch ends take the active copy at the
+       coarse delay, the branch filters and the tail, so an epoch armed at
+       once cannot reach them.
+     - Top-level ``test_epoch_shadow_refused``,
+       ``test_epoch_armed_at_previous_end`` and its 4-bit twin, unit ``ctrl``
+       ``test_epochs`` and unit ``branch_filter``
+       ``test_epoch_armed_before_staged_ticks_end``. The assertion
+       ``a_no_shadow_change_pending`` in ``ngp_ctrl_time``.
    * - R5
      - New-mode input written at ``(s / N) mod 512`` overwrote old-mode samples
        not yet read, for epochs that are not multiples of 4,096 ticks.

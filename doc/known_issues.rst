@@ -5,9 +5,8 @@ This list holds every missed or unmeasured target, every failing test and
 every check that is not done, a line and a reason each. Tests listed here are
 also named in ``dv/known_failures.txt`` and coverage misses in
 ``dv/coverage/known_misses.txt``, so they run in CI and are reported without
-failing it. Every feature of the first release is built. One known fault
-corrupts data, an epoch armed soon after the previous one has ended (see
-Tests and checks), and none hangs the chip.
+failing it. Every feature of the first release is built, and no known fault
+corrupts data or hangs the chip.
 
 Targets
 =======
@@ -149,38 +148,17 @@ Tests and checks
   the aligner, which the specification (Tail output) places at the tail
   scaling stage, and ``test_epoch_end_status`` compares the end with the model
   while running.
-* An epoch armed soon after the previous one has ended corrupts the frames
-  that are still filling their history after the previous epoch. This is a
-  design fault, and it corrupts data after a legal register sequence.
+* ``EPOCH_PENDING`` reads clear a few cycles after the model ends the epoch.
   ``test_epoch_armed_at_previous_end`` (bench seed 776495084) changes from
-  mode 0 to mode 3 at ``E``, reads ``STATUS`` back to back until
-  ``EPOCH_PENDING`` is clear (from ``E + 41``) and at once writes ``MODE``,
-  ``EPOCH`` and ``EPOCH_ARM`` for a return to mode 0 at ``E + 2560``. The arm
-  is answered OKAY by ``E + 56``. The frames ``E + 64`` to ``E + 320``, whose
-  window entries are still flagged for the restart at ``E``, then have fewer
-  contributions than the model gives. In frame ``E + 64`` the count sum of
-  beam 2 reads 0 where the model gives 3, in frame ``E + 192`` beam 3 reads 18
-  where it gives 49, and the payload follows the counts. ``CNT_UNDERRUN``
-  reads 75 more than the model (11,465 against 11,390), so the coarse delay
-  reads return samples as missing that were written in time and are stamped
-  after ``E``. ``SAT_CNT[1]`` reads 207 where the model gives 209. The rule is
-  in Epochs and staged settings and Coarse delay: data tagged before the new
-  epoch uses the active values, and the epoch in force for those ticks is
-  still ``E``, so the arm of the next epoch must not change any of these
-  frames. ``test_width4_epoch_armed_at_previous_end`` (bench seed 1286024099)
-  shows the same with 4-bit input in frames ``E + 128`` to ``E + 320``, and
-  ``CNT_UNDERRUN`` reads 179 more than the model. ``test_mode_change_epoch``
-  and ``test_width4_mode_change_epoch`` arm their second epoch
-  ``OUT_LATENCY`` plus 10 cycles after the first and pass. With the stimulus
-  of the 8-bit test and the arm delayed by hand, arms answered by ``E + 81``
-  and ``E + 101`` corrupted the frames from ``E + 128``, and arms answered by
-  ``E + 116`` and ``E + 132`` gave every packet, counter and ``SAT_CNT`` of
-  the model. The fault thus needs an arm before about ``E + OUT_LATENCY``,
-  when the row tagged ``E`` leaves the tail, and software must not arm
-  earlier than that until it is fixed. Both tests, and each of these arms,
-  also find ``EPOCH_PENDING`` still set in a read made wholly from ``E + 38``
-  to ``E + 41``, where the model ends the epoch at ``E + 38``. ``test_epoch_end_status`` passes, with the last set read ending
-  at ``E + 40``. Both tests fail on Verilator and are listed in
+  mode 0 to mode 3 at ``E`` and reads ``STATUS`` back to back from ``E``. A
+  read made wholly from ``E + 38`` to ``E + 41`` finds the flag set, where the
+  model ends the epoch at ``E + 38``, the cycle after the row tagged ``E``
+  leaves the aligner. The next read, from ``E + 41``, finds it clear.
+  ``test_width4_epoch_armed_at_previous_end`` (bench seed 1286024099) finds
+  the same with 4-bit input. The packets, counters and ``SAT_CNT`` of both
+  tests equal the model, with the next epoch armed by ``E + 56``.
+  ``test_epoch_end_status`` passes, with its last set read ending at
+  ``E + 40``. Both tests fail on Verilator and are listed in
   ``dv/known_failures.txt``.
 * The model counts the clamped offsets of a stopped datapath up to the ticks
   whose rows reach the aligner, while the design counts them up to the ticks
