@@ -293,6 +293,20 @@ These faults were found in the RTL by the benches, the models and the proofs.
        reset.
      - The gate-level reset check of each unit (``make pnr-gate-synth``), and
        the unit benches in both simulators.
+   * - V11
+     - The tail took a row only if the datapath was still running when the row
+       reached its input, a cycle after the row left the aligner. The row that
+       left in the cycle before a stop was neither scaled nor counted in
+       ``SAT_CNT``, and when it was the last row of a frame the aligner counted
+       the frame in ``CNT_FRAMES`` while its packet was lost and no drop was
+       counted.
+     - high
+     - The tail takes the stop from the run bit of the aligner's output alone,
+       as the link transmitter does. Top-level assertions tie every frame the
+       aligner counts out to the tail's packet or the link's frame, and back.
+     - Top-level ``test_stop_cycle_counts`` and
+       ``test_stop_cycle_after_frame``. With the tail gated by running again,
+       ``a_tail_takes_emitted_frame`` fails in the second.
 
 Review of the 4-bit input
 =========================

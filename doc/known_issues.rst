@@ -125,20 +125,6 @@ Tests and checks
   of the switch block ``B`` (``B - 64*N' - 64``) to ``B``. STATUS reads
   showed the switch landed from 139 ticks before ``B`` (mode 1), where the
   model ends it at 128.
-* At a stop the design scales and counts only the rows that left the
-  aligner two or more cycles before the stop cycle, where the specification
-  (Tail output) counts every row that left before it. ``SAT_CNT`` therefore
-  reads one row short, and a frame whose last row left the aligner in the
-  cycle before the stop is counted in ``CNT_FRAMES`` but is neither sent nor
-  counted as dropped. In ``test_stop_cycle_counts``
-  (bench seed 2451908317, stop at ``T_START + 443``) the ``SAT_CNT`` values
-  sum to 3,106, where the model gives 3,114 and gives 3,106 for a stop one
-  cycle earlier. In ``test_stop_cycle_after_frame`` (bench seed 3252908349,
-  stop at ``T_START + 485``, a cycle after the last row of frame
-  ``T_START + 384`` left the aligner) that frame's packet does not come and
-  ``CNT_PKT_SENT`` reads 6 where the model gives 7. ``CNT_UNDERRUN`` equals
-  the model in both. Both tests fail on Verilator and are listed in
-  ``dv/known_failures.txt``.
 * The specification gives no cycle at which a row has passed the tail
   scaling stage, which ends an epoch, so ``test_stop_with_epoch_pending``
   accepts the end of an epoch from the cycle

@@ -367,6 +367,12 @@ go out. Its write is placed two cycles ahead of that stop, which is where a
 ``CTRL`` write of this bench takes effect, and a stop elsewhere fails the test
 as a stimulus error.
 
+Four assertions of the top level check the same rule at every stop of the
+top and chain benches. A frame that the aligner counts in ``CNT_FRAMES`` must
+reach the tail's packet writer whole, where it is closed or was refused a slot
+at its first row, or must be ended by the link transmitter in the head and
+middle roles. Neither may take a frame that the aligner did not count.
+
 ``dv/top/test_limits.py`` holds four short tests. ``test_link_lane_skew_steps``
 steps the skew of each lane through seven settings between frames, so that
 every lane sits in every skew bin of the cover points below while frames are

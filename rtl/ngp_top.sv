@@ -399,8 +399,12 @@ module ngp_top
       .o_up_stale_status(up_stale_status)
   );
 
-  // Tail output
-  assign tail_enable = running && (role == ROLE_SINGLE || role == ROLE_TAIL);
+  // Tail output. The aligner clears run on the rows that leave it from the
+  // stop cycle on, and the tail takes the stop from that bit alone, as the
+  // link transmitter does. Do not gate it with running here: a row on the
+  // tail's input left the aligner a cycle earlier, so the row that left just
+  // before the stop, and the frame it ends, would be lost.
+  assign tail_enable = role == ROLE_SINGLE || role == ROLE_TAIL;
 
   ngp_tail u_tail (
       .i_clk          (i_clk),
@@ -509,6 +513,35 @@ module ngp_top
       o_out_tdata
   ) && $stable(
       o_out_tlast
+  ));
+
+  // Stop rule at the outputs. A frame that the aligner counts out reaches its
+  // role's output whole, and no other frame does. In the tail it is closed or
+  // was refused a slot at its first row, and the link transmitter ends it.
+  localparam int TAIL_WRITER_LAG = 4;
+
+  logic tail_role;
+  logic link_role;
+
+  assign tail_role = role == ROLE_SINGLE || role == ROLE_TAIL;
+  assign link_role = role == ROLE_HEAD || role == ROLE_MIDDLE;
+
+  a_tail_takes_emitted_frame :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      frame_out && tail_role |-> ##TAIL_WRITER_LAG (u_tail.finish || !u_tail.writing_r));
+
+  a_tail_closes_only_emitted_frame :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) u_tail.finish |-> $past(
+      frame_out && tail_role, TAIL_WRITER_LAG
+  ));
+
+  a_link_takes_emitted_frame :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      frame_out && link_role |=> u_link_tx.last);
+
+  a_link_ends_only_emitted_frame :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) u_link_tx.last |-> $past(
+      frame_out && link_role
   ));
 `endif
 
