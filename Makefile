@@ -29,7 +29,10 @@ include tools/pnr.mk
 # and the macro models, its cocotb test directory, a time limit in seconds,
 # and any -G, -D or +plusarg options. The simulator starts the toplevel's
 # registers from random values. A bench whose testbench code sits above the
-# design sets NAME.dut to the design module instead.
+# design sets NAME.dut to the design module instead. A bench whose tests
+# touch only the toplevel's signals takes --ports-only, so that Verilator keeps
+# the modules below it hidden and free to optimize. The aligner, receiver and
+# wrapper benches look inside their units and do not.
 define bench_row
 BENCHES += $(strip $1)
 $(strip $1).top := $(strip $2)
@@ -41,22 +44,22 @@ endef
 bench = $(eval $(call bench_row,$1,$2,$3,$4,$5,$6))
 
 $(call bench, wrappers, ngp_tb_wrappers, dv/tb/ngp_tb_wrappers.sv, dv/unit/wrappers, 600, +ngp_sync_jitter)
-$(call bench, phasor, ngp_phasor, , dv/unit/phasor, 300, -GSIDE_W=16)
-$(call bench, model_engine, ngp_tb_model_engine, dv/tb/ngp_tb_model_engine.sv, dv/unit/model_engine, 600)
+$(call bench, phasor, ngp_phasor, , dv/unit/phasor, 300, -GSIDE_W=16 --ports-only)
+$(call bench, model_engine, ngp_tb_model_engine, dv/tb/ngp_tb_model_engine.sv, dv/unit/model_engine, 600, --ports-only)
 model_engine.dut := ngp_model_engine
-$(call bench, branch_filter, ngp_branch_filter, , dv/unit/branch_filter, 300)
-$(call bench, ingest, ngp_tb_ingest, dv/tb/ngp_tb_ingest.sv, dv/unit/ingest, 600)
+$(call bench, branch_filter, ngp_branch_filter, , dv/unit/branch_filter, 300, --ports-only)
+$(call bench, ingest, ngp_tb_ingest, dv/tb/ngp_tb_ingest.sv, dv/unit/ingest, 600, --ports-only)
 ingest.dut := ngp_ingest
-$(call bench, beam_lane, ngp_tb_beam_lane, dv/tb/ngp_tb_beam_lane.sv, dv/unit/beam_lane, 600)
+$(call bench, beam_lane, ngp_tb_beam_lane, dv/tb/ngp_tb_beam_lane.sv, dv/unit/beam_lane, 600, --ports-only)
 $(call bench, aligner, ngp_aligner, , dv/unit/aligner, 600)
-$(call bench, tail, ngp_tail, , dv/unit/tail, 600)
+$(call bench, tail, ngp_tail, , dv/unit/tail, 600, --ports-only)
 $(call bench, top, ngp_tb_top, dv/tb/ngp_tb_top.sv, dv/top, 3600, --ports-only)
 top.dut := ngp_top
-$(call bench, link_tx, ngp_tb_link_tx, dv/tb/ngp_tb_link_tx.sv, dv/unit/link_tx, 600)
+$(call bench, link_tx, ngp_tb_link_tx, dv/tb/ngp_tb_link_tx.sv, dv/unit/link_tx, 600, --ports-only)
 link_tx.dut := ngp_link_tx
 $(call bench, link_rx, ngp_tb_link_rx, dv/tb/ngp_tb_link_rx.sv, dv/unit/link_rx, 600)
 link_rx.dut := ngp_link_rx
-$(call bench, ctrl, ngp_tb_ctrl, dv/tb/ngp_tb_ctrl.sv, dv/unit/ctrl, 600)
+$(call bench, ctrl, ngp_tb_ctrl, dv/tb/ngp_tb_ctrl.sv, dv/unit/ctrl, 600, --ports-only)
 ctrl.dut := ngp_ctrl
 $(call bench, chain, ngp_tb_chain, dv/tb/ngp_tb_top.sv dv/tb/ngp_tb_chain.sv dv/tb/ngp_top_hier.vlt, dv/chain, 3600, \
   --ports-only --hierarchical)
