@@ -27,6 +27,8 @@ APS = 32
 NARROW_ANTENNAS = 32
 NARROW_APS = 64
 FLAG_BITS = 32
+FLAG_MASK = (1 << NARROW_ANTENNAS) - 1
+FLAG_SHIFTS = np.arange(NARROW_ANTENNAS, dtype=np.int64)
 SLOTS = 4
 BUFFER_SAMPLES = 512
 INPUT_LEAD = 256
@@ -663,7 +665,7 @@ class ChipModel:
                 width = self.initial.width
                 samples = np.zeros((NARROW_APS, 2), dtype=np.int64)
                 samples[:2 * antennas_of(width)] = self._decode(beat.samples, width)
-                flags = np.array([(beat.flags >> a) & 1 for a in range(NARROW_ANTENNAS)], dtype=bool)
+                flags = ((int(beat.flags) & FLAG_MASK) >> FLAG_SHIFTS & 1).astype(bool)
                 flags[antennas_of(width):] = False
                 index = self._index(stamp, self._segment_starts(known_at=tb))
                 writes.append((tb, index, stamp, samples, flags, width))
@@ -696,16 +698,29 @@ class ChipModel:
         return (stamp - tb) // stride
 
     def _read_buffers(self, segments, writes):
-        """Coarse delay reads on every sample tick: values [ap, I/Q], flags and misses per antenna."""
-        tags = np.full(BUFFER_SAMPLES, -1, dtype=np.int64)
-        written = np.zeros(BUFFER_SAMPLES, dtype=bool)
-        data = np.zeros((BUFFER_SAMPLES, NARROW_APS, 2), dtype=np.int64)
-        flagged = np.zeros((BUFFER_SAMPLES, NARROW_ANTENNAS), dtype=bool)
-        widths = np.zeros(BUFFER_SAMPLES, dtype=np.int64)
-        position = 0
-        for _, index, stamp, samples, beat_flags, width in self.carried_writes:
-            tags[index], written[index], widths[index] = stamp, True, width
-            data[index], flagged[index] = samples, beat_flags
+        """Coarse delay reads on every sample tick: values [ap, I/Q], flags and misses per antenna.
+
+        A read at tick t sees every write that the design has made by t + read_lag,
+        taken in order, so it finds in its entry the last such write. We find it for
+        all reads of a segment at once, from the writes sorted by entry."""
+        history = list(self.carried_writes) + list(writes)
+        total = len(history)
+        entry = np.array([w[1] for w in history] + [-1], dtype=np.int64)
+        tag = np.array([w[2] for w in history] + [-1], dtype=np.int64)
+        width = np.array([w[5] for w in history] + [0], dtype=np.int64)
+        data = np.zeros((total + 1, NARROW_APS, 2), dtype=np.int64)
+        flagged = np.zeros((total + 1, NARROW_ANTENNAS), dtype=bool)
+        for position, (_, _, _, samples, beat_flags, _) in enumerate(history):
+            data[position], flagged[position] = samples, beat_flags
+
+        # A write is made once every write before it is due. Row total is a
+        # blank entry that no read matches.
+        times = np.array([w[0] for w in writes], dtype=np.int64)
+        due = np.maximum.accumulate(times) if writes else times
+        carried = len(self.carried_writes)
+        order = np.lexsort((np.arange(total), entry[:total]))
+        keys = entry[order] * (total + 1) + order
+        made = carried
 
         reads = []
         for segment in segments:
@@ -714,25 +729,22 @@ class ChipModel:
             antennas = segment.settings.antennas
             antenna_of_ap = np.repeat(np.arange(antennas), 2)
             aps = np.arange(2 * antennas)
-            values = np.zeros((count, 2 * antennas, 2), dtype=np.int64)
-            flags = np.zeros((count, antennas), dtype=bool)
-            missing = np.zeros((count, antennas), dtype=bool)
-            offsets = n * segment.settings.delays
-            for i in range(count):
-                tick = segment.start + i * n
-                while position < len(writes) and writes[position][0] <= tick + self.read_lag:
-                    _, index, stamp, samples, beat_flags, width = writes[position]
-                    tags[index], written[index], widths[index] = stamp, True, width
-                    data[index], flagged[index] = samples, beat_flags
-                    position += 1
+            ticks = segment.start + n * np.arange(count, dtype=np.int64)
+            seen = carried + np.searchsorted(due, ticks + self.read_lag, side="right")
+            seen = np.maximum(np.maximum.accumulate(seen), made) if count else seen
+            if count:
+                made = int(seen[-1])
 
-                stamps = tick - offsets
-                index = (segment.base + (stamps - segment.start) // n) % BUFFER_SAMPLES
-                present = written[index] & (tags[index] == stamps) & (stamps >= segment.start) \
-                    & (widths[index] == segment.settings.width)
-                missing[i] = ~present
-                flags[i] = ~present | flagged[index, np.arange(antennas)]
-                values[i] = np.where(present[antenna_of_ap, None], data[index[antenna_of_ap], aps], 0)
+            stamps = ticks[:, None] - n * segment.settings.delays[None, :]
+            index = (segment.base + (stamps - segment.start) // n) % BUFFER_SAMPLES
+            found = np.searchsorted(keys, index * (total + 1) + seen[:, None], side="left") - 1
+            last = np.append(order, total)[found]
+            last = np.where(entry[last] == index, last, total)
+            present = (last < total) & (tag[last] == stamps) & (stamps >= segment.start) \
+                & (width[last] == segment.settings.width)
+            missing = ~present
+            flags = missing | flagged[last, np.arange(antennas)]
+            values = np.where(present[:, antenna_of_ap, None], data[last[:, antenna_of_ap], aps], 0)
             reads.append((values, flags, missing))
         return reads
 
