@@ -23,25 +23,20 @@ Targets
   but its bit-exact test does not finish: the netlist simulates 30 to 60 core
   cycles a minute, so ``test_full_rate_bitexact`` would take about 12 hours,
   and the run is stopped by its time limit (see Layout below).
-* ``make ci`` misses its target of 60 minutes on two cores, and stays inside
-  the CI limit of 120 minutes only by a small margin. A run of ``.ci/run`` on
-  a clean clone with an empty home folder, held to six cores while a
-  two-core run held the other two, took 2,874 s and 11,281 s of user CPU. The
-  two-core run had not finished when these figures were written. After 64
-  minutes two of its four chain shards and all four top-level shards were
-  still to run, and 11,500 s of CPU on two cores come to about 96 minutes at
-  best. The chain's Verilator runs take 6,182 s
-  of that CPU, against 2,461 s in the last two-core run of the first release,
-  although they run two fewer tests and three new 4-bit ones. The chain's
-  ``test_full_rate_mode0`` alone, run on three cores of their own, took 156 s
-  on the commit before the 4-bit input and 390 s on this one, so the 4-bit
-  work made the chain bench about 2.5 times slower. Whether the model, the
-  environment or the larger RTL takes the time is not yet found, and finding
-  it comes
-  before any other work, because a session on a two-core machine must land
-  inside 120 minutes. The other large items are the top-level and chain
-  builds (783 s and 813 s), the unit benches in both simulators (about
-  1,900 s), the mutants (about 1,600 s) and the proofs (697 s).
+* ``make ci`` has not yet been shown to meet its target of 60 minutes on two
+  cores. The last run of ``.ci/run``, held to six cores, took 2,874 s and
+  11,281 s of user CPU, of which the chain's Verilator runs took 6,182 s. The
+  4-bit input had made the chain bench about three times as slow, because the
+  chain's models made the nets of the chip's units visible to VPI, and
+  Verilator then evaluated the filters and lanes once more at every clock
+  edge (see the test plan, Build and run times). With the toplevel's signals
+  alone visible, the chain's 26 CI tests on Verilator take 1,801 s of CPU,
+  and the top-level tests 518 s where they took 661 s. The figures of
+  ``make test``, lint, elaboration and coverage in the test plan add up to
+  5,360 s, and with the last run's mutants (about 1,600 s) and proofs (697 s)
+  to about 7,650 s, or 64 minutes on two cores if both stay busy. The
+  mutants now build eight of their benches with ``--ports-only`` and should
+  take less. A run of ``.ci/run`` on two cores is still due.
 * The proof of the link transmitter (``link_tx``, PDR) took from 20 s to
   more than 330 s on the same model from run to run, because the PDR engine
   does not take the same path every time. Three PDR runs now race on it and

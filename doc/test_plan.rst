@@ -143,6 +143,45 @@ says ``make test``.
    * - Chain, ``test_wrong_position`` in the simulator (compile included)
      - 139 s
      - 1,283 s
+   * - Chain, ``test_full_rate_mode0`` on Verilator, with the chip's units
+       visible (``--public-depth 1``), with the toplevel's signals alone, and
+       on the commit before the 4-bit input
+     - 460 s, 156 s and 153 s
+     - one core each
+   * - Chain, Verilator build, hierarchical, toplevel's signals alone, empty
+       cache (``make test BENCH=chain SIM=verilator``)
+     - 559 s
+     - 515 s on 2 cores
+   * - Chain, the 26 tests of CI on Verilator in four parts (``make test
+       BENCH=chain SIM=verilator``), toplevel's signals alone, before and after
+       the model reads its buffers a segment at a time
+     - 1,903 s and 1,801 s in all
+     - about 930 s on 2 cores, two parts at a time
+   * - Top level, Verilator build with coverage, toplevel's signals alone,
+       empty cache
+     - 765 s
+     - 508 s on 2 cores
+   * - Top level, the 60 tests on Verilator in four parts (``make test
+       BENCH=top SIM=verilator``), with the chip visible, with the toplevel's
+       signals alone, and then with the model's buffer reads a segment at a
+       time
+     - 661 s, 567 s and 518 s in all
+     -
+   * - Eight unit benches on Verilator, build and run (``make test``), with
+       every signal visible and with ``--ports-only``
+     - 612 s and 482 s
+     -
+   * - Aligner, receiver and wrapper benches on Verilator, build and run
+       (``make test``)
+     - 269 s
+     -
+   * - Every bench in the simulator, with the short top-level and chain tests
+       (``make test`` with ``SIM`` set to the simulator)
+     - 926 s
+     -
+   * - ``make lint``, ``make elab`` and ``make coverage``
+     - 34 s, 2 s and 4 s
+     -
 
 The C++ compiler takes most of a large Verilator build, and the model's
 per-cycle code (Verilator's fast files) takes most of the compiler's time. At
@@ -154,6 +193,21 @@ at -O1 (``NAME.cxx_opt`` in the Makefile), and the code that runs once stays
 unoptimized, as Verilator builds it by default. The three top-level builds
 and their runs shared four cores with other work whose load changed, so only
 the large ratios count.
+
+The 4-bit input made the chain bench about three times as slow. The Python
+side of the bench took about the same time as before, and the extra time went
+to how we built the models. Verilator evaluates every combinational block that reads a signal
+visible to VPI once more at the start of each evaluation, because a test may
+have written that signal. The top-level and chain models were built with
+``--public-depth 1``, which opens the toplevel and the modules just below it.
+In the chain's hierarchical block those are the chip's own units. The branch
+filters and beam lanes, whose combinational logic grew with the 4-bit input,
+read the chip's width, coefficient and window nets, so they ran once more at
+every clock edge of every chip, and this took 59% of the run. Before the
+4-bit input the same code took 18%. Only the toplevel's own signals are
+visible now, and ``test_full_rate_mode0`` takes as long as it did before the
+4-bit input. The unit benches whose tests touch only their ports are built
+the same way (``--ports-only`` in their rows of the Makefile).
 
 Top level
 =========
