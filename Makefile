@@ -64,11 +64,12 @@ ctrl.dut := ngp_ctrl
 $(call bench, chain, ngp_tb_chain, dv/tb/ngp_tb_top.sv dv/tb/ngp_tb_chain.sv dv/tb/ngp_top_hier.vlt, dv/chain, 3600, \
   --ports-only --hierarchical)
 chain.dut := ngp_top
-# The C++ compiler takes most of the CPU time of the two large Verilator
-# builds. With the model's per-cycle code at -O1 it takes about a quarter of
-# its time at the default -Os, and the runs are no slower.
-top.cxx_opt := 1
-chain.cxx_opt := 1
+# The C++ compiler takes most of the CPU time of a Verilator build. With the
+# model's per-cycle code at -O1 the top-level build takes about a quarter of
+# its time at the default -Os and its long runs are no slower, and the unit
+# benches build and run in half their time. Every bench, and so every mutant,
+# builds that way.
+$(foreach b,$(BENCHES),$(eval $b.cxx_opt := 1))
 
 # The chain builds its three chips on Verilator as one hierarchical block
 # (ngp_top_hier.vlt). Such a model crashes when it writes its coverage data at
