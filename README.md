@@ -164,41 +164,53 @@ known after reset. One bit-exact test of the bench then runs with the netlist
 started from random values. The beam lane is laid out as lane 0 (antenna 0,
 slot 0), the variant that its bench holds first.
 
-The rows of the ingest, the control unit, the model engine, the tail, the
-aligner and the link units are from runs on the RTL with the 4-bit input,
-made with `make pnr UNIT=name PNR_CORES=2 PNR_THREADS=2` on a shared machine.
-The other rows are from runs on the RTL of release 1.0 with the RAM wrappers'
-resets, with 3 cores for the router. The branch filter keeps the figures of
-its run made before the RAM wrappers came to hold their enables in reset, a
-change that touched none of its sources. Slacks are in ps at the WC and BC
-corners, and times are wall seconds of synthesis, layout, equivalence and
-gate level. With the 4-bit input the branch filter (7,177 um2, setup +481 ps
-and +1,223 ps, hold +42 ps and +11 ps) and the beam lane (5,736 um2, +565,
-+1,267, +41 and +11 ps) were laid out again and pass every step too.
+The rows of the ingest, the control unit, the branch filter and the tail are
+from runs on the final RTL, which stops the old run in the cycle after a
+timebase load and keeps staged ticks of an ended epoch on the active
+settings. They were made on a shared machine with
+`make pnr UNIT=name PNR_CORES=2 PNR_THREADS=2`, which gives the router 2
+cores, and the settings of the config were left as they were. The rows of the model engine, the aligner and the link
+units are from runs made the same way on the RTL with the 4-bit input, before
+those two fixes. The other rows are from runs on the RTL of release 1.0 with
+the RAM wrappers' resets, with 3 cores for the router. Slacks are in ps at
+the WC and BC corners, and times are wall seconds of synthesis, layout,
+equivalence and gate level. With the 4-bit input the beam lane (5,736 um2,
+setup +565 ps and +1,267 ps, hold +41 ps and +11 ps) was laid out again and
+passes every step too.
+
+Setup at WC came out lower than before the fixes in the ingest (+267 ps
+against +364 ps) and the branch filter (+418 ps against +481 ps). Neither
+worst path passes through the new guard. The ingest's runs from the
+epoch-pending input through the bypass of the active offset and the read
+index adders of the coarse delay into a RAM read address register, and about
+830 ps of it are 25 hold buffers, 8 behind the input, 2 among the adders and
+15 in front of the register. The branch filter's runs from a coefficient
+input into a register of tap pair products.
 
 With the 4-bit input the ingest holds 128 register files, twice as many as
 before, because each antenna buffer is split into two halves with their own
 macros. We kept its settings. At 30 % utilization the core is 391 um wide,
 and the 128 macros fit in 12 columns with channels of 48 um, which route
-with no violation. Its cells grew from 80,427 to 138,646. Of these, 22,557
-are hold buffers (about 8,000 before), 21,990 are tap and end cells, and
-10,496 are tie cells on the macros' constant pins, 82 for each macro. Hold
-at BC is the tightest figure, +5 ps from a write flag register to a
-write-data pin of a coarse-delay macro. The ingest's gate-level test runs in
-8-bit mode only, so its 4-bit test of the split halves was also run on the
-routed netlist, and it passes in 636 s
+with no violation. On the final RTL it has 136,674 cells (80,427 in release
+1.0). Of these, 20,357 are hold buffers (about 8,000 before the 4-bit
+input), 21,972 are tap and end cells, and 10,496 are tie cells on the
+macros' constant pins, 82 for each macro. Hold at BC is the tightest figure,
++9 ps from a write flag register to a write-data pin of a coarse-delay
+macro. The ingest's gate-level test runs in 8-bit mode only, so its 4-bit
+test of the split halves was also run on the routed netlist of the final RTL,
+and it passes in 529 s
 (`make build/pnr/ngp_ingest/gate.done ngp_ingest.gate_test=test_ingest.test_4bit_half_delays`).
 
 | Unit | Cells | Area um2 | Util. | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Unrouted | Equivalence | Gate level | Times s |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|
 | ngp_adder_tree | 1,922 | 231 | 0.64 | +854 | +84 | +1,396 | +36 | 0 | 0 | proved | pass | 1, 133, 4, 15 |
 | ngp_phasor | 11,795 | 1,710 | 0.53 | +710 | +41 | +1,756 | +12 | 0 | 0 | proved | pass | 5, 179, 16, 79 |
-| ngp_ctrl | 43,054 | 5,005 | 0.32 | +596 | +52 | +844 | +17 | 0 | 0 | proved | pass | 10, 356, 33, 188 |
-| ngp_branch_filter | 47,798 | 6,358 | 0.57 | +573 | +45 | +1,264 | +12 | 0 | 0 | proved | pass | 19, 523, 52, 62 |
+| ngp_ctrl | 43,318 | 5,058 | 0.32 | +720 | +60 | +929 | +22 | 0 | 0 | proved | pass | 13, 285, 23, 151 |
+| ngp_branch_filter | 56,175 | 7,210 | 0.57 | +418 | +45 | +1,194 | +14 | 0 | 0 | proved | pass | 10, 285, 123, 35 |
 | ngp_beam_lane | 46,983 | 5,718 | 0.28 | +575 | +41 | +1,287 | +9 | 0 | 0 | proved | pass | 11, 282, 73, 115 |
 | ngp_model_engine | 61,608 | 18,308 | 0.38 | +323 | +5 | +737 | +9 | 0 | 0 | proved | pass | 15, 271, 37, 67 |
-| ngp_tail | 61,404 | 9,747 | 0.57 | +452 | +41 | +1,239 | +8 | 0 | 0 | proved | pass | 12, 285, 47, 90 |
-| ngp_ingest | 138,646 | 50,366 | 0.33 | +364 | +31 | +765 | +5 | 0 | 0 | proved | pass | 14, 582, 66, 1,130 |
+| ngp_tail | 60,898 | 9,714 | 0.56 | +485 | +32 | +1,247 | +14 | 0 | 0 | proved | pass | 15, 276, 42, 85 |
+| ngp_ingest | 136,674 | 50,206 | 0.33 | +267 | +27 | +717 | +9 | 0 | 0 | proved | pass | 30, 619, 52, 926 |
 | ngp_aligner | 110,242 | 85,765 | 0.32 | +365 | +30 | +1,194 | +12 | 0 | 0 | proved | pass | 9, 768, 16, 110 |
 | ngp_link_tx | 28,027 | 7,759 | 0.54 | +1,355 | +13 | +1,554 | +10 | 0 | 0 | proved | pass | 4, 157, 16, 66 |
 | ngp_link_rx | 33,571 | 9,858 | 0.55 | +1,157 | +41 | +1,445 | +12 | 0 | 0 | proved | pass | 8, 283, 35, 34 |
