@@ -312,6 +312,37 @@ These faults were found in the RTL by the benches, the models and the proofs.
      - Top-level ``test_stop_cycle_counts`` and
        ``test_stop_cycle_after_frame``. With the tail gated by running again,
        ``a_tail_takes_emitted_frame`` fails in the second.
+   * - V12
+     - An epoch armed in the first cycles after the previous epoch ended
+       reached the ticks still in flight that were staged for the ended
+       epoch. Once an epoch ends the control unit offers the merged active
+       copy on its shadow outputs, and the new arm replaced it with the next
+       epoch's values, which those ticks then took. In the coarse delay that
+       was the next epoch's buffer offset, so samples written in time read as
+       missing, and frames up to about 320 ticks after the first epoch lost
+       contributions.
+     - high
+     - Each stage that picks a staged setting (the coarse delay, every
+       branch filter and the tail) marks the rest of the staged run as stale
+       from the end of the epoch, and stale ticks take the active copy
+       (``ngp_staged_in_force``, 68 flops in all).
+     - Top-level ``test_epoch_armed_at_previous_end`` and its 4-bit twin
+       compare every packet, counter and ``SAT_CNT`` with the model (they
+       still fail on a late ``EPOCH_PENDING`` read, see the known issues),
+       and the branch filter's ``test_epoch_armed_before_staged_ticks_end``.
+   * - V13
+     - A timebase load while running dropped the running state in the load
+       cycle itself and raised it again in the next. The input beat of the
+       load cycle was counted by neither run, and tags issued before the load
+       were read out for about 70 cycles into the new run, where their
+       missing samples counted in ``CNT_UNDERRUN``.
+     - medium
+     - The old run stops in the cycle after the load, as the specification
+       says, and input is accepted through the load. A new run counts
+       underruns, clamps and branch saturations only once the tags of the
+       run before have passed their stages.
+     - Top-level ``test_timebase_load_stop_cycle``, and the control bench's
+       reload check.
 
 Review of the 4-bit input
 =========================

@@ -5,8 +5,8 @@ This list holds every missed or unmeasured target, every failing test and
 every check that is not done, a line and a reason each. Tests listed here are
 also named in ``dv/known_failures.txt`` and coverage misses in
 ``dv/coverage/known_misses.txt``, so they run in CI and are reported without
-failing it. Every feature of the first release is built, and no known fault
-corrupts data or hangs the chip.
+failing it. Every feature of release 1.1 is built, the 4-bit input mode
+included, and no known fault corrupts data or hangs the chip.
 
 Targets
 =======
@@ -16,20 +16,15 @@ Targets
   but its bit-exact test does not finish: the netlist simulates 30 to 60 core
   cycles a minute, so ``test_full_rate_bitexact`` would take about 12 hours,
   and the run is stopped by its time limit (see Layout below).
-* ``make ci`` has not yet been shown to meet its target of 60 minutes on two
-  cores. The last run of ``.ci/run``, held to six cores, took 2,874 s and
-  11,281 s of user CPU, of which the chain's Verilator runs took 6,182 s. The
-  4-bit input had made the chain bench about three times as slow, because the
-  chain's models made the nets of the chip's units visible to VPI, and
-  Verilator then evaluated the filters and lanes once more at every clock
-  edge (see the test plan, Build and run times). With the toplevel's signals
-  alone visible, the chain's 26 CI tests on Verilator take 1,801 s of CPU,
-  and the top-level tests 518 s where they took 661 s. The figures of
-  ``make test``, lint, elaboration and coverage in the test plan add up to
-  5,360 s, and with the last run's mutants (about 1,600 s) and proofs (697 s)
-  to about 7,650 s, or 64 minutes on two cores if both stay busy. The
-  mutants now build eight of their benches with ``--ports-only`` and should
-  take less. A run of ``.ci/run`` on two cores is still due.
+* ``make ci`` meets its target of 60 minutes on two cores with little to
+  spare. A run of ``.ci/run`` on a clean clone with an empty home folder,
+  held to two cores, passed in 3,522 s (58.7 minutes) while layout runs and
+  the regression held the other six cores. The 4-bit input had made the
+  chain bench about three times as slow, because the chain's models made the
+  nets of the chip's units visible to VPI, and Verilator then evaluated the
+  filters and lanes once more at every clock edge (see the test plan, Build
+  and run times). The models now make only the toplevel's signals visible.
+  The time on 8 cores was not measured for this release.
 * The proof of the link transmitter (``link_tx``, PDR) took from 20 s to
   more than 330 s on the same model from run to run, because the PDR engine
   does not take the same path every time. Three PDR runs now race on it and
@@ -40,28 +35,46 @@ Targets
 Tests and checks
 ================
 
-* The 4-bit input mode is built into every unit and passes its unit tests in
-  both simulators and its top-level and chain tests on Verilator. Still to
-  be done for release 1.1:
-
-  * The chain's 4-bit full-rate runs in modes 1 and 2 are left to
-    ``make regress``, like the 8-bit ones. Of the link faults only a CRC
-    error and a lane losing alignment mid-frame have 4-bit runs, in one test.
-  * The 4-bit top-level and chain tests run in CI on Verilator only, like the
-    other top-level and chain tests, and ``make regress`` has not been run.
-    Outside it, the chain's ``test_width4_link_faults`` has passed in the
-    simulator and ``test_width4_full_rate_mode1`` and
-    ``test_width4_full_rate_mode2`` on Verilator.
-  * ``o_bf_sat`` of the beamformer has no unit bench, because the
-    beamformer has none. Its assertions check it, and the top-level tests
-    compare ``CNT_BF_SAT`` with the model. ``test_width4_filter_saturation``
-    reads it while running, and ``test_width4_filter_saturation_stop`` at
-    the stop cycle and again while stopped. The four 4-bit full-rate runs
-    read it at their last frame and after their stop, but their coefficient
-    sets cannot saturate, so they show only that nothing is counted wrongly.
-  * The beam lane's 4-bit unit tests write the half select and the expansion
-    of the specification on their own, but take Horner and the weights from
-    the model's functions.
+* Of the link faults only a CRC error and a lane losing alignment mid-frame
+  have 4-bit runs in the chain, in one test (``test_width4_link_faults``).
+  Slipped and inserted words run with 8-bit input only.
+* ``o_bf_sat`` of the beamformer has no unit bench, because the beamformer
+  has none. Its assertions check it, and the top-level tests compare
+  ``CNT_BF_SAT`` with the model. ``test_width4_filter_saturation`` reads it
+  while running, and ``test_width4_filter_saturation_stop`` at the stop cycle
+  and again while stopped. The four 4-bit full-rate runs read it at their
+  last frame and after their stop, but their coefficient sets cannot
+  saturate, so they show only that nothing is counted wrongly.
+* The beam lane's 4-bit unit tests write the half select and the expansion
+  of the specification on their own, but take Horner and the weights from
+  the model's functions.
+* The chain's 4-bit beam SNR test runs its tail at a gain that puts the
+  output peaks near 110 of 127, as the 8-bit chain test does. At a quarter of
+  the single chip's 4-bit gain the peaks sat near 62, and the rounding to 8
+  bits alone took 0.14 dB off the beam SNR in the model, which would miss the
+  target with a correct design. The gain was chosen after that figure was
+  seen.
+* The staged-tick guard of the coarse delay, the branch filters and the tail
+  (``ngp_staged_in_force``) clears its mark at the first tag that is not
+  staged, which includes the idle tag of a timebase load. A load while the
+  staged ticks of an ended epoch are still in flight and a new epoch is
+  armed could let the ticks after the load take the new shadow values. No
+  test covers it.
+* A new run counts underruns, clamps and branch saturations only from
+  ``INGEST_TAG_DELAY + INGEST_LAT + BF_LAT`` cycles (79) after its start, so
+  that tags of the run before a stop or a timebase load are not counted in
+  the new one. This rests on the first tag of a run coming about 1,000
+  cycles after its start (``T_START``), which the specification's start rule
+  gives, and no test starts a run closer to a stop.
+* Four assertions at the end of ``ngp_top`` check that every frame the
+  aligner counts out reaches the tail's packet writer or the transmitter.
+  They read signals inside the tail and the transmitter by hierarchical
+  reference and take the tail's four stages before its packet writer as a
+  number of their own.
+* The gate-level tests of the control unit, the branch filter and the tail
+  do not reach the stop at a timebase load or the staged-tick guard, which
+  the fixes of this release added. On the routed netlists those are covered
+  by the equivalence proofs only.
 
 * From a start until the run's first row reaches the aligner, about 30
   cycles after the timebase passes ``T_START``, the upstream buffer still
@@ -72,9 +85,16 @@ Tests and checks
 * In CI the top-level and chain benches run on Verilator, with one short
   test each in the simulator, and the chain's full-rate runs in modes 1 and 2
   of either input width are left out, because the simulator takes about ten
-  times as long over these benches and CI must fit in an hour on two cores. The test plan gives
-  the lists. ``make regress`` runs every test in both simulators, and it has
-  not been run in this release.
+  times as long over these benches and CI must fit in an hour on two cores.
+  The test plan gives the lists. ``make regress`` runs every test in both
+  simulators. For this release it was run on the commit of the CI run in
+  parts, as the README's Regression section says: ``make test`` of CI, and
+  with ``REGRESS=1`` the top-level and chain benches whole in the simulator
+  and the chain's four held-back runs on Verilator.
+* ``test_epoch_armed_at_previous_end`` and its 4-bit twin fail in the
+  simulator as on Verilator. ``dv/known_failures.txt`` named them for
+  Verilator only when the regression ran, so that run reported them as
+  failures, and they are now named for both.
 * The chain's Verilator model is built without line and branch coverage. It
   is built as one hierarchical block for its three chips, and such a model
   crashed (signal 11) while writing its coverage data at the end of a run in
@@ -233,7 +253,7 @@ Proofs
 Layout
 ======
 
-* The whole chip is laid out unit by unit, never whole, because at 3.27M
+* The whole chip is laid out unit by unit, never whole, because at 3.6M
   cells it is far past what the stock flow takes in a working session. The
   units are laid out apart, so the wires between them and the top-level
   clock tree are not timed.
@@ -266,15 +286,11 @@ Layout
   with the beam lane as a black box and runs the 64 lane pairs at RTL. The
   lanes make 1.88M of the chip's cells, and the netlist without them has
   1,461,015. The lanes are at gate level only in their own bench, as lane 0.
-* In that run the reset check from X (``test_reset_from_x``) fails. Every one
-  of the chip's 23 control outputs is known after reset, but the assertions
-  of the register-file model in the aligner's skew buffer (``u_frames``)
-  found its write and read enables unknown at the first core edge that
-  samples the reset. Both enables come from the beamformer's row tag, the
-  read enable also from the skew buffer's run registers, and the skew buffer
-  ties both reset inputs of that RAM wrapper high, so neither enable is held
-  low in reset. The aligner's own bench drives the row tag at 0, so it did
-  not show this. The run took 207 s at a peak of 11.2 GB.
+* In that run the reset check from X (``test_reset_from_x``) passes, with
+  every one of the chip's 23 control outputs known after reset, in 150 s at
+  a peak of 12.8 GB. Before the skew buffer held the enables of its frame
+  RAM off in reset, it failed on that RAM's enables, which come from the
+  beamformer's row tag and were unknown at the first core edge of reset.
 * The bit-exact test does not finish at gate level. The netlist runs at 50
   to 60 core cycles a minute on one core before the input starts and about
   30 with it, and ``test_full_rate_bitexact`` needs about 24,000

@@ -8,11 +8,9 @@ passes the sums on over a four-lane backplane link, so that a chain of up to
 antennas and forms 2 to 16 beams per polarization, so 8 chips beam the same
 station. The core runs at 360 MHz and the link at 390.625 MHz on ASAP7.
 
-This is release 1.0 with the 4-bit input mode of the next release built into
-every unit and tested at the top level and in the chain. Release 1.1 is not
-signed off yet, because the units that the 4-bit input changed have not all
-been laid out again. The targets that are still missed, and the checks still
-to be done, are listed with their best figures in
+This is release 1.1, which adds the 4-bit input mode to every unit of
+release 1.0. The targets that are still missed, the tests that still fail
+and the checks still to be done are listed with their best figures in
 [doc/known_issues.rst](doc/known_issues.rst).
 
 ```
@@ -104,37 +102,42 @@ The design review and the tests that cover each of its cases are in
 ## Measured results
 
 Each figure names the make target that measured it. The CI figures come from
-one run of `.ci/run` on a clean clone with an empty home folder, on the
-8-core machine while layout runs used six of its cores.
+one run of `.ci/run` on a clean clone of commit b8c06e4 with an empty home
+folder, held to two of the machine's eight cores. The regression figures
+come from `make regress` on the same commit (see Regression below).
 
 | Result | Figure | Target | Measured by |
 |---|---|---|---|
-| Tests: every unit bench in both simulators, the top-level and chain benches on Verilator with one test each in the simulator | 444 passed, 0 failed | all pass | `make test` |
+| Tests: every unit bench in both simulators, the top-level and chain benches on Verilator with one test each in the simulator | 457 passed, 0 failed, and 2 known failures (`test_epoch_armed_at_previous_end` and its 4-bit twin, see the known issues) | all pass | `make test` |
 | Throughput and exactness, single role, modes 0 to 3, 20,000 cycles | every frame bit-exact, input ready never low | bit-exact, nothing lost | `make test`, top-level `test_full_rate_bitexact` and `test_full_rate_mode1` to `test_full_rate_mode3` |
-| Throughput and exactness, chain of three (head, middle, tail) at positions 0 to 2, 20,000 cycles, random lane skew and jitter | modes 0 and 3: every frame summed and bit-exact, input ready never low on any chip. Modes 1 and 2 run in `make regress`, which has not been run on this RTL (they passed in release 1.0) | bit-exact, nothing lost | `make test`, chain `test_full_rate_mode0` and `test_full_rate_mode3`; `make regress`, chain `test_full_rate_mode1` and `test_full_rate_mode2` |
+| Throughput and exactness, chain of three (head, middle, tail) at positions 0 to 2, 20,000 cycles, random lane skew and jitter | every frame summed and bit-exact in modes 0 to 3, input ready never low on any chip | bit-exact, nothing lost | `make test`, chain `test_full_rate_mode0` and `test_full_rate_mode3`; `make regress`, chain `test_full_rate_mode1` and `test_full_rate_mode2` |
 | The same at positions 13 to 15 | modes 0 and 3, every frame bit-exact | bit-exact, nothing lost | `make test`, chain `test_full_rate_far_mode0`, `test_full_rate_far_mode3` |
 | Robustness, a CRC error, a slipped word and a lane losing alignment mid-frame | only the frame hit loses its upstream part, no local sample lost | only that frame | `make test`, chain `test_crc_error`, `test_slipped_word`, `test_lane_alignment_loss` |
 | Fractional-delay error over 0.9 of Nyquist, SciPy-designed cubic set | chip -24.05 dB, float64 -24.14 dB (the same through the chain) | within 1 dB | `make test`, top-level `test_fractional_delay_accuracy`, chain `test_chain_fractional_delay_accuracy` |
 | Beam SNR of a noise-like point source, one chip | chip 12.388 dB, float64 12.418 dB | within 0.1 dB | `make test`, top-level `test_beam_snr` |
 | Beam SNR through the chain of three | chips 17.445 dB, float64 17.477 dB | within 0.1 dB | `make test`, chain `test_chain_beam_snr` |
 | Throughput and exactness with 4-bit input, single role, modes 0 to 3, 20,000 cycles | every packet bit-exact, input ready never low | bit-exact, nothing lost | `make test`, top-level `test_width4_full_rate_mode0` to `test_width4_full_rate_mode3` |
-| The same in the chain of three with 4-bit input, modes 0 and 3 | every frame summed and bit-exact | bit-exact, nothing lost | `make test`, chain `test_width4_full_rate_mode0`, `test_width4_full_rate_mode3` |
+| The same in the chain of three with 4-bit input, modes 0 to 3 | every frame summed and bit-exact, input ready never low | bit-exact, nothing lost | `make test`, chain `test_width4_full_rate_mode0`, `test_width4_full_rate_mode3`; `make regress`, chain `test_width4_full_rate_mode1`, `test_width4_full_rate_mode2` |
 | Fractional-delay error with 4-bit input, one chip | chip -23.98 dB, float64 -24.17 dB on the same 4-bit samples | within 1 dB | `make test`, top-level `test_width4_fractional_delay_accuracy` |
 | Beam SNR with 4-bit input, one chip of 32 antennas | chip 15.271 dB, float64 15.312 dB | within 0.1 dB | `make test`, top-level `test_width4_beam_snr` |
-| Line coverage of the shipped RTL, every bench but the chain | 100.0% of 2,806 lines with the exclusions, 96.5% of 3,086 without | 90% in every file | `make coverage` |
-| Branch coverage of the shipped RTL, every bench but the chain | 99.9% of 878 branches with the exclusions, 98.8% of 949 without | 90% in every file | `make coverage` |
-| Functional cover points of the test plan | 145 of 145 bins hit | every bin hit | `make coverage` |
-| Proofs | 18 of 18 proved, 13 unbounded and 5 bounded (12, 14, 25, 40 and 72 steps), 697 s of CPU | every property of the test plan | `make formal` |
+| Fractional-delay error with 4-bit input, chain of three | chips -23.95 dB, float64 -24.17 dB on the same 4-bit samples | within 1 dB | `make test`, chain `test_width4_chain_fractional_delay_accuracy` |
+| Beam SNR with 4-bit input, chain of three (96 antennas) | chips 20.107 dB, float64 20.162 dB | within 0.1 dB | `make test`, chain `test_width4_chain_beam_snr` |
+| Robustness with 4-bit input, a CRC error and a lane losing alignment mid-frame in one run | only the frames hit lose their upstream part, every packet bit-exact | only that frame | `make test`, chain `test_width4_link_faults` |
+| A chain whose middle chip has the other width (8-bit head and tail, 4-bit middle) | every upstream frame of the other width dropped and counted in `CNT_UP_MODE`, every frame sent local-only and flagged, counters equal to each chip's model | as the specification's mismatch rule | `make test`, chain `test_width4_middle_of_other_width` |
+| Line coverage of the shipped RTL, every bench but the chain | 100.0% of 2,818 lines with the exclusions, 96.4% of 3,098 without | 90% in every file | `make coverage` |
+| Branch coverage of the shipped RTL, every bench but the chain | 99.9% of 884 branches with the exclusions, 98.8% of 955 without | 90% in every file | `make coverage` |
+| Functional cover points of the test plan | 146 of 146 bins hit | every bin hit | `make coverage` |
+| Proofs | 18 of 18 proved, 13 unbounded and 5 bounded (12, 14, 25, 40 and 72 steps), 658 s of CPU | every property of the test plan | `make formal` |
 | Deliberate test bugs (mutants) killed | 45 of 47 killed, 2 waived as equivalent | every mutant killed or waived | `make mutants-ci` |
 | Faults of the crossing FIFO's reset handshake, run by hand | 4 of 7 killed by the wrappers bench, 1 waived on a miter proof of equality, 1 waived on an argument, 1 surviving (see the known issues) | every fault killed or waived | `dv/mutants/run.py --table dv/mutants/cdc_reset.csv` |
 | Murphi states: aligner messages, aligner readout, receiver search | 1,877, 698,121 and 942,274, each under 130 s (last run before this release, the models are unchanged) | under five minutes | `make model` |
 | Core clock at the slow corner, layout estimate by unit, with the 4-bit input | meets 2,778 ps with 162 ps to spare in every unit, paths across unit borders not timed (147 ps for the whole chip before the 4-bit input) | met (routed slack by unit is the sign-off measure, see Layout) | `make synth` |
 | Link clocks at the slow corner, netlist before buffering | receive +769 ps, transmit +1,247 ps against 2,560 ps | met | `make synth` |
-| Cells, flops, area of the whole chip, with the 4-bit input | 3,591,453 cells, 680,003 flops, 676,308 um2 with 272 macros (before it 3,342,601, 661,968 and 624,052 with 208); the branch filters grew by 13.8% in area, the ingest's macros doubled (see the design review) | | `make synth` |
+| Cells, flops, area of the whole chip, with the 4-bit input | 3,591,453 cells, 680,003 flops, 676,308 um2 with 272 macros (before it 3,342,601, 661,968 and 624,052 with 208); the branch filters grew by 13.8% in area, the ingest's macros doubled (see the design review). Run before the stop and epoch fixes of this release, which add 68 flops for the staged-tick guards and a few in the control unit and the top, and were laid out by unit (see Layout) | | `make synth` |
 | Layout by unit, with the 4-bit input | the branch filter, the beam lane, the ingest, the model engine, the tail, the control unit, the aligner and both link units route with no violation, have no negative slack at WC and BC, are proved equal to their RTL and pass gate level; the adder tree and the phasor, which the 4-bit input did not change, keep their runs on the RTL of release 1.0, which passed every step (see Layout) | every unit routed, no DRC, no negative slack at WC and BC | `make pnr` |
-| Gate level of the chip with the 64 lane pairs at RTL, with the 4-bit input: netlist of 1,666,927 cells and 335,427 flops | reset check from X: all 23 control outputs known, 150 s, peak 12.8 GB; `test_full_rate_bitexact` stopped by its limit of 1,200 s at core cycle 500 of about 24,000 with no assertion failed, peak 17.5 GB | every control output known after reset from X, one bit-exact top-level test passes | `make pnr-gate-top PNR_TOP_GATE_SECONDS=1200` |
-| `make ci` on 6 of the 8 cores, while a two-core run held the other two | 2,874 s, 11,281 s of user CPU | about half an hour on 8 cores | `.ci/run` under `taskset` on six cores |
-| `make ci` on 2 cores | not yet run since the top-level and chain models open only their toplevel's signals; about 64 minutes by the CPU times of its steps (see the known issues) | 60 minutes | `.ci/run` under `taskset` on two cores |
+| Gate level of the chip with the 64 lane pairs at RTL, with the 4-bit input, on the RTL before this release's stop and epoch fixes: netlist of 1,666,927 cells and 335,427 flops | reset check from X: all 23 control outputs known, 150 s, peak 12.8 GB; `test_full_rate_bitexact` stopped by its limit of 1,200 s at core cycle 500 of about 24,000 with no assertion failed, peak 17.5 GB | every control output known after reset from X, one bit-exact top-level test passes | `make pnr-gate-top PNR_TOP_GATE_SECONDS=1200` |
+| `make ci` on 8 cores | not measured for this release | about half an hour on 8 cores | `.ci/run` |
+| `make ci` on 2 cores, clean clone, empty home folder | exit 0 in 3,522 s (58.7 minutes), with layout runs and the regression on the other cores | 60 minutes | `.ci/run` under `taskset` on two cores |
 
 The synthesis figures are by unit in the output of `make synth`, and the
 excerpts of the last full run, made with the 4-bit input, are kept with the
