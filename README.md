@@ -131,9 +131,9 @@ come from `make regress` on the same commit (see Regression below).
 | Deliberate test bugs (mutants) killed | 45 of 47 killed, 2 waived as equivalent | every mutant killed or waived | `make mutants-ci` |
 | Faults of the crossing FIFO's reset handshake, run by hand | 4 of 7 killed by the wrappers bench, 1 waived on a miter proof of equality, 1 waived on an argument, 1 surviving (see the known issues) | every fault killed or waived | `dv/mutants/run.py --table dv/mutants/cdc_reset.csv` |
 | Murphi states: aligner messages, aligner readout, receiver search | 1,877, 698,121 and 942,274, each under 130 s (last run before this release, the models are unchanged) | under five minutes | `make model` |
-| Core clock at the slow corner, layout estimate by unit, with the 4-bit input | meets 2,778 ps with 162 ps to spare in every unit, paths across unit borders not timed (147 ps for the whole chip before the 4-bit input) | met (routed slack by unit is the sign-off measure, see Layout) | `make synth` |
+| Core clock at the slow corner, layout estimate by unit, with the 4-bit input | meets 2,778 ps with 191 ps to spare in every unit, paths across unit borders not timed (147 ps for the whole chip before the 4-bit input) | met (routed slack by unit is the sign-off measure, see Layout) | `make synth` |
 | Link clocks at the slow corner, netlist before buffering | receive +769 ps, transmit +1,247 ps against 2,560 ps | met | `make synth` |
-| Cells, flops, area of the whole chip, with the 4-bit input | 3,591,453 cells, 680,003 flops, 676,308 um2 with 272 macros (before it 3,342,601, 661,968 and 624,052 with 208); the branch filters grew by 13.8% in area, the ingest's macros doubled (see the design review). Run before the stop and epoch fixes of this release, which add 68 flops for the staged-tick guards and a few in the control unit and the top, and were laid out by unit (see Layout) | | `make synth` |
+| Cells, flops, area of the whole chip, with the 4-bit input | 3,593,725 cells, 680,088 flops, 676,686 um2 with 272 macros (before it 3,342,601, 661,968 and 624,052 with 208); the branch filters grew by 13.8% in area, the ingest's macros doubled (see the design review) | | `make synth` |
 | Layout by unit, with the 4-bit input | the branch filter, the beam lane, the ingest, the model engine, the tail, the control unit, the aligner and both link units route with no violation, have no negative slack at WC and BC, are proved equal to their RTL and pass gate level; the adder tree and the phasor, which the 4-bit input did not change, keep their runs on the RTL of release 1.0, which passed every step (see Layout) | every unit routed, no DRC, no negative slack at WC and BC | `make pnr` |
 | Gate level of the chip with the 64 lane pairs at RTL, with the 4-bit input, on the RTL before this release's stop and epoch fixes: netlist of 1,666,927 cells and 335,427 flops | reset check from X: all 23 control outputs known, 150 s, peak 12.8 GB; `test_full_rate_bitexact` stopped by its limit of 1,200 s at core cycle 500 of about 24,000 with no assertion failed, peak 17.5 GB | every control output known after reset from X, one bit-exact top-level test passes | `make pnr-gate-top PNR_TOP_GATE_SECONDS=1200` |
 | `make ci` on 8 cores | not measured for this release | about half an hour on 8 cores | `.ci/run` |
@@ -142,6 +142,19 @@ come from `make regress` on the same commit (see Regression below).
 The synthesis figures are by unit in the output of `make synth`, and the
 excerpts of the last full run, made with the 4-bit input, are kept with the
 tools.
+
+## Regression
+
+`make regress` was run on commit b8c06e4, the commit of the CI run above, in
+parts, so that CI's own run counts for the tests it holds. It was not run to
+its end.
+
+| Part | Result | Measured by |
+|---|---|---|
+| Every unit bench in both simulators, the top-level and chain benches on Verilator, one test each in the simulator | 457 passed, 0 failed, 2 known failures | `make test` (in `.ci/run`) |
+| The chain's full-rate runs held back from CI, modes 1 and 2 of both input widths, on Verilator | 4 passed, 646 s | `make test REGRESS=1 BENCH=chain SIM=verilator` with those four tests |
+| The top-level bench whole in the simulator, in four parts | 65 passed, and the two known-failing epoch tests failed as on Verilator, 3,483 s of CPU | `make test REGRESS=1 BENCH=top` with `SIM` set to the simulator |
+| The chain bench whole in the simulator, in two parts | 21 of 34 passed and none failed when this was written, after about an hour on two cores. Still running or not started: test_full_rate_mode2, test_full_rate_mode3, test_full_rate_far_mode0, test_full_rate_far_mode3 and the nine tests of dv/chain/test_width4.py | `make test REGRESS=1 BENCH=chain` with `SIM` set to the simulator |
 
 ## Layout
 
