@@ -91,9 +91,9 @@ Tests and checks
   parts, as the README's Regression section says: ``make test`` of CI, and
   with ``REGRESS=1`` the top-level and chain benches whole in the simulator
   and the chain's four held-back runs on Verilator. It did not finish. The
-  chain bench in the simulator had passed 21 of its 34 tests, with none
-  failed, when the release was written up. Its full-rate runs in modes 2 and
-  3, at positions 13 to 15, and every 4-bit chain test but
+  chain bench in the simulator had passed 23 of its 34 tests, with none
+  failed, when the release was written up. Its full-rate runs at positions
+  13 to 15 and every 4-bit chain test but
   ``test_width4_link_faults`` (which passed there before the fixes of this
   release) have not been seen to pass in the simulator on this RTL.
 * ``test_epoch_armed_at_previous_end`` and its 4-bit twin fail in the

@@ -154,7 +154,7 @@ its end.
 | Every unit bench in both simulators, the top-level and chain benches on Verilator, one test each in the simulator | 457 passed, 0 failed, 2 known failures | `make test` (in `.ci/run`) |
 | The chain's full-rate runs held back from CI, modes 1 and 2 of both input widths, on Verilator | 4 passed, 646 s | `make test REGRESS=1 BENCH=chain SIM=verilator` with those four tests |
 | The top-level bench whole in the simulator, in four parts | 65 passed, and the two known-failing epoch tests failed as on Verilator, 3,483 s of CPU | `make test REGRESS=1 BENCH=top` with `SIM` set to the simulator |
-| The chain bench whole in the simulator, in two parts | 21 of 34 passed and none failed when this was written, after about an hour on two cores. Still running or not started: test_full_rate_mode2, test_full_rate_mode3, test_full_rate_far_mode0, test_full_rate_far_mode3 and the nine tests of dv/chain/test_width4.py | `make test REGRESS=1 BENCH=chain` with `SIM` set to the simulator |
+| The chain bench whole in the simulator, in two parts | 23 of 34 passed and none failed when this was written, after about 75 minutes on two cores. Still running or not started: test_full_rate_far_mode0, test_full_rate_far_mode3 and the nine tests of dv/chain/test_width4.py | `make test REGRESS=1 BENCH=chain` with `SIM` set to the simulator |
 
 ## Layout
 
