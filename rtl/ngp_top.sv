@@ -435,23 +435,13 @@ module ngp_top
       .o_pkt_sent     (pkt_sent)
   );
 
-  // Running in the cycle in which each counted sample or row reached its
-  // stage. The tags were issued ahead of the timebase, so samples and rows of
-  // later ticks are still in the pipeline at a stop, and must not count.
-  logic [RUNNING_HISTORY-1:0] running_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      running_r <= '0;
-    end else begin
-      running_r <= {running_r[RUNNING_HISTORY-2:0], running};
-    end
-  end
-
-  // Tags issued before a stop still reach the buffer read and the lanes for
-  // up to SETTLE_CYCLES cycles after it, and a load restarts the run in the
-  // next cycle, so we count only once the run has lasted that long. A new
-  // run's first tag with run set comes about 1000 cycles after its start.
+  // Running and settled in the cycle in which each counted sample or row
+  // reached its stage. The tags were issued ahead of the timebase, so samples
+  // and rows of later ticks are still in the pipeline at a stop and must not
+  // count. They reach the buffer read and the lanes for up to SETTLE_CYCLES
+  // cycles after it, and a load restarts the run in the next cycle, so we
+  // count only once the run has lasted that long. A new run's first tag with
+  // run set comes about 1000 cycles after its start.
   logic [SETTLE_W-1:0] run_age_r;
   logic settled;
   logic [RUNNING_HISTORY-1:0] settled_r;
@@ -482,9 +472,9 @@ module ngp_top
     events.in_late = in_late;
     events.in_early = in_early;
     events.in_ts = in_ts;
-    events.underrun = running_r[UNDERRUN_LAG-1] && settled_r[UNDERRUN_LAG-1] ? underrun : '0;
-    events.clamp = running_r[CLAMP_LAG-1] && settled_r[CLAMP_LAG-1] ? clamp : '0;
-    events.bf_sat = running_r[BF_SAT_LAG-1] && settled_r[BF_SAT_LAG-1] ? bf_sat : '0;
+    events.underrun = settled_r[UNDERRUN_LAG-1] ? underrun : '0;
+    events.clamp = settled_r[CLAMP_LAG-1] ? clamp : '0;
+    events.bf_sat = settled_r[BF_SAT_LAG-1] ? bf_sat : '0;
     events.rx_crc = rx_crc;
     events.rx_align = rx_align;
     events.rx_lane_ovf = rx_lane_ovf;
