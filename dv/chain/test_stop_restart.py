@@ -5,43 +5,25 @@ from types import SimpleNamespace
 
 from chain_env import CHIPS, ROLE_NAMES, SLACK, chain_test, chip_settings, compare_frames, match_options, \
     send_traffic
+from ngp_ctrl_write import WRITE_WINDOW, busy_phases, clear_tb, write_ctrl_at
 from ngp_env import LATENCIES, REGS, model_lags, random_bank, read_counters
 
 MODE = 1
-WRITE_WINDOW = 16
 UP_COUNTERS = ["CNT_UP_MISSING", "CNT_UP_STALE", "CNT_UP_FULL", "CNT_UP_MODE", "CNT_UP_MATCH"]
 COUNTERS = ["CNT_UNDERRUN", "CNT_IN_LATE", "CNT_IN_EARLY", "CNT_IN_TS", "CNT_FRAMES"] + UP_COUNTERS
-
-
-def busy_phases(hold):
-    """TB phases of frame completions at the aligner output and of readout starts, modulo 64."""
-    readout = model_lags()["readout_lag"]
-    align = readout + LATENCIES.get("ALIGN_LAT", 0)
-    return {(63 + hold + align) % 64} | {(hold + lag) % 64 for lag in range(readout, align + 1)}
-
-
-def clear_tb(tb, phases, boundary=None):
-    while True:
-        window = range(tb, tb + WRITE_WINDOW + 1)
-        if not any(t % 64 in phases for t in window) and (boundary is None or all(t % boundary for t in window[1:])):
-            return tb
-        tb += 1
 
 
 async def write_enable(chip, tb, enable):
     """Sets or clears ENABLE from TB tb and returns the TB window of the write."""
     ctrl = await chip.read(REGS.CTRL)
-    await chip.until_tb(tb)
     value = ctrl | REGS.CTRL_ENABLE if enable else ctrl & ~REGS.CTRL_ENABLE
-    first, last = await chip.write(REGS.CTRL, value)
-    assert last - first < WRITE_WINDOW, f"CTRL write took TB {first} to {last}"
-    return first, last
+    return await write_ctrl_at(chip, tb, value)
 
 
 async def stop_and_start(bench, index, stop_from):
     """Stops chip index clear of its busy phases and starts it again about 300 ticks later."""
     chip = bench.chips[index]
-    stop = clear_tb(stop_from, busy_phases(256 * bench.positions[index]))
+    stop = clear_tb(stop_from, busy_phases(256 * bench.positions[index], True))
     stop_window = await write_enable(chip, stop, False)
     start = clear_tb(stop + 300, set(), boundary=512)
     await bench.cycles(60)
@@ -108,7 +90,7 @@ async def test_head_then_middle_stop_and_start(bench):
     # would otherwise go on receiving frames and discard them as stale.
     align = model_lags()["readout_lag"] + LATENCIES.get("ALIGN_LAT", 0)
     done = last + 256 * bench.positions[1] + align + 64
-    stop = clear_tb(done, busy_phases(256 * bench.positions[1]))
+    stop = clear_tb(done, busy_phases(256 * bench.positions[1], True))
     assert stop + WRITE_WINDOW < done + 63, "stimulus: no stop of the middle between frames last and last + 64"
     await write_enable(bench.middle, stop, False)
     tail = bench.tail

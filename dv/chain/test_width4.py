@@ -1,10 +1,11 @@
 """The three-chip chain with 4-bit input, and chips whose upstream sends the other width."""
 
 from chain_env import ROLE_NAMES, SLACK, chain_test, check_sent_frames, chip_settings, send_traffic
+from ngp_ctrl_write import WRITE_WINDOW, busy_phases, clear_tb
 from ngp_env import LATENCIES, REGS, check_stream, model_lags, random_bank, random_coefs, read_counters
 from test_accuracy import beam_snr, fractional_delay_accuracy
 from test_robustness import faulty_run, flip, slip_back
-from test_stop_restart import WRITE_WINDOW, busy_phases, clear_tb, write_enable
+from test_stop_restart import write_enable
 
 # about 20,000 core cycles from the sync to the last packet
 FRAMES = 280
@@ -154,7 +155,7 @@ async def test_width4_middle_of_other_width(bench):
     readout = model_lags()["readout_lag"]
     align = readout + LATENCIES.get("ALIGN_LAT", 0)
     done = last + align + 64
-    stop = clear_tb(done, busy_phases(0))
+    stop = clear_tb(done, busy_phases(0, True))
     assert stop + WRITE_WINDOW < done + 63, "stimulus: no stop of the head between frames last and last + 64"
     stops = [await write_enable(bench.head, stop, False)]
     for index, frame in ((1, last), (2, last - 64)):

@@ -1,18 +1,13 @@
 """Stops, restarts and MAC backpressure of the top-level tests, and their chip models."""
 
-from ngp_env import LATENCIES, REGS, model_lags, out_latency
+from ngp_ctrl_write import align_lag, window_clear, write_ctrl_at
+from ngp_env import out_latency
 from ngp_model.tail import output_fifo
-
-# The register write that clears or sets ENABLE takes effect somewhere in the TB
-# window of its AXI transfer. We place that window clear of the cycles in which a
-# frame completes at the aligner output or a readout starts, so that any cycle of
-# it gives the same outcome.
-WRITE_WINDOW = 16
 
 
 def output_lags():
     """Row t leaves the aligner at TB t + H + align_lag, and OUT_LATENCY places the packet."""
-    return {"align_lag": model_lags()["readout_lag"] + LATENCIES.get("ALIGN_LAT", 0), "out_lag": out_latency()}
+    return {"align_lag": align_lag(), "out_lag": out_latency()}
 
 
 def chip_model(run, beats, end, stop=None, ready=None, until=None):
@@ -65,48 +60,10 @@ def fifo_drops_settled(model):
     return len(outcomes) == 1
 
 
-def busy_phases(hold, role_reads_upstream):
-    """TB phases, modulo 64, of frame completions at the aligner output and of readout starts.
-
-    A readout starts while its first row is inside the aligner, in a cycle that only the
-    design fixes, so every phase from the row's arrival to its departure is avoided.
-    """
-    lags = output_lags()
-    phases = {(63 + hold + lags["align_lag"]) % 64}
-    if role_reads_upstream:
-        phases |= {(hold + lag) % 64 for lag in range(model_lags()["readout_lag"], lags["align_lag"] + 1)}
-    return phases
-
-
-def clear_tb(tb, phases, boundary=None):
-    """First TB from tb whose write window misses the phases and, with boundary, its multiples."""
-    while True:
-        window = range(tb, tb + WRITE_WINDOW + 1)
-        if not any(t % 64 in phases for t in window) and (boundary is None or all(t % boundary for t in window[1:])):
-            return tb
-        tb += 1
-
-
-async def write_ctrl_at(bench, tb, value):
-    """Writes CTRL from TB tb and returns the TB window of the write."""
-    await bench.until_tb(tb)
-    first, last = await bench.write(REGS.CTRL, value)
-    assert last - first < WRITE_WINDOW, f"CTRL write took TB {first} to {last}"
-    return first, last
-
-
 async def write_ctrl_clear_of(bench, value, phases, boundary=None, phase=None):
     """Writes CTRL once the TB window of the write misses the given phases, and, with
     boundary, every multiple of it. With phase, the write starts at that TB phase.
     Returns the first and last TB of the write."""
-    while True:
-        tb = bench.tb
-        window = range(tb, tb + WRITE_WINDOW + 1)
-        if not any(t % 64 in phases for t in window) and \
-                (boundary is None or all(t % boundary for t in window[1:])) and \
-                (phase is None or tb % 64 == phase):
-            break
+    while not (window_clear(bench.tb, phases, boundary) and (phase is None or bench.tb % 64 == phase)):
         await bench.cycles(1)
-    first, last = await bench.write(REGS.CTRL, value)
-    assert last - first < WRITE_WINDOW, f"CTRL write took TB {first} to {last}"
-    return first, last
+    return await write_ctrl_at(bench, bench.tb, value)

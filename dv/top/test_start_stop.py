@@ -6,11 +6,11 @@ from types import SimpleNamespace
 import numpy as np
 from cocotb.triggers import FallingEdge
 
+from ngp_ctrl_write import busy_phases, clear_tb, write_ctrl_at
 from ngp_env import ANTENNAS, APS, REGS, Config, InBeat, check_stream, random_bank, random_coefs, random_samples, \
     random_scales, stream
 from ngp_model.tail import output_fifo
-from ngp_runs import ReadyRecord, busy_phases, chip_model, clear_tb, fifo_drops_settled, output_lags, \
-    write_ctrl_at, write_ctrl_clear_of
+from ngp_runs import ReadyRecord, chip_model, fifo_drops_settled, output_lags, write_ctrl_clear_of
 from test_top import SLACK, bench_test, bring_up, check_counters, check_irq, first_stamp, read_counters, soft
 
 COUNTERS = ["CNT_IN_LATE", "CNT_IN_EARLY", "CNT_IN_TS", "CNT_UNDERRUN", "CNT_CLAMP", "CNT_FRAMES", "CNT_PKT_SENT",

@@ -3,11 +3,12 @@
 import cocotb
 import numpy as np
 
+from ngp_ctrl_write import WRITE_WINDOW, busy_phases, clear_tb, write_ctrl_at
 from ngp_env import (ANTENNAS, APS, OKAY, REGS, SLVERR, Config, check_stream, random_bank, random_coefs,
                      random_samples, random_scales, stream)
 from ngp_model.chip import ROLE_TAIL, Upstream, UpstreamBuffer
 from ngp_model.link import check_frame, pack_frame
-from ngp_runs import WRITE_WINDOW, busy_phases, chip_model, clear_tb, write_ctrl_at
+from ngp_runs import chip_model
 from test_link import UP_COUNTERS, Link, check_link_counters, expect, local_config, send_input, send_tb, \
     stop_in_readout, upstream_frame
 from test_start_stop import check_packets

@@ -8,6 +8,7 @@ import cocotb
 import numpy as np
 from cocotb.triggers import ReadOnly, SimTimeoutError, with_timeout
 
+from ngp_ctrl_write import busy_phases
 from ngp_env import (register_table, ANTENNAS, APS, BEAMS, CORE_PERIOD_PS, DECERR, FD_BAND, FD_LENGTH, FD_SCALE, MASK32, OKAY, REGS,
                      SLVERR, SNR_BAND, SNR_LENGTH, SNR_SCALE, Bench, Config, InBeat, check_counters, check_stream,
                      fd_error_of_rows, irq_bits, irq_names, out_latency, packet_rows, point_source,
@@ -17,7 +18,7 @@ from ngp_env import describe_beat, expected_packets
 from ngp_model import reference
 from ngp_model.chip import ROLE_TAIL
 from ngp_model.tables import SHAPES, Bank
-from ngp_runs import ReadyRecord, busy_phases, chip_model, fifo_drops_settled, write_ctrl_clear_of
+from ngp_runs import ReadyRecord, chip_model, fifo_drops_settled, write_ctrl_clear_of
 
 # Input runs this long past the last compared frame, and a frame is awaited at most
 # this long past its end. Neither is a latency check.

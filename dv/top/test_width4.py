@@ -2,12 +2,13 @@
 
 import numpy as np
 
+from ngp_ctrl_write import busy_phases
 from ngp_env import (APS, NARROW_ANTENNAS, NARROW_APS, NARROW_BEAMS, REGS, SLVERR, Config, InBeat,
                      check_counters, check_stream, out_latency, power_address, random_bank, random_coefs,
                      random_samples, random_scales, read_counters, read_probe, soft, sparse_flags, stream)
 from ngp_model import engine, farrow, lane
 from ngp_model.tables import Bank
-from ngp_runs import busy_phases, chip_model, write_ctrl_clear_of
+from ngp_runs import chip_model, write_ctrl_clear_of
 from test_start_stop import COUNTERS, check_packets
 from test_top import (SLACK, Run, arm_epoch, beam_snr, bench_test, bring_up, check_every_frame_sent, check_timing,
                       epoch_at_previous_end, epoch_stamps, first_stamp, fractional_delay_accuracy, tail_saturation,
