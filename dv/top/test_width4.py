@@ -163,6 +163,15 @@ def saturating_config(rng, scales):
     return Config(mode=1, width=WIDTH, coarse=rng.integers(0, 8, NARROW_ANTENNAS), coefs=coefs, scales=scales)
 
 
+async def saturating_bring_up(bench):
+    """Brings up the saturating configuration with 4-bit tables and a random timebase load."""
+    rng = bench.rng
+    config = saturating_config(rng, np.full(64, 1 | 20 << 16))
+    bank = random_bank(rng, c0_samples=4.0, width=WIDTH)
+    load = int(rng.integers(0, 1 << 40))
+    return await bring_up(bench, config, bank, load)
+
+
 def loud_samples(rng, stamps, window):
     """Small input, with full-scale runs of -8 and 7 on twelve APs inside the window."""
     samples = rng.integers(-1, 1, (stamps.size, NARROW_APS, 2))
@@ -177,10 +186,8 @@ def loud_samples(rng, stamps, window):
 @bench_test(cycles=20000)
 async def test_width4_filter_saturation(bench):
     rng = bench.rng
-    config = saturating_config(rng, np.full(64, 1 | 20 << 16))
-    bank = random_bank(rng, c0_samples=4.0, width=WIDTH)
-    load = int(rng.integers(0, 1 << 40))
-    run = await bring_up(bench, config, bank, load)
+    run = await saturating_bring_up(bench)
+    config = run.config
     n = config.n
 
     lead = 64 * n
@@ -217,10 +224,8 @@ def late_in_hole(rng, stamps, n, lead, samples, hole):
 @bench_test(cycles=30000)
 async def test_width4_filter_saturation_stop(bench):
     rng = bench.rng
-    config = saturating_config(rng, np.full(64, 1 | 20 << 16))
-    bank = random_bank(rng, c0_samples=4.0, width=WIDTH)
-    load = int(rng.integers(0, 1 << 40))
-    run = await bring_up(bench, config, bank, load)
+    run = await saturating_bring_up(bench)
+    config = run.config
     n = config.n
 
     # loud from frame 4 until well after the stop
