@@ -150,6 +150,15 @@ def late_around(rng, stamps, lead, samples, hole):
     return beats[:split] + late + beats[split:]
 
 
+def late_count_stop(models, counters, first, last):
+    """The stop cycle, of those a CTRL write from TB first to last can give, whose model
+    counts the CNT_IN_LATE that was read."""
+    fits = [tb for tb in range(first + 1, last + 2) if models[tb].counters["CNT_IN_LATE"] == counters["CNT_IN_LATE"]]
+    assert len(fits) == 1, f"CNT_IN_LATE {counters['CNT_IN_LATE']} fits stops at TB {fits}, a write from " \
+                           f"TB {first} to {last}"
+    return fits[0]
+
+
 async def stop_among_late_beats(bench, place_write):
     """Clears ENABLE in mode 0 under a tail gain high enough that nearly every output sample
     saturates, and compares the outcome with the model of the stop cycle.
@@ -182,11 +191,7 @@ async def stop_among_late_beats(bench, place_write):
 
     # The input checks are made in the cycle that takes the beat, so CNT_IN_LATE gives the stop
     models = {tb: chip_model(run, bench.model_beats(), tb, stop=tb) for tb in range(stop_first, stop_last + 3)}
-    fits = [tb for tb in range(stop_first + 1, stop_last + 2)
-            if models[tb].counters["CNT_IN_LATE"] == counters["CNT_IN_LATE"]]
-    assert len(fits) == 1, f"CNT_IN_LATE {counters['CNT_IN_LATE']} fits stops at TB {fits}, a write from " \
-                           f"TB {stop_first} to {stop_last}"
-    stop = fits[0]
+    stop = late_count_stop(models, counters, stop_first, stop_last)
     model = models[stop]
 
     near = [models[stop - 1], models[stop + 1]]

@@ -9,7 +9,7 @@ from ngp_env import (APS, NARROW_ANTENNAS, NARROW_APS, NARROW_BEAMS, REGS, SLVER
 from ngp_model import engine, farrow, lane
 from ngp_model.tables import Bank
 from ngp_runs import chip_model, write_ctrl_clear_of
-from test_start_stop import COUNTERS, check_packets
+from test_start_stop import COUNTERS, check_packets, late_count_stop
 from test_top import (SLACK, Run, arm_epoch, beam_snr, bench_test, bring_up, check_every_frame_sent, check_timing,
                       epoch_at_previous_end, epoch_stamps, first_stamp, fractional_delay_accuracy, tail_saturation,
                       wait_epoch_done, wait_frames)
@@ -251,11 +251,7 @@ async def test_width4_filter_saturation_stop(bench):
     # The input checks are made in the cycle that takes the beat, so CNT_IN_LATE gives the stop
     # cycle
     models = {tb: chip_model(run, bench.model_beats(), tb, stop=tb) for tb in range(stop_first - 1, stop_last + 4)}
-    fits = [tb for tb in range(stop_first + 1, stop_last + 2)
-            if models[tb].counters["CNT_IN_LATE"] == counters["CNT_IN_LATE"]]
-    assert len(fits) == 1, f"CNT_IN_LATE {counters['CNT_IN_LATE']} fits stops at TB {fits}, a write from " \
-                           f"TB {stop_first} to {stop_last}"
-    stop = fits[0]
+    stop = late_count_stop(models, counters, stop_first, stop_last)
     model = models[stop]
     near = [models[stop - n].counters["CNT_BF_SAT"], models[stop + n].counters["CNT_BF_SAT"]]
     assert model.counters["CNT_BF_SAT"] not in near, \
