@@ -6,7 +6,9 @@ every check that is not done, a line and a reason each. Tests listed here are
 also named in ``dv/known_failures.txt`` and coverage misses in
 ``dv/coverage/known_misses.txt``, so they run in CI and are reported without
 failing it. Every feature of release 1.1 is built, the 4-bit input mode
-included, and no known fault corrupts data or hangs the chip.
+included. No known fault corrupts data or hangs the chip, except the crossing
+FIFO's restart after stale acknowledges when a synchronizer takes a bit a
+cycle late (see Tests and checks).
 
 Targets
 =======
@@ -210,7 +212,18 @@ Tests and checks
   restart proof's 72 steps are too few for it. The same trace shows that the
   product takes an acknowledge still crossing from before a read reset as the
   answer to its new request. It is harmless there, because the write side has
-  stopped and zeroed its pointer, and it is not shown to be harmful anywhere.
+  stopped and zeroed its pointer.
+* Stale acknowledges are harmful when a synchronizer takes its input a cycle
+  late, as the simulator's jitter lets it do.
+  ``test_cdc_late_stop_after_stale_acknowledge`` and the proof
+  ``cdc_metastable`` fail on the product. The read side takes a
+  stale acknowledge, runs for one read cycle and is reset. The write side
+  takes that short drop of the stop flag a cycle late and takes a word while
+  the read side is in reset. The read side then takes a second stale
+  acknowledge while that word's pointer is still crossing, finds the write
+  pointer at zero and restarts, and after the word it offers a slot that was
+  never written, since its pointer is then ahead of the write pointer. The
+  random reset tests run with the jitter but never reached this case.
 * A forged ALIGN word, in which both the sequence number and its inverted copy
   are wrong in a consistent way, costs the receiver two or three frames. The
   search model does not cover it.
@@ -250,7 +263,9 @@ Proofs
   and BDD reachability did not finish the restart bound unbounded, and plain
   induction fails on unreachable start states. Both proofs take every
   synchronizer as exact, while simulation also lets the first stage take its
-  input a cycle late.
+  input a cycle late. ``cdc_metastable`` checks order, loss and flushes with
+  late and mixed captures to 40 steps and fails on the product, as listed
+  under Tests and checks. The restart bound is not checked with them.
 * The proof of the AXI4-Lite slave asks for a response in the cycle after
   each handshake, which is stricter than AXI requires and ties it to the
   present RTL.

@@ -742,10 +742,15 @@ directed cases: the buffer limits and epochs of the ingest, mu wrapping and
 rate reversal in the lanes, bursts, errors and switch edges of the table
 slave, epochs that raise and lower the mode in the engine, every case that the
 Murphi models of the aligner produced, and the crossing FIFO's resets of
-either or both sides at seventeen clock ratios and phases. Two traces of the
-crossing FIFO's proofs are replayed step by step, a stale acknowledge after a
-reset and an acknowledge cut short by a write reset, after which both sides
-must run again within 32 cycles of each clock. The wrappers bench also keeps
+either or both sides at seventeen clock ratios and phases. Three traces of the
+crossing FIFO's proofs are replayed step by step. The first is a stale
+acknowledge after a reset, and the second an acknowledge cut short by a write
+reset, after which both sides must run again within 32 cycles of each clock.
+The third is a stop flag taken late after a stale acknowledge
+(``test_cdc_late_stop_after_stale_acknowledge``), with the simulator's
+synchronizer jitter forced at the nine edges where the proof
+``cdc_metastable`` took a bit late. It fails on the product. The wrappers
+bench also keeps
 the enables of four of its RAMs busy through short resets, in which no word
 may be written or read and the last word read must hold at the output. The
 aligner bench
@@ -1019,6 +1024,13 @@ Proofs
      - the ``cdc_fifo`` harness with the restart check alone
      - bounded, 72 steps
      - as ``cdc_fifo``
+   * - ``cdc_metastable``
+     - the ``cdc_fifo`` harness without the restart check, on a model of
+       ``ngp_sync`` whose first stage may take a bit that has just changed
+       at its old value
+     - bounded, 40 steps
+     - as ``cdc_fifo``, with both resets held until each side has taken
+       three reset edges
    * - ``table_axi``
      - ``ngp_table_axi``, as in the product
      - bounded, 14 cycles
@@ -1105,6 +1117,24 @@ the last reset comes early, so the proof covers ratios near 1:1, as between
 the link and core clocks, and not the whole range. The twin
 ``a_both_sides_restart`` checks the same bound in every bench. Both proofs
 take every synchronizer as exact.
+
+``cdc_metastable`` runs the order, loss and flush checks of ``cdc_fifo`` on a
+model of the synchronizer that stands in for ``ngp_sync`` in that proof
+alone. A bit whose input changed in the solver step before an edge of the
+synchronizer's clock may be taken old or new, each bit on its own, so a flag
+can arrive a cycle late and a pointer that jumps to zero at a reset can be
+taken as a mix of old and new bits. A flag taken late is the same as the
+simulator's jitter, where the first stage takes the input as it took it at
+the edge before. The product fails this proof at step 37, so it is listed as
+a known failure. In the trace the read side takes a stale acknowledge, runs
+for one read cycle and is reset again. The write side takes that short drop
+of the read stop flag a cycle late and takes one word while the read side is
+in reset. The read side then takes a second stale acknowledge while the
+pointer of that word is still crossing, sees the write pointer at zero and
+restarts. It offers that word, and then a slot that was never written,
+because its own pointer is now ahead of the write pointer. The three
+power-up edges keep the failure from resting on state left from before a
+side's first reset.
 
 The table slave's master is free, so bursts of any length, size and type
 come at any time with any write strobes, and the slave counts the beats of a

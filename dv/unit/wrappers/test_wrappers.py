@@ -1226,3 +1226,107 @@ async def test_cdc_write_reset_in_read_release(dut):
                       push=wr_rst_n and wr_valid and wr_ready, pop=rd_rst_n and rd_valid and rd_ready)
     dut._log.info(f"{written} written, {taken} taken")
     assert written > 16 and taken == written, f"{written} written and {taken} taken after the drain"
+
+
+# Stop flag seen late after a stale acknowledge
+#
+# Steps as above, from a trace of the proof cdc_metastable, in which each
+# synchronizer's first stage may take a bit that has just changed at its old
+# value. Both sides are held in reset for three edges first. The read side
+# takes a stale acknowledge, runs for one read cycle and is reset. The write
+# side takes that short drop of the read stop flag a cycle late and takes a
+# word while the read side is in reset. The read side takes a second stale
+# acknowledge while the pointer of that word is still crossing, so it sees
+# the write pointer at zero and restarts, and after that word it offers a
+# slot that was never written. Each late capture is the simulator's own
+# jitter, the input as the first stage took it at the edge before, and is
+# given as the step whose edge takes it and the synchronizer.
+CDC_LATE_STOP_STEPS = (
+    "000000 110000 000000 110000 000000 110000 000100 110100 001100 111000 "
+    "001100 011100 100000 011000 101100 011000 101100 010100 101100 011000 "
+    "101100 011010 101110 011110 101010 011000 100100 011000 101100 011110 "
+    "101110 011010 100110 010010 100100 010110 000101 110100 110100"
+)
+CDC_LATE_STOP_CAPTURES = (
+    (15, "u_rd_wr_req_sync"), (20, "u_wr_rd_req_sync"), (22, "u_wr_rd_req_sync"),
+    (24, "u_wr_rd_stop_sync"), (26, "u_wr_rd_stop_sync"), (27, "u_rd_wr_ack_sync"),
+    (29, "u_rd_wr_ack_sync"), (32, "u_wr_rd_req_sync"), (35, "u_rd_wr_stop_sync"),
+)
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_cdc_late_stop_after_stale_acknowledge(dut):
+    """Late captures after a stale acknowledge: no word from before a flush, none twice, none unwritten."""
+    idle_inputs(dut)
+    port = Ports(dut, "cdc_small")
+    fifo = dut.u_cdc_small
+    dut.i_wr_clk.value = 0
+    dut.i_rd_clk.value = 0
+    port.i_wr_rst_n.value = 0
+    port.i_rd_rst_n.value = 0
+    for name in CDC_SYNCHRONIZERS:
+        getattr(fifo, name).jitter_enable.value = 0
+
+    # The trace, traffic with the read clock at half the write clock, and a drain
+    preamble = ["000000", "110000"] * 3
+    steps = preamble + CDC_LATE_STOP_STEPS.split()
+    steps += [f"{index % 2}{index // 2 % 2}1111" for index in range(160)]
+    steps += [f"{index % 2}{index // 2 % 2}1101" for index in range(160)]
+    late = {}
+    for step, name in CDC_LATE_STOP_CAPTURES:
+        late.setdefault(len(preamble) + step, []).append(name)
+
+    # The floor is the count of words that may no longer be offered
+    written = taken = 0
+    floor = 0
+    before_write_reset = 0
+    last_taken = -1
+    before = None
+    for index, step in enumerate(steps):
+        wr_clk, rd_clk, wr_rst_n, rd_rst_n, wr_valid, rd_ready = (int(bit) for bit in step)
+
+        # Edges of this step take what the ports showed in the step before
+        if before is not None:
+            wr_edge = wr_clk and not before["wr_clk"]
+            rd_edge = rd_clk and not before["rd_clk"]
+            if wr_edge and not before["wr_rst_n"]:
+                before_write_reset = written
+            if wr_edge and before["wr_flush"]:
+                floor = max(floor, written)
+            if wr_edge and before["push"]:
+                written += 1
+            if rd_edge and not before["rd_rst_n"]:
+                floor = max(floor, written)
+            if rd_edge and before["rd_flush"]:
+                floor = max(floor, before_write_reset)
+            if rd_edge and before["pop"]:
+                taken += 1
+                last_taken = before["data"]
+        dut.i_wr_clk.value = wr_clk
+        dut.i_rd_clk.value = rd_clk
+        await Timer(10, unit="ps")
+
+        port.i_wr_rst_n.value = wr_rst_n
+        port.i_rd_rst_n.value = rd_rst_n
+        port.i_wr_valid.value = wr_valid
+        port.i_wr_data.value = written
+        port.i_rd_ready.value = rd_ready
+        # The first stage takes the input late at the edge of the next step
+        for name in late.get(index + 1, []):
+            getattr(fifo, name).late_r.value = 1
+        await Timer(990, unit="ps")
+
+        wr_ready = read(port.o_wr_ready)
+        rd_valid = read(port.o_rd_valid)
+        data = read(port.o_rd_data) if rd_rst_n and rd_valid else None
+        if data is not None:
+            assert data < written, f"step {index}: read side offers word {data} with {written} written"
+            assert data >= floor, f"step {index}: read side offers word {data}, dropped by a flush or reset"
+            assert data > last_taken, f"step {index}: read side offers word {data} after word {last_taken}"
+        before = dict(wr_clk=wr_clk, rd_clk=rd_clk, wr_rst_n=wr_rst_n, rd_rst_n=rd_rst_n,
+                      wr_flush=wr_rst_n and read(port.o_wr_flush), rd_flush=rd_rst_n and read(port.o_rd_flush),
+                      push=wr_rst_n and wr_valid and wr_ready, pop=data is not None and rd_ready, data=data)
+    dut._log.info(f"{written} written, {taken} taken, floor {floor}")
+    assert written - floor > 16 and taken >= written - floor and last_taken == written - 1, (
+        f"{written} written, {taken} taken and word {last_taken} last after the drain"
+    )
