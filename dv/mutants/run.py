@@ -31,7 +31,7 @@ ENVIRONMENT.setdefault("CCACHE_DIR", str(ROOT / "build" / "ccache"))
 KILL = re.compile(r"^FAILED: \S+ verilator(?: \w+: |: simulator error outside a test)")
 
 # The same in a simulation log while it runs
-FIRST_KILL = re.compile(r"\b\S+\.\w+ failed\b|^(\[\d+\] )?%(Error|Fatal)", re.M)
+FIRST_KILL = re.compile(r"\b\S+\.(?P<test>\w+) failed\b|^(\[\d+\] )?%(Error|Fatal)", re.M)
 POLL_SECONDS = 5
 
 
@@ -120,16 +120,40 @@ def stop(process):
     process.communicate()
 
 
-def first_failure(log):
+def first_failure(log, known):
+    """The first failing test that is not a known failure. With known failures
+    an assertion message can't be told from theirs, so only tests count."""
     try:
-        return FIRST_KILL.search(log.read_text(errors="replace"))
+        text = log.read_text(errors="replace")
     except OSError:
         return None
+    for match in FIRST_KILL.finditer(text):
+        if not known or (match.group("test") and match.group("test") not in known):
+            return match
+    return None
 
 
 def is_miter(bench):
+    """Whether the bench is a proof of equality, written for each faulted copy."""
     name = bench.split(":", 1)[-1]
     return bench.startswith("formal:") and (ROOT / "dv" / "formal" / name / f"{name}.py").exists()
+
+
+def run_equivalence(script, work, timeout):
+    """Run a Yosys equivalence script. It ends on an assertion that fails
+    with unproven pairs when the faulted copy differs from the product."""
+    try:
+        result = subprocess.run(["yosys", "-q", "-l", str(script.with_suffix(".log")), str(script)], cwd=work,
+                                capture_output=True, text=True, env=ENVIRONMENT, timeout=timeout)
+    except subprocess.TimeoutExpired:
+        return "time-out"
+    log = script.with_suffix(".log").read_text(errors="replace") if script.with_suffix(".log").exists() else ""
+    (work / "make.log").write_text(result.stdout + result.stderr)
+    if result.returncode == 0 and "Equivalence successfully proven!" in log:
+        return "equal"
+    if re.search(r"^ERROR: Found \d+ unproven \$equiv cells", log, re.M):
+        return "differs"
+    return "error"
 
 
 def run_proof(row, proof, work, timeout):
@@ -143,8 +167,13 @@ def run_proof(row, proof, work, timeout):
     outcomes = {"FAIL": "killed", "PASS": "survived"}
     if is_miter(f"formal:{proof}"):
         sby = Path("build/formal/miters") / proof / f"{proof}.sby"
-        subprocess.run([sys.executable, f"dv/formal/{proof}/{proof}.py", "--rtl", str(ROOT / "rtl"),
-                        "--faulted", str(work / "rtl"), "--out", str(sby.parent)], cwd=work)
+        written = subprocess.run([sys.executable, f"dv/formal/{proof}/{proof}.py", "--rtl", str(ROOT / "rtl"),
+                                  "--faulted", str(work / "rtl"), "--out", str(sby.parent)], cwd=work)
+        if written.returncode != 0:
+            return "error", round(time.monotonic() - start)
+        script = work / sby.with_suffix(".ys")
+        if script.exists():
+            return run_equivalence(script, work, timeout), round(time.monotonic() - start)
         outcomes = {"FAIL": "differs", "PASS": "equal"}
     command = [sys.executable, "dv/formal/run.py", "--jobs", "1", "--seconds", str(timeout),
                "--build", "build/formal", str(sby)]
@@ -156,34 +185,36 @@ def run_proof(row, proof, work, timeout):
 
 
 def accepted(row, result):
-    """A row run on a miter must be waived and proved equal, any other killed or waived."""
+    """A row run on a proof of equality must be proved equal, any other killed.
+    A survivor passes only with a waiver, which a proved row never needs."""
     if is_miter(row["bench"]):
-        return result == "equal" and bool(row["waiver"].strip())
-    return result == "killed" or bool(row["waiver"].strip())
+        return result == "equal" and not row["waiver"].strip()
+    return result == "killed" or (result == "survived" and bool(row["waiver"].strip()))
 
 
 def known_failing(bench):
-    """Whether dv/known_failures.txt lists a Verilator test of this bench."""
+    """The Verilator tests of this bench that dv/known_failures.txt lists."""
     listed = ROOT / "dv" / "known_failures.txt"
     if not listed.exists():
-        return False
+        return set()
+    tests = set()
     for line in listed.read_text().splitlines():
         fields = line.partition("#")[0].split()
         if len(fields) == 3 and fields[0].split(".")[0] == bench and fields[1] == "verilator":
-            return True
-    return False
+            tests.add(fields[2])
+    return tests
 
 
 def run_bench(row, bench, work, timeout):
-    """Run a bench on a copy. A mutant stops at the first test that fails, unless the
-    bench has a known failure, which would stop it too. It then runs to the end and is
-    judged by the report, which leaves known failures out."""
+    """Run a bench on a copy. A mutant stops at the first test that fails, other
+    than a known failure of the bench. A mutant that no test fails runs to the end
+    and is judged by the report, which leaves known failures out."""
     if bench.startswith("formal:"):
         return run_proof(row, bench.split(":", 1)[1], work, timeout)
     start = time.monotonic()
     if not prepare(row, work):
         return "line gone", 0
-    stop_early = row is not None and not known_failing(bench)
+    known = known_failing(bench)
 
     command = ["make", "-C", str(work), "--no-print-directory", "test", f"BENCH={bench}", "SIM=verilator",
                "LINE_COVERAGE=0"]
@@ -199,7 +230,7 @@ def run_bench(row, bench, work, timeout):
             if seconds > timeout:
                 stop(process)
                 return "time-out", seconds
-            if stop_early and first_failure(log):
+            if row is not None and first_failure(log, known):
                 stop(process)
                 (work / "make.log").write_text(f"stopped at the first failure in {log}\n")
                 return "killed", seconds
@@ -247,7 +278,7 @@ def main():
     # Every bench must pass on the product first, or its kills mean nothing
     BUILD.mkdir(parents=True, exist_ok=True)
     known = known_benches()
-    needed = sorted({row["bench"] for row in rows} & known)
+    needed = sorted({row["bench"] for row in rows if not is_miter(row["bench"])} & known)
     reused = {bench for bench in needed if args.passed_in and product_passed(bench, args.passed_in)}
     good = set(reused)
     for bench in sorted(reused):
@@ -262,6 +293,7 @@ def main():
                 good.add(bench)
 
     results = {row["id"]: ("no bench", 0) for row in rows if row["bench"] not in known}
+    good |= {row["bench"] for row in rows if is_miter(row["bench"])} & known
     results.update({row["id"]: ("bench fails", 0) for row in rows if row["bench"] in set(needed) - good})
     # The mutants of the slowest benches start first
     def seconds(row):
@@ -285,12 +317,19 @@ def main():
             writer.writerow([row[key] for key in ("id", "unit", "file", "line", "kind", "bench")]
                             + list(results[row["id"]]) + [row["waiver"]])
 
+    # Survivors are counted as waived or not, and every row is counted once
     counts = {}
-    for result, _ in results.values():
+    for row in rows:
+        result = results[row["id"]][0]
+        if result == "survived":
+            result = "survived, waived" if row["waiver"].strip() else "survived, not waived"
         counts[result] = counts.get(result, 0) + 1
-    summary = [f"{counts.pop(name, 0)} {name}" for name in ("killed", "survived", "no build")]
-    print(", ".join(summary + [f"{count} {name}" for name, count in sorted(counts.items())]))
+    summary = [f"{counts.pop(name, 0)} {name}" for name in
+               ("killed", "equal", "survived, waived", "survived, not waived", "no build")]
+    print(f"{len(rows)} rows: " + "; ".join(summary + [f"{count} {name}" for name, count in sorted(counts.items())]))
     failures = [row["id"] for row in rows if not accepted(row, results[row["id"]][0])]
+    if failures:
+        print("not accepted: " + " ".join(failures))
     return 1 if failures else 0
 
 
