@@ -178,36 +178,33 @@ Tests and checks
 * ``o_in_tready`` is the core reset input itself, and the AXI4-Lite slave's
   readies pass the reset through logic to the port. The output valids of the
   tail and the link now come from registers.
-* Of the ten mutant rows drawn on the lines of the 4-bit input mode, two are
-  equivalent and waived, which uses both waivers of the mutant table. A
-  structural equivalence check of the two faulted modules against the product
-  was stopped unfinished, so the waivers rest on the rule that a write to an
-  index out of range has no effect. The beamformer and the top level have no
-  unit in the mutant draw.
+* Two rows of the mutant table survive and are waived on an argument, which
+  uses both of its waivers: cdc3 and cdc6, faults of the crossing FIFO that
+  change only when it may take words after a read reset (see the test plan,
+  Mutants). The specification gives no earliest restart and no cycle for
+  ``o_wr_ready``, so no test can tell them from the product. A later survivor
+  will need a test or a proof.
+* The requirements ask that a surviving mutant be proved equivalent by eqy or
+  mcy. eqy was run on row 42's faulted module. With its partitions of one
+  signal each (9,636 in the ingest statistics) it proved 797 in six minutes,
+  about an hour for the module, and with the whole module as one partition
+  its SAT induction had not finished after twelve minutes. Rows 42 and 43 are
+  therefore proved with Yosys's equivalence passes on the whole module
+  (``formal:rtl_equiv``), and cdc4 with a miter in SymbiYosys
+  (``formal:cdc_miter``). mcy was not tried.
+* The runner finds a mutant's line by its number and checks its text alone.
+  Twelve rows have text that stands on more than one line of their file, so
+  after an edit a row can land on another line of the same text unnoticed, as
+  rows 2, 3 and 5 once did. The beamformer and the top level have no unit in
+  the mutant draw.
 * The proof ``packet_fifo_four_slots`` covers packets of one length. With
   packets of both widths mixed, PDR did not finish the four-slot FIFO in
   1,200 s twice, so the mix is proved unbounded with two slots
   (``packet_fifo``) and bounded at 12 steps with four
   (``packet_fifo_four_slots_short``).
-* Of the seven deliberate faults in the reset handshake of the crossing FIFO
-  (``dv/mutants/cdc_reset.csv``, run by hand), the wrappers bench kills four
-  and neither proof catches any. A miter proves the late zeroing of the write
-  pointer equal to the product at every port, and that proof is its waiver.
-  The write side's two-stage view of the read pointer lets ``o_wr_ready``
-  rise a write cycle earlier. It is waived on an argument, because the
-  specification gives no cycle for it and the shorter synchronizer is a
-  matter of metastability, which no RTL simulation or proof sees.
-* One fault of that table survives with no test and no waiver, so the table
-  run fails. It lowers the read side's stop flag when the read side enters
-  its release rather than when it runs, so after a read reset the write side
-  can take words a few cycles sooner. The words, their order and the flushes
-  stay those of the product, and both sides still restart within the bound.
-  The specification gives no earliest restart, so no test can tell the two
-  apart, both waivers of the table are used, and a proof on the faulted copy
-  did not finish in 14 minutes of CPU.
 * The fault that lets the read side leave its release on a high acknowledge
-  stops both sides for good when a write reset cuts an acknowledge short.
-  Only ``test_cdc_write_reset_in_read_release`` catches it, by replaying the
+  (mutant cdc5) stops both sides for good when a write reset cuts an
+  acknowledge short. Only ``test_cdc_write_reset_in_read_release`` catches it, by replaying the
   miter's trace. The random reset tests never reached that case, and the
   restart proof's 72 steps are too few for it. The same trace shows that the
   product takes an acknowledge still crossing from before a read reset as the

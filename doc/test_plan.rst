@@ -1476,56 +1476,118 @@ Mutants
 =======
 
 ``make mutants`` applies each deliberate test bug of ``dv/mutants/table.csv``
-to its own copy of the RTL and runs the unit's bench on it. A mutant is killed
-when a test fails or an assertion fires. One that survives must carry a
-written waiver in its row, and at most two rows may. ``make mutants-ci``,
-which ``make ci`` runs, does the same for the units whose own tests pass and
-takes the product's pass from the ``make test`` that has just run.
+to its own copy of the RTL and runs the row's check on it. For most rows that
+is the unit's bench, and the mutant is killed when a test fails or an
+assertion fires. A row whose bench is ``formal:NAME`` runs that proof of
+``dv/formal`` instead, and a failed proof kills it. Two proofs are proofs of
+equality, written afresh for each faulted copy, and a row on one of them
+passes only when the copy is proved equal to the product:
 
-The table holds 47 rows. Rows 1 to 40 were drawn over the whole RTL before
-the 4-bit input mode, and row 22 has left since, because the split branch
-filter no longer has its line. Rows 41 to 50 were drawn on the lines that the
-4-bit input mode added, with ``dv/mutants/draw.py --add --count 10 --seed
-nagpur-bf-width4 --since fe384fb``. The ``--since`` option limits a draw to
-the lines that a diff against the given revision shows as added, here the
-revision before the 4-bit mode. Five of these rows are in control logic and
-five in the datapath, over the ingest, branch filter, beam lane, model engine,
-tail and control units. The beamformer and the top level have no unit in
-``dv/mutants/units.txt``, so no row falls on their lines. The whole table was
-last run on the 4-bit RTL with ``dv/mutants/run.py --jobs 3``.
+* ``formal:cdc_miter`` puts the product and the renamed faulted crossing FIFO
+  on the same clocks and inputs and compares every output at every step once
+  both have been reset, unbounded, with PDR.
+* ``formal:rtl_equiv`` takes the one module whose file the fault changed, at
+  its default parameters, reads it from the product and from the copy with
+  Yosys, and flattens and folds each side. It then pairs the registers and
+  wires of the same name, merges the cells that are structurally equal and
+  proves every pair by SAT and by induction over two steps
+  (``equiv_make``, ``equiv_struct``, ``equiv_simple``, ``equiv_induct``). The
+  proof holds from any start state in which the paired registers agree. The
+  ingest statistics and the branch filter are instanced at their default
+  parameters, so it covers them as built. On the faulted copies of rows 41
+  and 46, which their benches kill, the same proof leaves 24 and 184 pairs
+  unproven, so it can fail.
 
-.. list-table::
+A mutant that survives its bench must carry a written waiver in its row, and
+at most two rows of the table may. A row on a proof of equality needs none.
+``make mutants-ci``, which ``make ci`` runs, runs every row and takes each
+bench's pass on the product from the ``make test`` that has just run. Its
+last lines give the counts (killed, proved equal, surviving with and without
+a waiver, and any row that did not build or run) and the ids of any row not
+accepted, which fails the target. A mutant stops at its first failing test.
+In a bench with a known failure, that test does not stop it, and an
+assertion message can't be told apart from the known failure's, so such a
+mutant stops at the first other test that fails.
+
+The table holds 55 rows.
+
+* Rows 1 to 30 were drawn over the whole RTL before any run. Row 4 left when
+  each coarse delay sample was given its own RAM entry, which removed its line
+  and the shared-word pick it inverted. No run of it was recorded, and row 31
+  was drawn in its place. Rows 32 to 39 were drawn on the link units, and row 40
+  on the wrappers, in the place of row 30, whose statement had moved to the
+  two-clock RAM wrapper. Row 40 holds row 30's fault on that line, so row 30
+  is not repeated.
+* Row 22 left when the split branch filter removed its line. It was killed in
+  the last run that held it, and it is back with the same fault (``+`` made
+  ``-``) on the line that now adds two neighbouring tap products.
+* Rows 41 to 50 were drawn on the lines that the 4-bit input mode added, with
+  ``dv/mutants/draw.py --add --count 10 --seed nagpur-bf-width4 --since
+  fe384fb``. The ``--since`` option limits a draw to the lines that a diff
+  against the given revision shows as added, here the revision before the
+  4-bit mode. Five of these rows are in control logic and five in the
+  datapath, over the ingest, branch filter, beam lane, model engine, tail and
+  control units.
+* Rows cdc1 to cdc7 are faults of the crossing FIFO's reset handshake,
+  written by hand. They were a table of their own, run by hand, and are now
+  rows of this one.
+
+No fault was rewritten to lose a survivor. Rows 6 and 8 were rewritten once,
+when the control unit's time logic became a module of its own: the same
+conditions now read the write strobes as ports. Rows 6, 7, 8, 19, 21, 23 and
+29 moved from the top-level bench to the control unit's bench, where row 19,
+which had survived at the top level with a waiver, is killed and lost its
+waiver. cdc4 moved from the wrappers bench, which it survives, to
+``formal:cdc_miter``, and rows 42 and 43 from their benches, which they
+survive, to ``formal:rtl_equiv``. Their waivers were dropped, because each is
+proved equal. After two RTL edits, rows 2, 3 and 5 stood for a while on
+another line of the same text in their files, and they were put back on their
+own statements. None of them was run in that time. The beamformer and the
+top level have no unit in ``dv/mutants/units.txt``, so no row falls on their
+lines.
+
+.. list-table:: Results of ``make mutants-ci``
    :header-rows: 1
 
    * - Rows
      - Killed
+     - Proved equal
      - Waived
      - Surviving
-   * - 1 to 40 (37 rows)
-     - 37
+   * - 1 to 40 (38 rows)
+     - 38
      - 0
      - 0
-   * - 41 to 50 (10 rows)
+     - 0
+   * - 41 to 50
      - 8
      - 2
      - 0
+     - 0
+   * - cdc1 to cdc7
+     - 4
+     - 1
+     - 2
+     - 0
 
-The two waived rows (42 and 43) run a loop one pass past the end of an array.
-The extra pass only writes an element that does not exist, and such a write
-has no effect (IEEE 1800-2017, sections 7.4.6 and 11.5.1), so both are
-equivalent to the product. The waivers rest on this argument, because a
-structural equivalence check of either module against the product was stopped
-unfinished. They use the table's two waivers, so a later survivor will need a
-test.
+Rows 42 and 43 run a loop one pass past the end of an array. The extra pass
+only writes an element that does not exist, and ``formal:rtl_equiv`` proves
+both modules equal to the product. cdc4 zeroes the write pointer a write cycle
+after the stop flag rises, which the miter proves equal at every port,
+because the pointer's synchronizer has a stage more than the flag's.
 
-The faults of the crossing FIFO's reset handshake are in a table of their
-own, ``dv/mutants/cdc_reset.csv``, run by hand with
-``dv/mutants/run.py --table`` and not in CI. A row whose bench is
-``formal:NAME`` runs that proof on the faulted copy. For ``formal:cdc_miter``
-the runner writes a miter into the build folder, the product and the renamed
-faulted module on the same clocks and inputs, with every output compared at
-every step once both sides have been reset. Such a row must be waived and
-passes only when the miter proves the two equal.
+The two waived rows are faults of the crossing FIFO that change only when it
+may take words, which the specification does not fix. cdc3 lowers the read
+side's stop flag when it enters its release rather than when it runs, so
+after a read reset the write side takes words a few cycles sooner. cdc6 gives
+the write side's view of the read pointer two stages instead of three, so
+``o_wr_ready`` can rise a write cycle sooner, and after a read reset whose
+stop flag is taken a cycle late it can take a word into a slot that the reset
+has emptied, which the write flush drops a cycle later like any word taken
+before the flag. With either fault no word is lost, repeated or reordered,
+and both sides restart within the bound. The wrappers bench, ``cdc_fifo``
+and ``cdc_restart`` pass on both faulted copies, and ``cdc_metastable``
+fails on them exactly as on the product.
 
 Murphi models
 =============

@@ -45,8 +45,8 @@ The specification of everything seen at the ports and registers is
 make ci
 ```
 
-runs `make lint`, `make elab`, `make test`, `make coverage`, the mutants of
-`make mutants` for every unit (`make mutants-ci`) and `make formal`. In
+runs `make lint`, `make elab`, `make test`, `make coverage`, every row of the
+mutant table (`make mutants-ci`) and `make formal`. In
 `make test` the top-level and chain benches run on Verilator, with one short
 test each in the simulator. `make regress` runs every test of every bench in
 both simulators, and is due before each release and after any change to the
@@ -128,8 +128,7 @@ come from `make regress` on the same commit (see Regression below).
 | Branch coverage of the shipped RTL, every bench but the chain | 99.9% of 884 branches with the exclusions, 98.8% of 955 without | 90% in every file | `make coverage` |
 | Functional cover points of the test plan | 146 of 146 bins hit | every bin hit | `make coverage` |
 | Proofs | 18 of 18 proved, 13 unbounded and 5 bounded (12, 14, 25, 40 and 72 steps), 658 s of CPU | every property of the test plan | `make formal` |
-| Deliberate test bugs (mutants) killed | 45 of 47 killed, 2 waived as equivalent | every mutant killed or waived | `make mutants-ci` |
-| Faults of the crossing FIFO's reset handshake, run by hand | 4 of 7 killed by the wrappers bench, 1 waived on a miter proof of equality, 1 waived on an argument, 1 surviving (see the known issues) | every fault killed or waived | `dv/mutants/run.py --table dv/mutants/cdc_reset.csv` |
+| Deliberate test bugs (mutants), the whole table of 55 rows | 50 killed, 3 proved equal to the product (rows 42, 43 and cdc4), 2 surviving with waivers (cdc3 and cdc6) | every survivor killed by a test or proved equivalent, at most two waived, each with a reason | `make mutants-ci` |
 | Murphi states: aligner messages, aligner readout, receiver search | 1,877, 698,121 and 942,274, each under 130 s (last run before this release, the models are unchanged) | under five minutes | `make model` |
 | Core clock at the slow corner, layout estimate by unit, with the 4-bit input | meets 2,778 ps with 191 ps to spare in every unit, paths across unit borders not timed (147 ps for the whole chip before the 4-bit input) | met (routed slack by unit is the sign-off measure, see Layout) | `make synth` |
 | Link clocks at the slow corner, netlist before buffering | receive +769 ps, transmit +1,247 ps against 2,560 ps | met | `make synth` |
