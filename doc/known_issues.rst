@@ -221,6 +221,13 @@ Tests and checks
   pointer at zero and restarts, and after the word it offers a slot that was
   never written, since its pointer is then ahead of the write pointer. The
   random reset tests run with the jitter but never reached this case.
+  The fault is not mended in this release. Handshakes that tie the
+  acknowledge to its request, echo the request or check the other side's
+  pointer at the release all clear this trace, but with the proof run to 72
+  steps, enough to reach the restart bound, each one fails again between
+  steps 42 and 49. A one-bit level in each direction looks unable to tell an
+  answer to a new request from one to a request cut short by a reset, so the
+  fix will likely need a request tag of more than two values.
 * A forged ALIGN word, in which both the sequence number and its inverted copy
   are wrong in a consistent way, costs the receiver two or three frames. The
   search model does not cover it.
