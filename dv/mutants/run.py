@@ -32,7 +32,7 @@ KILL = re.compile(r"^FAILED: \S+ verilator(?: \w+: |: simulator error outside a 
 
 # The same in a simulation log while it runs
 FIRST_KILL = re.compile(r"\b\S+\.(?P<test>\w+) failed\b|^(\[\d+\] )?%(Error|Fatal)", re.M)
-POLL_SECONDS = 5
+POLL_SECONDS = 1
 
 
 def read_table(path):
