@@ -1520,7 +1520,9 @@ The table holds 55 rows.
   is not repeated.
 * Row 22 left when the split branch filter removed its line. It was killed in
   the last run that held it, and it is back with the same fault (``+`` made
-  ``-``) on the line that now adds two neighbouring tap products.
+  ``-``) on the line that now adds two neighbouring tap products. On the
+  branch of the split filter the row had once been moved to that line, and a
+  merge undid the move before it left, so that version never ran.
 * Rows 41 to 50 were drawn on the lines that the 4-bit input mode added, with
   ``dv/mutants/draw.py --add --count 10 --seed nagpur-bf-width4 --since
   fe384fb``. The ``--since`` option limits a draw to the lines that a diff
@@ -1542,7 +1544,7 @@ waiver. cdc4 moved from the wrappers bench, which it survives, to
 survive, to ``formal:rtl_equiv``. Their waivers were dropped, because each is
 proved equal. After two RTL edits, rows 2, 3 and 5 stood for a while on
 another line of the same text in their files, and they were put back on their
-own statements. None of them was run in that time. The beamformer and the
+own statements. No run was recorded in that time. The beamformer and the
 top level have no unit in ``dv/mutants/units.txt``, so no row falls on their
 lines.
 
