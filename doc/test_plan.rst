@@ -175,6 +175,10 @@ says ``make test``.
        (``make test``)
      - 269 s
      -
+   * - The eleven unit benches on Verilator, build and run (``make test``),
+       per-cycle code at -Os and at -O1
+     - 751 s and 373 s
+     - 191 s on 2 cores at -O1
    * - Every bench in the simulator, with the short top-level and chain tests
        (``make test`` with ``SIM`` set to the simulator)
      - 926 s
@@ -188,9 +192,10 @@ per-cycle code (Verilator's fast files) takes most of the compiler's time. At
 -O0 the top-level build took a seventh of its time at -Os, but its long runs
 took three and a half times as long, which loses over the bench's runs. At
 -O1 the build took a quarter of its time at -Os, and the long runs were no
-slower. The top-level and chain benches therefore build their per-cycle code
-at -O1 (``NAME.cxx_opt`` in the Makefile), and the code that runs once stays
-unoptimized, as Verilator builds it by default. The three top-level builds
+slower. Every bench therefore builds its per-cycle code at -O1
+(``NAME.cxx_opt`` in the Makefile), and the code that runs once stays
+unoptimized, as Verilator builds it by default. The unit benches then took
+half their CPU time on Verilator, builds and runs together. The three top-level builds
 and their runs shared four cores with other work whose load changed, so only
 the large ratios count.
 
