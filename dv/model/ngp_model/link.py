@@ -1,5 +1,6 @@
 """Link frame layout, lane words, CRC-32, the receiver's frame checks and chain sums."""
 
+import zlib
 from dataclasses import replace
 
 import numpy as np
@@ -37,10 +38,8 @@ CRC_TABLE = _crc_table()
 
 
 def crc32(data, crc=0):
-    crc ^= 0xFFFFFFFF
-    for byte in bytes(data):
-        crc = CRC_TABLE[(crc ^ byte) & 0xFF] ^ (crc >> 8)
-    return crc ^ 0xFFFFFFFF
+    """The reflected CRC-32 of CRC_TABLE, which zlib computes the same way."""
+    return zlib.crc32(bytes(data), crc & 0xFFFFFFFF)
 
 
 def column_bytes(column):
@@ -99,6 +98,9 @@ def pack_rows(rows, bits, row_bits):
     """Concatenate rows into one integer, element e holding I then Q of `bits` each."""
     mask = (1 << bits) - 1
     rows = np.asarray(rows, dtype=np.int64)
+    if _packed(rows.shape[1], bits, row_bits):
+        fields = (rows.reshape(-1) & mask)[:, None] >> (8 * np.arange(bits // 8))
+        return int.from_bytes((fields & 0xFF).astype(np.uint8).tobytes(), "little")
     out = 0
     for r in range(rows.shape[0]):
         row = 0
@@ -112,6 +114,11 @@ def pack_rows(rows, bits, row_bits):
 
 def unpack_rows(value, count, bits, row_bits, elements=ELEMENTS):
     mask = (1 << bits) - 1
+    if _packed(elements, bits, row_bits):
+        size = count * row_bits // 8
+        raw = np.frombuffer((int(value) & ((1 << (8 * size)) - 1)).to_bytes(size, "little"), dtype=np.uint8)
+        fields = raw.astype(np.int64).reshape(-1, bits // 8) << (8 * np.arange(bits // 8))
+        return wrap(fields.sum(axis=1), bits).reshape(count, elements, 2)
     rows = np.zeros((count, elements, 2), dtype=np.int64)
     for r in range(count):
         row = value >> (row_bits * r)
@@ -120,6 +127,11 @@ def unpack_rows(value, count, bits, row_bits, elements=ELEMENTS):
             rows[r, e, 0] = to_signed(field & mask, bits)
             rows[r, e, 1] = to_signed((field >> bits) & mask, bits)
     return rows
+
+
+def _packed(elements, bits, row_bits):
+    """Whether the fields lie back to back in whole bytes, so that the bytes of the value hold them."""
+    return bits % 8 == 0 and row_bits == 2 * bits * elements
 
 
 def pack_frame(frame):
