@@ -24,21 +24,8 @@ WIDTH_BIT = 77
 RESERVED_FROM = 78
 
 
-def _crc_table():
-    table = []
-    for byte in range(256):
-        value = byte
-        for _ in range(8):
-            value = (value >> 1) ^ 0xEDB88320 if value & 1 else value >> 1
-        table.append(value)
-    return table
-
-
-CRC_TABLE = _crc_table()
-
-
 def crc32(data, crc=0):
-    """The reflected CRC-32 of CRC_TABLE, which zlib computes the same way."""
+    """The link's CRC-32: polynomial 0xEDB88320, reflected, with the register and result inverted, as in zlib."""
     return zlib.crc32(bytes(data), crc & 0xFFFFFFFF)
 
 
