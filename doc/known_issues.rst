@@ -30,13 +30,13 @@ Targets
   chain's models made the nets of the chip's units visible to VPI, and
   Verilator then evaluated the filters and lanes once more at every clock
   edge (see the test plan, Build and run times). With the toplevel's signals
-  alone visible, the chain's 26 CI tests on Verilator take 1,801 s of CPU,
-  and the top-level tests 518 s where they took 661 s. The figures of
-  ``make test``, lint, elaboration and coverage in the test plan add up to
-  5,360 s, and with the last run's mutants (about 1,600 s) and proofs (697 s)
-  to about 7,650 s, or 64 minutes on two cores if both stay busy. The
-  mutants now build eight of their benches with ``--ports-only`` and should
-  take less. A run of ``.ci/run`` on two cores is still due.
+  alone visible and the model faster, the chain's 26 CI tests on
+  Verilator take 1,513 s of CPU, and the top-level tests 489 s where they
+  took 661 s. With every Verilator model's per-cycle code at -O1, the figures
+  of ``make test``, lint, elaboration, coverage and ``make mutants-ci`` in the
+  test plan add up to 5,268 s, and with the last run's proofs (697 s) to
+  about 5,970 s, or 50 minutes on two cores if both stay busy. A run of
+  ``.ci/run`` on two cores is still due.
 * The proof of the link transmitter (``link_tx``, PDR) took from 20 s to
   more than 330 s on the same model from run to run, because the PDR engine
   does not take the same path every time. Three PDR runs now race on it and

@@ -144,29 +144,31 @@ says ``make test``.
      - 139 s
      - 1,283 s
    * - Chain, ``test_full_rate_mode0`` on Verilator, with the chip's units
-       visible (``--public-depth 1``), with the toplevel's signals alone, and
-       on the commit before the 4-bit input
-     - 460 s, 156 s and 153 s
+       visible (``--public-depth 1``), with the toplevel's signals alone, then
+       with the model's buffer reads a segment at a time and its rows packed
+       through bytes, and on the commit before the 4-bit input
+     - 460 s, 156 s, 113 s and 153 s
      - one core each
    * - Chain, Verilator build, hierarchical, toplevel's signals alone, empty
        cache (``make test BENCH=chain SIM=verilator``)
      - 559 s
      - 515 s on 2 cores
    * - Chain, the 26 tests of CI on Verilator in four parts (``make test
-       BENCH=chain SIM=verilator``), toplevel's signals alone, before and after
-       the model reads its buffers a segment at a time
-     - 1,903 s and 1,801 s in all
-     - about 930 s on 2 cores, two parts at a time
+       BENCH=chain SIM=verilator``), toplevel's signals alone, then with the
+       model's buffer reads a segment at a time, then with its rows packed
+       through bytes
+     - 1,903 s, 1,801 s and 1,513 s in all
+     - about 760 s on 2 cores at the end, two parts at a time
    * - Top level, Verilator build with coverage, toplevel's signals alone,
        empty cache
      - 765 s
      - 508 s on 2 cores
    * - Top level, the 60 tests on Verilator in four parts (``make test
        BENCH=top SIM=verilator``), with the chip visible, with the toplevel's
-       signals alone, and then with the model's buffer reads a segment at a
-       time
-     - 661 s, 567 s and 518 s in all
-     -
+       signals alone, and then with the model's faster buffer reads and row
+       packing
+     - 661 s, 567 s and 489 s in all
+     - 246 s on 2 cores at the end, two parts at a time
    * - Eight unit benches on Verilator, build and run (``make test``), with
        every signal visible and with ``--ports-only``
      - 612 s and 482 s
@@ -186,6 +188,10 @@ says ``make test``.
    * - ``make lint``, ``make elab`` and ``make coverage``
      - 34 s, 2 s and 4 s
      -
+   * - ``make mutants-ci``, 45 of 47 killed and the two equivalent rows
+       waived, every bench at -O1, with the product passes of ``make test``
+     - 603 s
+     - 737 s on 2 cores
 
 The C++ compiler takes most of a large Verilator build, and the model's
 per-cycle code (Verilator's fast files) takes most of the compiler's time. At

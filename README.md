@@ -134,7 +134,7 @@ one run of `.ci/run` on a clean clone with an empty home folder, on the
 | Layout by unit, on the RTL before the 4-bit input | 10 of 11 units routed with no violation, no negative slack at WC and BC, proved equal to their RTL and passing gate level. The aligner routes clean, is proved equal and passes gate level, but misses hold at WC by 10 ps (see Layout). With the 4-bit input the branch filter (setup +481 ps, hold +42 ps at WC) and the beam lane (+565 ps, +41 ps) pass every step, and the other units are not laid out yet | every unit routed, no DRC, no negative slack at WC and BC | `make pnr` |
 | Gate level of the chip with the 64 lane pairs at RTL, with the 4-bit input: netlist of 1,666,927 cells and 335,427 flops | reset check from X: all 23 control outputs known, 150 s, peak 12.8 GB; `test_full_rate_bitexact` stopped by its limit of 1,200 s at core cycle 500 of about 24,000 with no assertion failed, peak 17.5 GB | every control output known after reset from X, one bit-exact top-level test passes | `make pnr-gate-top PNR_TOP_GATE_SECONDS=1200` |
 | `make ci` on 6 of the 8 cores, while a two-core run held the other two | 2,874 s, 11,281 s of user CPU | about half an hour on 8 cores | `.ci/run` under `taskset` on six cores |
-| `make ci` on 2 cores | not yet run since the top-level and chain models open only their toplevel's signals; about 64 minutes by the CPU times of its steps (see the known issues) | 60 minutes | `.ci/run` under `taskset` on two cores |
+| `make ci` on 2 cores | not yet run since the top-level and chain models open only their toplevel's signals; about 50 minutes by the CPU times of its steps (see the known issues) | 60 minutes | `.ci/run` under `taskset` on two cores |
 
 The synthesis figures are by unit in the output of `make synth`, and the
 excerpts of the last full run, made with the 4-bit input, are kept with the
