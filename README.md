@@ -121,7 +121,7 @@ one run of `.ci/run` on a clean clone with an empty home folder, on the
 | The same in the chain of three with 4-bit input, modes 0 and 3 | every frame summed and bit-exact | bit-exact, nothing lost | `make test`, chain `test_width4_full_rate_mode0`, `test_width4_full_rate_mode3` |
 | Fractional-delay error with 4-bit input, one chip | chip -23.98 dB, float64 -24.17 dB on the same 4-bit samples | within 1 dB | `make test`, top-level `test_width4_fractional_delay_accuracy` |
 | Beam SNR with 4-bit input, one chip of 32 antennas | chip 15.271 dB, float64 15.312 dB | within 0.1 dB | `make test`, top-level `test_width4_beam_snr` |
-| Line coverage of the shipped RTL, every bench but the chain | 100.0% of 2,806 lines with the exclusions, 96.5% of 3,086 without | 90% in every file | `make coverage` |
+| Line coverage of the shipped RTL, every bench but the chain | 100.0% of 2,806 lines with the exclusions, 96.4% of 3,086 without | 90% in every file | `make coverage` |
 | Branch coverage of the shipped RTL, every bench but the chain | 99.9% of 878 branches with the exclusions, 98.8% of 949 without | 90% in every file | `make coverage` |
 | Functional cover points of the test plan | 145 of 145 bins hit | every bin hit | `make coverage` |
 | Proofs | 18 of 18 proved, 13 unbounded and 5 bounded (12, 14, 25, 40 and 72 steps), 697 s of CPU | every property of the test plan | `make formal` |
