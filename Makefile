@@ -142,8 +142,11 @@ ngp_link_tx.gate_test := test_link_tx.test_head_frames_every_mode
 
 SIMS := verilator $(SIMULATOR)
 SIM ?= $(SIMS)
-# The longest benches start first
-BENCH ?= $(filter chain,$(BENCHES)) $(filter top,$(BENCHES)) $(filter-out chain top,$(BENCHES))
+# Benches start slowest first, by their CPU time in make test, so that the
+# short runs fill both cores at the end
+SLOWEST_FIRST := chain top ingest wrappers aligner link_rx model_engine link_tx beam_lane ctrl \
+  branch_filter tail phasor
+BENCH ?= $(filter $(BENCHES),$(SLOWEST_FIRST)) $(filter-out $(SLOWEST_FIRST),$(BENCHES))
 # A test filter of your own runs each bench whole
 SHARDING := $(if $(COCOTB_TEST_FILTER),,yes)
 shards = $(if $(SHARDING),$(or $($1.$2.shards),$($1.shards)))
@@ -155,13 +158,26 @@ skipped = $(if $(held_back),$($1.regress))
 kept = $(if $(held_back),$($1.$2.ci))
 RUNS := $(foreach b,$(BENCH),$(foreach s,$(call bench_sims,$b),\
   $(foreach n,$(call shard_names,$b,$s),$(BUILD)/$s/$n/exit)))
-# The shared Verilator builds are the longest jobs, so they start first
+# The shared Verilator builds are the longest jobs, so they start first, and
+# their parts start as soon as each is built. Every other run waits for the
+# builds, because make gives a freed job slot to the run it reached first.
 SHARED_BUILDS := $(foreach b,$(BENCH),$(if $(and $(call shards,$b,verilator),$(filter verilator,$(call bench_sims,$b))),\
   $(BUILD)/verilator/$b/model/done))
+SHARED_RUNS := $(foreach b,$(BENCH),$(if $(and $(call shards,$b,verilator),$(filter verilator,$(call bench_sims,$b))),\
+  $(foreach n,$(call shard_names,$b,verilator),$(BUILD)/verilator/$n/exit)))
+$(filter-out $(SHARED_RUNS),$(RUNS)): | $(SHARED_BUILDS)
 
 .PHONY: ci lint elab test regress coverage coverage-code coverage-points model mutants mutants-ci formal synth pnr pnr-gate pnr-gate-top clean FORCE
 
-ci: lint elab test coverage mutants-ci formal
+# The proofs run beside the other steps and fill the core that their
+# single-threaded parts and last runs leave idle. Their report comes last.
+ci:
+	@mkdir -p $(BUILD)
+	@$(MAKE) --no-print-directory formal > $(BUILD)/formal.out 2>&1 & proofs=$$!; \
+	$(MAKE) --no-print-directory lint elab test coverage mutants-ci && code=0 || code=$$?; \
+	wait $$proofs && proved=0 || proved=$$?; \
+	cat $(BUILD)/formal.out; \
+	exit $$(( code ? code : proved ))
 
 # Lint
 lint:
