@@ -160,16 +160,26 @@ def ports_only_options(args, build):
     return ["--no-public-flat-rw", str(control)]
 
 
+CXX_ALIAS_LIMITS = ("--param=sccvn-max-alias-queries-per-access=100", "--param=dse-max-alias-queries-per-store=32")
+
+
 def build_verilator(args, build, sources):
     from cocotb_tools.runner import get_runner
 
     # The level applies to the model's per-cycle code (OPT_FAST) alone, and the
     # code that runs once stays unoptimized as Verilator builds it. A variable in
     # MAKEFLAGS counts as one on the command line of the make the runner starts.
+    #
+    # GCC's alias walks (value numbering and dead-store removal) over the
+    # model's long functions took a large share of each per-cycle file, so we
+    # cap the queries that each access and store may make. A capped walk only
+    # gives up an optimization, and the runs took within 6% of their time.
     if args.cxx_opt:
         flags = os.environ.get("MAKEFLAGS", "")
         separator = " " if " -- " in f" {flags} " else " -- "
-        os.environ["MAKEFLAGS"] = f"{flags}{separator}OPT_FAST=-O{args.cxx_opt}"
+        # a space inside a value in MAKEFLAGS is escaped
+        fast = "\\ ".join([f"-O{args.cxx_opt}", *CXX_ALIAS_LIMITS])
+        os.environ["MAKEFLAGS"] = f"{flags}{separator}OPT_FAST={fast}"
     runner = get_runner("verilator")
     runner.build(
         hdl_toplevel=args.toplevel,
