@@ -212,6 +212,30 @@ says ``make test``.
        waived, every bench at -O1, with the product passes of ``make test``
      - 603 s
      - 737 s on 2 cores
+   * - Chain, Verilator build, hierarchical, toplevel's signals alone, empty
+       cache, beside the top-level build, without and with the alias limits
+       below (``make test BENCH="chain top" SIM=verilator`` on 2 cores)
+     - 680 s and 479 s
+     - 713 s and 481 s
+   * - Top level, Verilator build with coverage, toplevel's signals alone,
+       empty cache, beside the chain's build, without and with the alias
+       limits (the same command)
+     - 810 s and 574 s
+     - 794 s and 543 s
+   * - Chain, the 26 tests of CI on Verilator in four parts, with the model's
+       rows packed through bytes, on the models built without and with the
+       alias limits (the same command)
+     - 1,456 s and 1,464 s in all
+     -
+   * - Top level, the 65 tests of CI on Verilator in four parts, on the same
+       two models (the same command)
+     - 396 s and 418 s in all
+     -
+   * - The eleven unit benches on Verilator, build and run, empty cache,
+       without and with the alias limits (``make test SIM=verilator`` with
+       ``BENCH`` set to the eleven units, on 2 cores)
+     - 686 s and 635 s
+     - 348 s and 322 s
 
 The C++ compiler takes most of a large Verilator build, and the model's
 per-cycle code (Verilator's fast files) takes most of the compiler's time. At
@@ -224,6 +248,28 @@ unoptimized, as Verilator builds it by default. The unit benches then took
 half their CPU time on Verilator, builds and runs together. The three top-level builds
 and their runs shared four cores with other work whose load changed, so only
 the large ratios count.
+
+At -O1 about a third of the compile time of a large per-cycle file still
+went to GCC's alias walks in value numbering and dead-store removal over the
+model's long functions. We cap those queries in the per-cycle code
+(``--param=sccvn-max-alias-queries-per-access=100`` and
+``--param=dse-max-alias-queries-per-store=32``). A walk that reaches the cap
+gives up an optimization and changes nothing else. The largest per-cycle file
+of the top-level model (9.2 MB) then compiled in 22 s instead of 37 s, and the
+chain and top-level builds took 30% less CPU time. The chain's runs took the
+same time, and the top level's 22 s longer against 236 s saved in its build.
+The unit benches gained 7%, builds and runs together. These rows were
+measured on two cores of their own, beside other work on the other six.
+
+``make test`` starts the shared builds of the top-level and chain benches
+first, then the parts of each as soon as its build ends, and every other run
+after both builds, slowest bench first. Make gives a freed job slot to the
+run it reached first in its list, so before this the unit benches and the
+simulator's runs took the slots when the chain's build ended, the eight long
+parts ran last, and one
+core stood idle for 85 s at the end of the two-core CI run. In ``make ci`` the
+proofs run beside the other steps from the start and fill the core that lint,
+elaboration, coverage and the last runs of each step leave idle.
 
 The 4-bit input made the chain bench about three times as slow. The Python
 side of the bench took about the same time as before, and the extra time went
@@ -972,6 +1018,8 @@ an immediate assertion. A failed or undecided proof, an error, a missing tool
 or a run past ``FORMAL_SECONDS`` (1,200 s by default) fails the target. A proof
 listed in ``dv/known_failures.txt`` as ``formal sby NAME`` is reported and not
 counted.
+In ``make ci`` the proofs run beside the other steps, and their report comes
+after the mutants'.
 
 Each harness starts the unit in reset, drives its inputs freely and lets
 either reset rise again in any cycle. The assumptions each one makes are
