@@ -45,8 +45,9 @@ The specification of everything seen at the ports and registers is
 make ci
 ```
 
-runs `make lint`, `make elab`, `make test`, `make coverage`, the mutants of
-`make mutants` for every unit (`make mutants-ci`) and `make formal`. In
+runs `make lint`, `make elab`, `make test`, `make coverage` and the mutants of
+`make mutants` for every unit (`make mutants-ci`) in turn, with `make formal`
+beside them from the start. In
 `make test` the top-level and chain benches run on Verilator, with one short
 test each in the simulator. `make regress` runs every test of every bench in
 both simulators, and is due before each release and after any change to the
