@@ -159,13 +159,16 @@ kept = $(if $(held_back),$($1.$2.ci))
 RUNS := $(foreach b,$(BENCH),$(foreach s,$(call bench_sims,$b),\
   $(foreach n,$(call shard_names,$b,$s),$(BUILD)/$s/$n/exit)))
 # The shared Verilator builds are the longest jobs, so they start first, and
-# their parts start as soon as each is built. Every other run waits for the
-# builds, because make gives a freed job slot to the run it reached first.
+# their parts start as soon as each is built. In make test every other run
+# waits for the builds, because make gives a freed job slot to the run it
+# reached first. make regress starts the simulator's long parts at once.
 SHARED_BUILDS := $(foreach b,$(BENCH),$(if $(and $(call shards,$b,verilator),$(filter verilator,$(call bench_sims,$b))),\
   $(BUILD)/verilator/$b/model/done))
 SHARED_RUNS := $(foreach b,$(BENCH),$(if $(and $(call shards,$b,verilator),$(filter verilator,$(call bench_sims,$b))),\
   $(foreach n,$(call shard_names,$b,verilator),$(BUILD)/verilator/$n/exit)))
+ifndef REGRESS
 $(filter-out $(SHARED_RUNS),$(RUNS)): | $(SHARED_BUILDS)
+endif
 
 .PHONY: ci lint elab test regress coverage coverage-code coverage-points model mutants mutants-ci formal synth pnr pnr-gate pnr-gate-top clean FORCE
 
