@@ -34,7 +34,8 @@ Targets
   ``exit`` files of ``make test``, the mutants' times of ``make mutants-ci``
   and the proofs' times of ``make formal``) and replaces the chain, top-level
   and unit bench times with those of the test plan (Build and run times,
-  ``make test`` on two cores). The mutants are taken at their old times. The
+  ``make test`` on two cores), from the slower of the two runs on the new
+  models. The mutants are taken at their old times. The
   seven mutant rows of the crossing FIFO and its two equivalence proofs,
   about 480 to 600 s of CPU, would bring it to 3,230 to 3,290 s. A run of
   ``.ci/run`` on two cores is due to confirm it.

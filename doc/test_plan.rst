@@ -223,14 +223,19 @@ says ``make test``.
      - 810 s and 574 s
      - 794 s and 543 s
    * - Chain, the 26 tests of CI on Verilator in four parts, with the model's
-       rows packed through bytes, on the models built without and with the
-       alias limits (the same command)
-     - 1,456 s and 1,464 s in all
+       rows packed through bytes, on the model built without the alias limits,
+       and in two runs on the model built with them (the same command, then
+       ``make test SIM=verilator``)
+     - 1,456 s, then 1,464 s and 1,372 s in all
      -
    * - Top level, the 65 tests of CI on Verilator in four parts, on the same
-       two models (the same command)
-     - 396 s and 418 s in all
+       models and in the same runs
+     - 396 s, then 418 s and 389 s in all
      -
+   * - Every bench on Verilator in the new order, the top-level and chain
+       models from the cache (``make test SIM=verilator`` on 2 cores)
+     - 2,319 s
+     - 1,164 s, both cores busy until the last 6 s
    * - The eleven unit benches on Verilator, build and run, empty cache,
        without and with the alias limits (``make test SIM=verilator`` with
        ``BENCH`` set to the eleven units, on 2 cores)
@@ -256,9 +261,9 @@ model's long functions. We cap those queries in the per-cycle code
 ``--param=dse-max-alias-queries-per-store=32``). A walk that reaches the cap
 gives up an optimization and changes nothing else. The largest per-cycle file
 of the top-level model (9.2 MB) then compiled in 22 s instead of 37 s, and the
-chain and top-level builds took 30% less CPU time. The chain's runs took the
-same time, and the top level's 22 s longer against 236 s saved in its build.
-The unit benches gained 7%, builds and runs together. These rows were
+chain and top-level builds took 30% less CPU time. Their runs took the same
+time within the 7% by which two runs of one model differed. The unit benches
+gained 7%, builds and runs together. These rows were
 measured on two cores of their own, beside other work on the other six.
 
 ``make test`` starts the shared builds of the top-level and chain benches
