@@ -164,29 +164,31 @@ says ``make test``.
      - 106 s
      - 104 s on 2 cores
    * - Chain, ``test_full_rate_mode0`` on Verilator, with the chip's units
-       visible (``--public-depth 1``), with the toplevel's signals alone, and
-       on the commit before the 4-bit input
-     - 460 s, 156 s and 153 s
+       visible (``--public-depth 1``), with the toplevel's signals alone, then
+       with the model's buffer reads a segment at a time and its rows packed
+       through bytes, and on the commit before the 4-bit input
+     - 460 s, 156 s, 113 s and 153 s
      - one core each
    * - Chain, Verilator build, hierarchical, toplevel's signals alone, empty
        cache (``make test BENCH=chain SIM=verilator``)
      - 559 s
      - 515 s on 2 cores
    * - Chain, the 26 tests of CI on Verilator in four parts (``make test
-       BENCH=chain SIM=verilator``), toplevel's signals alone, before and after
-       the model reads its buffers a segment at a time
-     - 1,903 s and 1,801 s in all
-     - about 930 s on 2 cores, two parts at a time
+       BENCH=chain SIM=verilator``), toplevel's signals alone, then with the
+       model's buffer reads a segment at a time, then with its rows packed
+       through bytes
+     - 1,903 s, 1,801 s and 1,513 s in all
+     - about 760 s on 2 cores at the end, two parts at a time
    * - Top level, Verilator build with coverage, toplevel's signals alone,
        empty cache
      - 765 s
      - 508 s on 2 cores
    * - Top level, the 60 tests on Verilator in four parts (``make test
        BENCH=top SIM=verilator``), with the chip visible, with the toplevel's
-       signals alone, and then with the model's buffer reads a segment at a
-       time
-     - 661 s, 567 s and 518 s in all
-     -
+       signals alone, and then with the model's faster buffer reads and row
+       packing
+     - 661 s, 567 s and 489 s in all
+     - 246 s on 2 cores at the end, two parts at a time
    * - Eight unit benches on Verilator, build and run (``make test``), with
        every signal visible and with ``--ports-only``
      - 612 s and 482 s
@@ -195,6 +197,10 @@ says ``make test``.
        (``make test``)
      - 269 s
      -
+   * - The eleven unit benches on Verilator, build and run (``make test``),
+       per-cycle code at -Os and at -O1
+     - 751 s and 373 s
+     - 191 s on 2 cores at -O1
    * - Every bench in the simulator, with the short top-level and chain tests
        (``make test`` with ``SIM`` set to the simulator)
      - 926 s
@@ -202,17 +208,73 @@ says ``make test``.
    * - ``make lint``, ``make elab`` and ``make coverage``
      - 34 s, 2 s and 4 s
      -
+   * - ``make mutants-ci``, 45 of 47 killed and the two equivalent rows
+       waived, every bench at -O1, with the product passes of ``make test``
+     - 603 s
+     - 737 s on 2 cores
+   * - Chain, Verilator build, hierarchical, toplevel's signals alone, empty
+       cache, beside the top-level build, without and with the alias limits
+       below (``make test BENCH="chain top" SIM=verilator`` on 2 cores)
+     - 680 s and 479 s
+     - 713 s and 481 s
+   * - Top level, Verilator build with coverage, toplevel's signals alone,
+       empty cache, beside the chain's build, without and with the alias
+       limits (the same command)
+     - 810 s and 574 s
+     - 794 s and 543 s
+   * - Chain, the 26 tests of CI on Verilator in four parts, with the model's
+       rows packed through bytes, on the model built without the alias limits,
+       and in two runs on the model built with them (the same command, then
+       ``make test SIM=verilator``)
+     - 1,456 s, then 1,464 s and 1,372 s in all
+     -
+   * - Top level, the 65 tests of CI on Verilator in four parts, on the same
+       models and in the same runs
+     - 396 s, then 418 s and 389 s in all
+     -
+   * - Every bench on Verilator in the new order, the top-level and chain
+       models from the cache (``make test SIM=verilator`` on 2 cores)
+     - 2,319 s
+     - 1,164 s, both cores busy until the last 6 s
+   * - The eleven unit benches on Verilator, build and run, empty cache,
+       without and with the alias limits (``make test SIM=verilator`` with
+       ``BENCH`` set to the eleven units, on 2 cores)
+     - 686 s and 635 s
+     - 348 s and 322 s
 
 The C++ compiler takes most of a large Verilator build, and the model's
 per-cycle code (Verilator's fast files) takes most of the compiler's time. At
 -O0 the top-level build took a seventh of its time at -Os, but its long runs
 took three and a half times as long, which loses over the bench's runs. At
 -O1 the build took a quarter of its time at -Os, and the long runs were no
-slower. The top-level and chain benches therefore build their per-cycle code
-at -O1 (``NAME.cxx_opt`` in the Makefile), and the code that runs once stays
-unoptimized, as Verilator builds it by default. The three top-level builds
+slower. Every bench therefore builds its per-cycle code at -O1
+(``NAME.cxx_opt`` in the Makefile), and the code that runs once stays
+unoptimized, as Verilator builds it by default. The unit benches then took
+half their CPU time on Verilator, builds and runs together. The three top-level builds
 and their runs shared four cores with other work whose load changed, so only
 the large ratios count.
+
+At -O1 about a third of the compile time of a large per-cycle file still
+went to GCC's alias walks in value numbering and dead-store removal over the
+model's long functions. We cap those queries in the per-cycle code
+(``--param=sccvn-max-alias-queries-per-access=100`` and
+``--param=dse-max-alias-queries-per-store=32``). A walk that reaches the cap
+gives up an optimization and changes nothing else. The largest per-cycle file
+of the top-level model (9.2 MB) then compiled in 22 s instead of 37 s, and the
+chain and top-level builds took 30% less CPU time. Their runs took the same
+time within the 7% by which two runs of one model differed. The unit benches
+gained 7%, builds and runs together. These rows were
+measured on two cores of their own, beside other work on the other six.
+
+``make test`` starts the shared builds of the top-level and chain benches
+first, then the parts of each as soon as its build ends, and every other run
+after both builds, slowest bench first. Make gives a freed job slot to the
+run it reached first in its list, so before this the unit benches and the
+simulator's runs took the slots when the chain's build ended, the eight long
+parts ran last, and one
+core stood idle for 85 s at the end of the two-core CI run. In ``make ci`` the
+proofs run beside the other steps from the start and fill the core that lint,
+elaboration, coverage and the last runs of each step leave idle.
 
 The 4-bit input made the chain bench about three times as slow. The Python
 side of the bench took about the same time as before, and the extra time went
@@ -966,6 +1028,8 @@ an immediate assertion. A failed or undecided proof, an error, a missing tool
 or a run past ``FORMAL_SECONDS`` (1,200 s by default) fails the target. A proof
 listed in ``dv/known_failures.txt`` as ``formal sby NAME`` is reported and not
 counted.
+In ``make ci`` the proofs run beside the other steps, and their report comes
+after the mutants'.
 
 Each harness starts the unit in reset, drives its inputs freely and lets
 either reset rise again in any cycle. The assumptions each one makes are
