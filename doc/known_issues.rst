@@ -241,7 +241,13 @@ Tests and checks
   steps, enough to reach the restart bound, each one fails again between
   steps 42 and 49. A one-bit level in each direction looks unable to tell an
   answer to a new request from one to a request cut short by a reset, so the
-  fix will likely need a request tag of more than two values.
+  fix will likely need a request tag of more than two values. A handshake of
+  that kind (a 3-bit gray answer count on each side, crossing through four
+  stages, and a request carrying the count it expects) passes ``cdc_fifo``,
+  ``cdc_restart``, the wrappers bench in both simulators with the replay, and
+  the link benches, but ``cdc_metastable`` at 72 steps had found no
+  counterexample by step 55 when it stopped at its limit of 1,500 s, so it
+  is not proved and not in this release. It adds 60 flops to each instance.
 * A forged ALIGN word, in which both the sequence number and its inverted copy
   are wrong in a consistent way, costs the receiver two or three frames. The
   search model does not cover it.
