@@ -18,29 +18,14 @@ Targets
   but its bit-exact test does not finish: the netlist simulates 30 to 60 core
   cycles a minute, so ``test_full_rate_bitexact`` would take about 12 hours,
   and the run is stopped by its time limit (see Layout below).
-* ``make ci`` meets its target of 60 minutes on two cores with little to
-  spare. A run of ``.ci/run`` on a clean clone with an empty home folder,
-  held to two cores, passed in 3,522 s (58.7 minutes) while layout runs and
-  the regression held the other six cores. The 4-bit input had made the
-  chain bench about three times as slow, because the chain's models made the
-  nets of the chip's units visible to VPI, and Verilator then evaluated the
-  filters and lanes once more at every clock edge (see the test plan, Build
-  and run times). The models now make only the toplevel's signals visible.
+* ``make ci`` on two cores was last run on a clean clone with an empty home
+  folder and passed in 2,929 s (48.8 minutes), with the whole mutant table
+  and the proof of late synchronizer captures. The run before it took
+  3,522 s. Since then the model packs its rows through bytes, the compiler's
+  alias queries are capped in the models' per-cycle code, the runs of
+  ``make test`` start slowest first as soon as the shared builds end, and the
+  proofs run beside the other steps (see the test plan, Build and run times).
   The time on 8 cores was not measured for this release.
-* ``make ci`` on two cores has not been run since the model packs its rows
-  through bytes, the compiler's alias queries are capped in the models'
-  per-cycle code, the runs of ``make test`` start in their new order and the
-  proofs run beside the other steps. We estimate it at about 2,990 s (50
-  minutes) by a schedule of two cores that reproduces the run of 3,522 s
-  from that run's own job times. The estimate takes those job times (the
-  ``exit`` files of ``make test``, the mutants' times of ``make mutants-ci``
-  and the proofs' times of ``make formal``) and replaces the chain, top-level
-  and unit bench times with those of the test plan (Build and run times,
-  ``make test`` on two cores), from the slower of the two runs on the new
-  models. The mutants are taken at their old times. The
-  seven mutant rows of the crossing FIFO and its two equivalence proofs,
-  about 480 to 600 s of CPU, would bring it to 3,230 to 3,290 s. A run of
-  ``.ci/run`` on two cores is due to confirm it.
 * The proof of the link transmitter (``link_tx``, PDR) took from 20 s to
   more than 330 s on the same model from run to run, because the PDR engine
   does not take the same path every time. Three PDR runs now race on it and

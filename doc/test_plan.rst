@@ -212,6 +212,10 @@ says ``make test``.
        waived, every bench at -O1, with the product passes of ``make test``
      - 603 s
      - 737 s on 2 cores
+   * - ``make mutants-ci``, the whole table of 55 rows (50 killed, 3 proved
+       equal, 2 waived), in ``.ci/run`` on 2 cores, by the rows' own times
+     - 1,392 s in all
+     -
    * - Chain, Verilator build, hierarchical, toplevel's signals alone, empty
        cache, beside the top-level build, without and with the alias limits
        below (``make test BENCH="chain top" SIM=verilator`` on 2 cores)

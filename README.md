@@ -103,13 +103,14 @@ The design review and the tests that cover each of its cases are in
 ## Measured results
 
 Each figure names the make target that measured it. The CI figures come from
-one run of `.ci/run` on a clean clone of commit b8c06e4 with an empty home
+one run of `.ci/run` on a clean clone of commit b9078b8 with an empty home
 folder, held to two of the machine's eight cores. The regression figures
-come from `make regress` on the same commit (see Regression below).
+come from `make regress` on commit b8c06e4, before this release's mutant and
+CI changes (see Regression below).
 
 | Result | Figure | Target | Measured by |
 |---|---|---|---|
-| Tests: every unit bench in both simulators, the top-level and chain benches on Verilator with one test each in the simulator | 457 passed, 0 failed, and 2 known failures (`test_epoch_armed_at_previous_end` and its 4-bit twin, see the known issues) | all pass | `make test` |
+| Tests: every unit bench in both simulators, the top-level and chain benches on Verilator with one test each in the simulator | 457 passed, 0 failed, and 4 known failures (`test_epoch_armed_at_previous_end` and its 4-bit twin, and `test_cdc_late_stop_after_stale_acknowledge` in both simulators, see the known issues) | all pass | `make test` |
 | Throughput and exactness, single role, modes 0 to 3, 20,000 cycles | every frame bit-exact, input ready never low | bit-exact, nothing lost | `make test`, top-level `test_full_rate_bitexact` and `test_full_rate_mode1` to `test_full_rate_mode3` |
 | Throughput and exactness, chain of three (head, middle, tail) at positions 0 to 2, 20,000 cycles, random lane skew and jitter | every frame summed and bit-exact in modes 0 to 3, input ready never low on any chip | bit-exact, nothing lost | `make test`, chain `test_full_rate_mode0` and `test_full_rate_mode3`; `make regress`, chain `test_full_rate_mode1` and `test_full_rate_mode2` |
 | The same at positions 13 to 15 | modes 0 and 3, every frame bit-exact | bit-exact, nothing lost | `make test`, chain `test_full_rate_far_mode0`, `test_full_rate_far_mode3` |
@@ -125,10 +126,10 @@ come from `make regress` on the same commit (see Regression below).
 | Beam SNR with 4-bit input, chain of three (96 antennas) | chips 20.107 dB, float64 20.162 dB | within 0.1 dB | `make test`, chain `test_width4_chain_beam_snr` |
 | Robustness with 4-bit input, a CRC error and a lane losing alignment mid-frame in one run | only the frames hit lose their upstream part, every packet bit-exact | only that frame | `make test`, chain `test_width4_link_faults` |
 | A chain whose middle chip has the other width (8-bit head and tail, 4-bit middle) | every upstream frame of the other width dropped and counted in `CNT_UP_MODE`, every frame sent local-only and flagged, counters equal to each chip's model | as the specification's mismatch rule | `make test`, chain `test_width4_middle_of_other_width` |
-| Line coverage of the shipped RTL, every bench but the chain | 100.0% of 2,818 lines with the exclusions, 96.4% of 3,098 without | 90% in every file | `make coverage` |
-| Branch coverage of the shipped RTL, every bench but the chain | 99.9% of 884 branches with the exclusions, 98.8% of 955 without | 90% in every file | `make coverage` |
+| Line coverage of the shipped RTL, every bench but the chain | 100.0% of 2,813 lines with the exclusions, 96.4% of 3,093 without | 90% in every file | `make coverage` |
+| Branch coverage of the shipped RTL, every bench but the chain | 99.9% of 882 branches with the exclusions, 98.8% of 953 without | 90% in every file | `make coverage` |
 | Functional cover points of the test plan | 146 of 146 bins hit | every bin hit | `make coverage` |
-| Proofs | 18 of 18 proved, 13 unbounded and 5 bounded (12, 14, 25, 40 and 72 steps), 658 s of CPU | every property of the test plan | `make formal` |
+| Proofs | 18 of 19 proved, 13 unbounded and 5 bounded (12, 14, 25, 40 and 72 steps), 620 s of CPU; `cdc_metastable` (bounded, 40 steps) fails on the crossing FIFO's restart after stale acknowledges and is a known failure | every property of the test plan | `make formal` |
 | Deliberate test bugs (mutants), the whole table of 55 rows | 50 killed, 3 proved equal to the product (rows 42, 43 and cdc4), 2 surviving with waivers (cdc3 and cdc6) | every survivor killed by a test or proved equivalent, at most two waived, each with a reason | `make mutants-ci` |
 | Murphi states: aligner messages, aligner readout, receiver search | 1,877, 698,121 and 942,274, each under 130 s (last run before this release, the models are unchanged) | under five minutes | `make model` |
 | Core clock at the slow corner, layout estimate by unit, with the 4-bit input | meets 2,778 ps with 191 ps to spare in every unit, paths across unit borders not timed (147 ps for the whole chip before the 4-bit input) | met (routed slack by unit is the sign-off measure, see Layout) | `make synth` |
@@ -137,7 +138,7 @@ come from `make regress` on the same commit (see Regression below).
 | Layout by unit, with the 4-bit input | the branch filter, the beam lane, the ingest, the model engine, the tail, the control unit, the aligner and both link units route with no violation, have no negative slack at WC and BC, are proved equal to their RTL and pass gate level; the adder tree and the phasor, which the 4-bit input did not change, keep their runs on the RTL of release 1.0, which passed every step (see Layout) | every unit routed, no DRC, no negative slack at WC and BC | `make pnr` |
 | Gate level of the chip with the 64 lane pairs at RTL, with the 4-bit input, on the RTL before this release's stop and epoch fixes: netlist of 1,666,927 cells and 335,427 flops | reset check from X: all 23 control outputs known, 150 s, peak 12.8 GB; `test_full_rate_bitexact` stopped by its limit of 1,200 s at core cycle 500 of about 24,000 with no assertion failed, peak 17.5 GB | every control output known after reset from X, one bit-exact top-level test passes | `make pnr-gate-top PNR_TOP_GATE_SECONDS=1200` |
 | `make ci` on 8 cores | not measured for this release | about half an hour on 8 cores | `.ci/run` |
-| `make ci` on 2 cores, clean clone, empty home folder | exit 0 in 3,522 s (58.7 minutes), with layout runs and the regression on the other cores | 60 minutes | `.ci/run` under `taskset` on two cores |
+| `make ci` on 2 cores, clean clone, empty home folder | exit 0 in 2,929 s (48.8 minutes) | 60 minutes | `.ci/run` under `taskset` on two cores |
 
 The synthesis figures are by unit in the output of `make synth`, and the
 excerpts of the last full run, made with the 4-bit input, are kept with the
@@ -145,8 +146,9 @@ tools.
 
 ## Regression
 
-`make regress` was run on commit b8c06e4, the commit of the CI run above, in
-parts, so that CI's own run counts for the tests it holds. It was not run to
+`make regress` was run on commit b8c06e4, the commit of the release's
+previous CI run, in parts, so that CI's own run counts for the tests it
+holds. It was not run to
 its end.
 
 | Part | Result | Measured by |
