@@ -1093,19 +1093,39 @@ CDC_SYNCHRONIZERS = (
 )
 
 
-@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
-async def test_cdc_stale_acknowledge(dut):
-    """The proof's counterexample step by step: nothing is offered that was not written."""
+def start_replay(dut):
+    """Holds the small crossing FIFO in reset with both clocks low, and takes the
+    jitter off its synchronizers, because a replay must be cycle-exact."""
     idle_inputs(dut)
     port = Ports(dut, "cdc_small")
     dut.i_wr_clk.value = 0
     dut.i_rd_clk.value = 0
     port.i_wr_rst_n.value = 0
     port.i_rd_rst_n.value = 0
-
-    # The replay must be cycle-exact, so this FIFO's synchronizers take no jitter
     for name in CDC_SYNCHRONIZERS:
         getattr(dut.u_cdc_small, name).jitter_enable.value = 0
+    return port
+
+
+async def drive_replay_step(dut, port, step, data):
+    """Drives the clocks of a replay step, then 10 ps later its resets, valid,
+    ready and the write data."""
+    wr_clk, rd_clk, wr_rst_n, rd_rst_n, wr_valid, rd_ready = (int(bit) for bit in step)
+    dut.i_wr_clk.value = wr_clk
+    dut.i_rd_clk.value = rd_clk
+    await Timer(10, unit="ps")
+
+    port.i_wr_rst_n.value = wr_rst_n
+    port.i_rd_rst_n.value = rd_rst_n
+    port.i_wr_valid.value = wr_valid
+    port.i_wr_data.value = data
+    port.i_rd_ready.value = rd_ready
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_cdc_stale_acknowledge(dut):
+    """The proof's counterexample step by step: nothing is offered that was not written."""
+    port = start_replay(dut)
 
     # Three cycles of both clocks in reset, then the proof's steps, then
     # traffic with the read clock at half the write clock, and a drain
@@ -1123,15 +1143,7 @@ async def test_cdc_stale_acknowledge(dut):
                 written += 1
             if rd_clk and not before["rd_clk"] and before["pop"]:
                 taken += 1
-        dut.i_wr_clk.value = wr_clk
-        dut.i_rd_clk.value = rd_clk
-        await Timer(10, unit="ps")
-
-        port.i_wr_rst_n.value = wr_rst_n
-        port.i_rd_rst_n.value = rd_rst_n
-        port.i_wr_valid.value = wr_valid
-        port.i_wr_data.value = written
-        port.i_rd_ready.value = rd_ready
+        await drive_replay_step(dut, port, step, written)
         await Timer(990, unit="ps")
 
         wr_ready = read(port.o_wr_ready)
@@ -1164,14 +1176,7 @@ CDC_RESTART_EDGES = 32
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def test_cdc_write_reset_in_read_release(dut):
     """An acknowledge seen for one cycle: both sides run again within the restart bound."""
-    idle_inputs(dut)
-    port = Ports(dut, "cdc_small")
-    dut.i_wr_clk.value = 0
-    dut.i_rd_clk.value = 0
-    port.i_wr_rst_n.value = 0
-    port.i_rd_rst_n.value = 0
-    for name in CDC_SYNCHRONIZERS:
-        getattr(dut.u_cdc_small, name).jitter_enable.value = 0
+    port = start_replay(dut)
 
     # Three cycles of both clocks in reset, the trace, traffic with the read
     # clock at half the write clock, and a drain
@@ -1205,15 +1210,7 @@ async def test_cdc_write_reset_in_read_release(dut):
         assert restarted or min(wr_edges, rd_edges) < CDC_RESTART_EDGES, (
             f"no word taken in {wr_edges} write and {rd_edges} read cycles after the last reset"
         )
-        dut.i_wr_clk.value = wr_clk
-        dut.i_rd_clk.value = rd_clk
-        await Timer(10, unit="ps")
-
-        port.i_wr_rst_n.value = wr_rst_n
-        port.i_rd_rst_n.value = rd_rst_n
-        port.i_wr_valid.value = wr_valid
-        port.i_wr_data.value = written
-        port.i_rd_ready.value = rd_ready
+        await drive_replay_step(dut, port, step, written)
         await Timer(990, unit="ps")
 
         wr_ready = read(port.o_wr_ready)
@@ -1257,15 +1254,8 @@ CDC_LATE_STOP_CAPTURES = (
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def test_cdc_late_stop_after_stale_acknowledge(dut):
     """Late captures after a stale acknowledge: no word from before a flush, none twice, none unwritten."""
-    idle_inputs(dut)
-    port = Ports(dut, "cdc_small")
+    port = start_replay(dut)
     fifo = dut.u_cdc_small
-    dut.i_wr_clk.value = 0
-    dut.i_rd_clk.value = 0
-    port.i_wr_rst_n.value = 0
-    port.i_rd_rst_n.value = 0
-    for name in CDC_SYNCHRONIZERS:
-        getattr(fifo, name).jitter_enable.value = 0
 
     # The trace, traffic with the read clock at half the write clock, and a drain
     preamble = ["000000", "110000"] * 3
@@ -1302,15 +1292,7 @@ async def test_cdc_late_stop_after_stale_acknowledge(dut):
             if rd_edge and before["pop"]:
                 taken += 1
                 last_taken = before["data"]
-        dut.i_wr_clk.value = wr_clk
-        dut.i_rd_clk.value = rd_clk
-        await Timer(10, unit="ps")
-
-        port.i_wr_rst_n.value = wr_rst_n
-        port.i_rd_rst_n.value = rd_rst_n
-        port.i_wr_valid.value = wr_valid
-        port.i_wr_data.value = written
-        port.i_rd_ready.value = rd_ready
+        await drive_replay_step(dut, port, step, written)
         # The first stage takes the input late at the edge of the next step
         for name in late.get(index + 1, []):
             getattr(fifo, name).late_r.value = 1
