@@ -142,12 +142,13 @@ def is_miter(bench):
 def run_equivalence(script, work, timeout):
     """Run a Yosys equivalence script. It ends on an assertion that fails
     with unproven pairs when the faulted copy differs from the product."""
+    log_path = script.with_suffix(".log")
     try:
-        result = subprocess.run(["yosys", "-q", "-l", str(script.with_suffix(".log")), str(script)], cwd=work,
+        result = subprocess.run(["yosys", "-q", "-l", str(log_path), str(script)], cwd=work,
                                 capture_output=True, text=True, env=ENVIRONMENT, timeout=timeout)
     except subprocess.TimeoutExpired:
         return "time-out"
-    log = script.with_suffix(".log").read_text(errors="replace") if script.with_suffix(".log").exists() else ""
+    log = log_path.read_text(errors="replace") if log_path.exists() else ""
     (work / "make.log").write_text(result.stdout + result.stderr)
     if result.returncode == 0 and "Equivalence successfully proven!" in log:
         return "equal"
