@@ -309,9 +309,12 @@ staged settings. Each has an active value and a shadow register. Software
 writes the shadows, writes the epoch tick ``E`` to ``EPOCH`` and then writes
 ``EPOCH_ARM``. From then on the epoch is pending (``STATUS.EPOCH_PENDING``).
 Every unit uses the shadow value for data tagged ``E`` or later and the active
-value for earlier data. The epoch stops being pending when the row tagged
-``E`` has passed the tail scaling stage, which is the last stage to use a staged
-setting. At that moment every active value takes its shadow value.
+value for earlier data. The last stage to use a staged setting is the tail
+scaling stage, which a row reaches in the cycle in which it leaves the aligner
+(see `Tail output`_). The epoch ends in the cycle after the row tagged ``E``
+leaves the aligner. From that cycle on ``STATUS.EPOCH_PENDING`` reads 0 and
+every active value reads its shadow value, and in every cycle before it the
+flag reads 1.
 
 While an epoch is pending, writes to shadow registers and to ``EPOCH`` and
 ``EPOCH_ARM`` are refused with SLVERR and change nothing, because the tail of
@@ -327,6 +330,14 @@ arrives before the epoch tick.
 While the timebase is not running (after a core reset and before the first
 load), a write to a shadow register also sets the active value. This is how
 the chip is configured before it starts.
+
+A timebase load ends a pending epoch at once. In the cycle after the load
+``STATUS.EPOCH_PENDING`` reads 0 and every active value reads its shadow
+value, so the run that the load starts uses the shadow values from its start
+tick. The ticks of the old timebase that are still in flight are not handled
+after the load (see `Starting and stopping`_), and their rows end no epoch,
+not even one armed after the load for a tick that they carry. An
+``EPOCH_ARM`` write in the cycle of the load is refused with SLVERR.
 
 At an epoch the input history is restarted. Input samples stamped before ``E``
 read as missing from ``E`` on, and every branch filter tap and history window
@@ -371,9 +382,8 @@ chip is started again within about 1000 ticks of the stop, so this case occurs
 in normal operation.
 
 The schedule's tags keep running while the datapath is stopped, so an epoch
-that is pending at a stop is passed on time. It stops being pending, and every
-active value takes its shadow value, when tag ``E`` passes the tail scaling
-stage, exactly as while running. Software that stops the chip to reconfigure
+that is pending at a stop is passed on time. It ends in the cycle after the
+row tagged ``E`` leaves the aligner, exactly as while running. Software that stops the chip to reconfigure
 it therefore never waits for a start to write its shadows again. When the chip
 is started again before tag ``E`` has passed, data tagged ``E`` or later uses
 the shadow values as usual.
@@ -875,6 +885,14 @@ is clamped. ``CNT_CLAMP`` then increments and ``IRQ_STATUS.CLAMP`` is set, once
 per lane pair and cycle. The flag is the same for both polarizations. With
 4-bit input the flag is that of the lane pair's half. A lane pair that does not
 contribute adds zero to both sums and is not counted.
+
+For the stop rule of `Starting and stopping`_, the clamps of tick ``t`` reach
+their stage when the lane pairs check the offset of tick ``t``, which comes
+before the row of tick ``t`` reaches the aligner. They count if that check
+comes before the stop cycle. The check of tick ``t`` is made in the cycle in
+which ``TB`` reads ``t + LANE_LAG``, where ``LANE_LAG`` is the design's
+pipeline constant from a tick to its lanes (15 cycles in this release, of
+which the coarse delay read of tick ``t`` takes the first 6).
 
 For each polarization the lane reads the entry ``w[16 + k]`` of AP
 ``p = 2a + pol``. With 8-bit input ``v_r`` is the field of branch ``r``. With
@@ -1618,6 +1636,8 @@ Concurrent requests
      - both take effect at that tick, and the table time origin is that tick
    * - ``TB_ARM`` and ``i_sync`` in the same cycle
      - the sync is ignored, the arm takes effect from the next cycle
+   * - ``EPOCH_ARM`` in the cycle of a timebase load
+     - refused with SLVERR, and the load ends any pending epoch
    * - ``CTRL`` write that changes ROLE, POSITION or WIDTH while ENABLE is 1
      - refused with SLVERR, nothing changes; a write that clears ENABLE
        and keeps ROLE, POSITION and WIDTH is accepted
