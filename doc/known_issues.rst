@@ -156,13 +156,11 @@ Tests and checks
   whose offsets reach the lanes, about 12 ticks later. No test reads
   ``CNT_CLAMP`` across a stop. ``test_delay_probe`` checks it while running,
   between the model's counts of the ticks that rows can have reached.
-* The model does not carry the upstream buffer across a start. The chain's
-  ``test_head_then_middle_stop_and_start`` therefore stops the middle before
-  the tail at its end, checks the middle's upstream counters only 60 cycles
-  after its own stop, and lets the first two frames after the middle's start
-  go out without the head's part. The discards while stopped are checked at
-  the top level by ``test_link_upstream_discards_while_stopped``, which does
-  not start the chip again.
+* The chain's ``test_head_then_middle_stop_and_start`` gives the middle's model
+  each committed upstream frame in the cycle before its readout, not at its
+  arrival from the link. The model would therefore miss a full buffer that the
+  earlier arrivals could cause. In the test's run on Verilator the middle's
+  ``CNT_UP_FULL`` read 0.
 * The model keeps the end of an epoch that is pending at a timebase load at
   the tick the old timebase gives it, and continues the coarse delay buffer
   index across a timebase load. The specification gives no rule for either,

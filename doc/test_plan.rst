@@ -791,10 +791,12 @@ cycle watchdog.
      - Verilator
    * - ``test_head_then_middle_stop_and_start``
      - the head and then the middle stopped and started again under
-       traffic: each chip's counters at its stop, every frame sent on the
-       links, the tail's counters, and tail packets bit-exact, with the
-       head's part allowed to be missing only in the first two frames after
-       the middle's start
+       traffic: each chip's counters while stopped, the middle's again after
+       its last stop, every frame sent on the links, the tail's counters, and
+       tail packets bit-exact. The middle's model carries its upstream buffer
+       across the start, and its frames after the start are compared with it.
+       Each counter is read in a window clear of readouts, so that the
+       buffer's discards while stopped cannot move it during the read
      - Verilator
 
 Units

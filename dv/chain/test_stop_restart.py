@@ -5,7 +5,7 @@ from types import SimpleNamespace
 
 from chain_env import CHIPS, ROLE_NAMES, SLACK, chain_test, chip_settings, compare_frames, match_options, \
     send_traffic
-from ngp_ctrl_write import WRITE_WINDOW, busy_phases, clear_tb, write_ctrl_at
+from ngp_ctrl_write import WRITE_WINDOW, busy_phases, clear_tb, window_clear, write_ctrl_at
 from ngp_env import LATENCIES, REGS, model_lags, random_bank, read_counters
 
 MODE = 1
@@ -20,6 +20,23 @@ async def write_enable(chip, tb, enable):
     return await write_ctrl_at(chip, tb, value)
 
 
+async def read_settled(chip, phases):
+    """COUNTERS of a stopped chip, each read in a window clear of the phases, with its TB window.
+
+    While stopped the upstream buffer discards only as the schedule passes a readout, so
+    no count moves inside such a window.
+    """
+    values = {}
+    for name in COUNTERS:
+        while not window_clear(chip.tb, phases):
+            await chip.cycles(1)
+        first = chip.tb
+        value = await chip.read(getattr(REGS, name))
+        assert chip.tb - first < WRITE_WINDOW, f"read of {name} took TB {first} to {chip.tb}"
+        values[name] = (value, (first, chip.tb))
+    return values
+
+
 async def stop_and_start(bench, index, stop_from):
     """Stops chip index clear of its busy phases and starts it again about 300 ticks later."""
     chip = bench.chips[index]
@@ -30,7 +47,7 @@ async def stop_and_start(bench, index, stop_from):
     status = await chip.read(REGS.STATUS)
     if status & REGS.STATUS_RUNNING:
         bench.finding(f"{ROLE_NAMES[index]} STATUS {status:#x} after ENABLE cleared")
-    stopped = await read_counters(chip, COUNTERS)
+    stopped = await read_settled(chip, busy_phases(256 * bench.positions[index], True))
     start_window = await write_enable(chip, start, True)
     t_start = 512 * (start_window[1] // 512 + 3)
     bench.log.info("%s stopped at TB %d, started at TB %d, T_START %d", ROLE_NAMES[index], stop_window[0],
@@ -38,8 +55,12 @@ async def stop_and_start(bench, index, stop_from):
     return SimpleNamespace(stop=stop_window, start=start_window, t_start=t_start, counters=stopped)
 
 
-def split_run(chip, run, window, end, upstream=()):
-    """Models of a chip's run up to its stop and from its start, and the local frames it emitted."""
+def split_run(chip, run, window, end, upstream=(), final_stop=None):
+    """Models of a chip's run up to its stop and from its start, and the local frames it emitted.
+
+    The upstream frames reach the first run's buffer, which the start carries into the
+    second. With final_stop the second run ends there.
+    """
     first = run.config.model()
     first.enable(run.load)
     for arm_tb, tick, bank in run.switches:
@@ -52,15 +73,24 @@ def split_run(chip, run, window, end, upstream=()):
     second = first.restarted(window.start[1])
     assert second.t_start == window.t_start
     second.add_beats(chip.model_beats())
-    second.run(end)
+    if final_stop is not None:
+        second.stop(final_stop)
+    second.run(end if final_stop is None else max(end, final_stop + 64))
     emitted = {frame.tick for frame in first.frames}
     local = [frame for frame in first.local_frames if frame.tick in emitted] + second.local_frames
     return first, second, local
 
 
 def check_stopped_counters(bench, name, values, model):
-    wrong = [f"{counter} read {values[counter]}, model {model.counters[counter]}" for counter in COUNTERS
-             if values[counter] != model.counters[counter]]
+    """Counters read while stopped against the model's at both ends of each read."""
+    wrong = []
+    for counter in COUNTERS:
+        value, (first, last) = values[counter]
+        expected = {model.counters_at(tb)[counter] for tb in (first, last + 1)}
+        assert len(expected) == 1, f"stimulus: {name} {counter} moves in the model during its read {first}..{last}"
+        expected = expected.pop()
+        if value != expected:
+            wrong.append(f"{counter} read {value} at TB {first}, model {expected}")
     if wrong:
         bench.finding(f"{name} counters while stopped: " + "; ".join(wrong))
 
@@ -92,20 +122,20 @@ async def test_head_then_middle_stop_and_start(bench):
     done = last + 256 * bench.positions[1] + align + 64
     stop = clear_tb(done, busy_phases(256 * bench.positions[1], True))
     assert stop + WRITE_WINDOW < done + 63, "stimulus: no stop of the middle between frames last and last + 64"
-    await write_enable(bench.middle, stop, False)
+    middle_end = await write_enable(bench.middle, stop, False)
     tail = bench.tail
     await tail.until_tb(last + 256 * bench.positions[2] + model_lags()["readout_lag"] + 24)
     await write_enable(tail, tail.tb, False)
     await bench.cycles(600)
     tail_counters = await read_counters(tail, COUNTERS)
+    middle_counters = await read_settled(bench.middle, busy_phases(256 * bench.positions[1], True))
 
     # expectation
     end = last + 64
     committed = {frame.tick: frame.to_model() for frame in bench.links[0].expected.committed}
     head_first, head_second, head_local = split_run(bench.head, runs[0], head, end)
     middle_first, middle_second, middle_local = split_run(
-        bench.middle, runs[1], middle, end,
-        [frame for tick, frame in sorted(committed.items()) if tick < middle.stop[0]])
+        bench.middle, runs[1], middle, end, [frame for _, frame in sorted(committed.items())], middle_end[0] + 1)
     tail_model = runs[2].model(tail, end)
     models = [SimpleNamespace(local_frames=head_local), SimpleNamespace(local_frames=middle_local), tail_model]
     bench.last_models = [None, None, tail_model]
@@ -116,18 +146,18 @@ async def test_head_then_middle_stop_and_start(bench):
         lost |= {(link, frame.tick) for frame in bench.checkers[link].frames
                  if t_start <= frame.tick <= last and frame.tick not in received}
     sent, full = bench.expectation(models, lost)
-    options = {"full": full}
-    lost_head = lost | {(0, frame.tick) for frame in head_local}
-    options["lost on link 0"] = bench.expectation(models, lost_head)[1]
+    match_options(bench, {"full": full}, lambda tick: ["full"], t_start, last - 64)
+    bench.log.info("link losses %s", sorted(lost))
 
-    # Frames near the middle's start may find its upstream buffer still holding frames from
-    # while it was stopped, so only those may lose the head's part.
-    near = (middle.t_start, middle.t_start + 64)
-    chosen = match_options(bench, options, lambda tick: ["full", "lost on link 0"] if near[0] <= tick <= near[1]
-                           else ["full"], t_start, last - 64)
-    extra = sorted(tick for tick, name in chosen.items() if name != "full")
-    bench.log.info("link losses %s, frames after the middle's start without the head's part %s", sorted(lost),
-                   [(tick - middle.t_start) // 64 for tick in extra])
+    # the middle's frames from its start as its own model adds the head's frames
+    after = [frame.to_model() for frame in bench.checkers[1].frames if middle.t_start <= frame.tick <= last]
+    message = compare_frames(after, middle_second.frames, "middle link after its start")
+    if message:
+        bench.finding(message)
+    ticks = {frame.tick for frame in after}
+    unsent = [frame.tick for frame in middle_second.frames if frame.tick <= last and frame.tick not in ticks]
+    if unsent or not after:
+        bench.finding(f"middle sent {len(after)} frames from its start, none for {unsent[:3]} of its model")
 
     # frames on the links equal to the sums wherever they were sent, and no other frame
     for index in range(CHIPS - 1):
@@ -147,10 +177,13 @@ async def test_head_then_middle_stop_and_start(bench):
     if gap != expected_gap:
         bench.finding(f"head sent no frame for {gap[:3]}..., the model for {expected_gap[:3]}...")
 
-    # each chip's counters just after its stop, the middle's with the head stopped before
+    # each chip's counters just after its stop, the middle's with the head stopped before,
+    # and the middle's after its last stop
     check_stopped_counters(bench, "head", head.counters, head_first)
     check_stopped_counters(bench, "middle", middle.counters, middle_first)
-    bench.log.info("middle counters at its stop %s", middle.counters)
+    check_stopped_counters(bench, "middle at the end", middle_counters, middle_second)
+    bench.log.info("middle counters at its stop %s, at the end %s", {k: v[0] for k, v in middle.counters.items()},
+                   {k: v[0] for k, v in middle_counters.items()})
 
     # The tail never stopped. It adds every frame the middle sent, with or without the
     # head's part.

@@ -1204,6 +1204,17 @@ def test_buffer_discards_by_the_schedule_while_stopped():
     assert chip.counters["CNT_UP_MATCH"] == 5
     assert chip.counters["CNT_UP_STALE"] == 8
 
+    # the same counts from the buffer as it stood at the stop
+    early = ChipModel(role=ROLE_TAIL, position=1, mode=0, readout_lag=26)
+    early.enable(0)
+    early.upstream = chip.upstream
+    early.stop(stop)
+    early.run(f + 64 * 12)
+    assert early.counters_at(chip.idle_until) == chip.counters
+    # frame f + 64 is the next readout's frame up to the cycle after its readout
+    edge = chip.readout_tb(f + 64) + 1
+    assert [early.counters_at(tb)["CNT_UP_STALE"] for tb in (edge, edge + 1)] == [0, 1]
+
     # without the purge while stopped nothing is discarded
     quiet = ChipModel(role=ROLE_TAIL, position=1, mode=0, readout_lag=26)
     quiet.enable(0)
@@ -1227,6 +1238,80 @@ def test_buffer_discard_while_stopped_follows_the_readout_grid():
         counts.append(chip.counters["CNT_UP_STALE"])
     # frame f + 64 is the next scheduled readout up to its readout cycle, and stale after it
     assert counts == [0, 1]
+
+
+def test_buffer_carries_its_queue_across_a_start():
+    chip = ChipModel(role=ROLE_TAIL, position=1, mode=0, readout_lag=26)
+    t_start = chip.enable(0)
+    f = t_start + 64 * 4
+    stop = chip.readout_tb(f) + 10
+    for tick in [t_start + 64 * k for k in range(12)]:
+        chip.add_upstream_span(upstream_frame(tick), chip.readout_tb(tick) - 200, chip.readout_tb(tick) - 150)
+    chip.stop(stop, idle_until=stop + 20)
+    chip.run(f + 64 * 8)
+    assert chip.counters["CNT_UP_MATCH"] == 5 and chip.counters["CNT_UP_STALE"] == 0
+
+    # f + 64 goes stale by the schedule while stopped, the rest of the old run's frames
+    # go at the start, before the first readout of frame T_START
+    second = chip.restarted(stop + 100)
+    for tick in [second.t_start + 64 * k for k in range(3)]:
+        second.add_upstream_span(upstream_frame(tick), second.readout_tb(tick) - 200,
+                                 second.readout_tb(tick) - 150)
+    second.run(second.t_start + 64 * 4)
+    assert [frame.chips for frame in second.frames] == [2, 2, 2, 1]
+    assert second.counters["CNT_UP_STALE"] == 7
+    assert second.counters["CNT_UP_MATCH"] == 8 and second.counters["CNT_UP_FULL"] == 0
+
+    # a second run of the same restarted model starts from the same carried buffer
+    second.run(second.t_start + 64 * 4)
+    assert second.counters["CNT_UP_STALE"] == 7
+
+
+def test_buffer_keeps_the_next_run_frames_from_its_start():
+    chip = ChipModel(role=ROLE_TAIL, position=1, mode=0, readout_lag=26)
+    t_start = chip.enable(0)
+    stop = chip.readout_tb(t_start + 64) + 10
+    chip.stop(stop)
+    chip.run(t_start + 64 * 4)
+    second = chip.restarted(stop + 100)
+    begin = second.t_start
+    assert begin - second.enable_tb > 384 + 64 * 6
+
+    # six frames of the new run far ahead of the schedule fill the buffer, and the seventh
+    # finds no slot
+    for k in range(7):
+        second.add_upstream_span(upstream_frame(begin + 64 * k), stop + 110 + 20 * k, stop + 150 + 20 * k)
+    second.run(begin + 64 * 8)
+    assert [frame.chips for frame in second.frames] == [2] * 6 + [1] * 2
+    assert second.counters["CNT_UP_FULL"] == 1 and second.counters["CNT_UP_STALE"] == 0
+
+    # the same frames before the start are far-future by the schedule
+    early = chip.restarted(stop + 100)
+    for k in range(7):
+        early.add_upstream_span(upstream_frame(begin + 64 * k), stop + 10 + 10 * k, stop + 20 + 10 * k)
+    early.run(begin + 64 * 8)
+    assert early.counters["CNT_UP_STALE"] == 7 and early.counters["CNT_UP_MATCH"] == 0
+
+
+def test_buffer_moves_to_the_new_timebase_at_a_load():
+    chip = ChipModel(role=ROLE_TAIL, position=1, mode=0, readout_lag=26)
+    t_start = chip.enable(0)
+    f = t_start + 64 * 4
+    stop = chip.readout_tb(f) + 10
+    for tick in [t_start + 64 * k for k in range(8)]:
+        chip.add_upstream_span(upstream_frame(tick), chip.readout_tb(tick) - 200, chip.readout_tb(tick) - 150)
+    chip.stop(stop)
+    chip.run(f + 64 * 4)
+    load = 1 << 20
+    second = chip.restarted(load, load=True)
+    second.run(second.t_start + 64 * 2)
+    # the old run's two queued frames and the one still to come are stale at the start
+    assert second.counters["CNT_UP_STALE"] == 3
+    assert second.counters["CNT_UP_FULL"] == 0
+    late = [item for item in second.upstream_buffer.items if item.frame.tick == f + 192]
+    assert [item.start_tb for item in late] == [load + chip.readout_tb(f + 192) - 200 - stop]
+    # purged in the cycle after its verdict, its slot free from the next
+    assert late[0].free_tb == late[0].verdict_tb + 2
 
 
 # 4-bit input

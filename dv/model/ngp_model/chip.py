@@ -7,6 +7,7 @@ table state. The aligner adds the upstream frames it is given, and the tail turn
 the result into beam packets.
 """
 
+import copy
 from dataclasses import dataclass, field, replace
 from typing import Optional
 
@@ -222,18 +223,39 @@ class UpstreamBuffer:
     """
 
     def __init__(self, upstream, counters):
-        items = [item if isinstance(item, Upstream) else Upstream(*item) for item in upstream]
         self.items = []
-        for item in items:
-            start = item.verdict_tb if item.start_tb is None else item.start_tb
-            self.items.append(replace(item, start_tb=start, free_tb=None))
-        self.starts = sorted(self.items, key=lambda item: item.start_tb)
+        self.starts = []
+        self.add(upstream)
         self.allocated = []
         self.verdicts = []
         self.queue = []
         self.counters = counters
         self.cycle = None
         self.next = None
+
+    def add(self, upstream):
+        """Frames that reach the buffer later, as (verdict_tb, frame) or Upstream."""
+        for item in upstream:
+            item = item if isinstance(item, Upstream) else Upstream(*item)
+            start = item.verdict_tb if item.start_tb is None else item.start_tb
+            self.items.append(replace(item, start_tb=start, free_tb=None))
+            self.starts.append(self.items[-1])
+        self.starts.sort(key=lambda item: item.start_tb)
+
+    def carried(self, counters, shift=0):
+        """A copy for the next run that counts into counters, with its cycles moved by shift."""
+        out = copy.copy(self)
+        out.counters = None
+        out = copy.deepcopy(out)
+        out.counters = counters
+        for item in out.items:
+            item.start_tb += shift
+            item.verdict_tb += shift
+            if item.free_tb is not None:
+                item.free_tb += shift
+        if out.cycle is not None:
+            out.cycle += shift
+        return out
 
     def _outside(self, frame, n):
         return frame.tick < n or frame.tick > n + FAR_FUTURE
@@ -273,7 +295,7 @@ class UpstreamBuffer:
             self.next = scheduled(cycle)
             self._events(cycle, purge=True)
             cycle += 1
-        self.cycle = until
+        self.cycle = cycle
 
     def _advance(self, until):
         """Every cycle before until, skipping those in which nothing can happen."""
@@ -359,6 +381,8 @@ class ChipModel:
         self.switches = []
         self.beats = []
         self.upstream = []
+        self.upstream_buffer = None
+        self.carried_buffer = None
         self.rejected = []
         self.released = 0
         self.link_events = dict.fromkeys(["CNT_RX_ALIGN", "CNT_RX_LANE_OVF", "CNT_TX_DROP"], 0)
@@ -409,16 +433,20 @@ class ChipModel:
         self.stop_tb = tb
         self.idle_until = idle_until
 
-    def restarted(self, tb, width=None):
+    def restarted(self, tb, width=None, load=False):
         """The next run after stop(): same role, active settings, bank and counters, enabled at tb.
 
         Call it after run(). The returned model adds this run's counters to its own. The
         coarse delay buffers keep their entries. An epoch that was pending at the stop ends
         by the schedule, whether or not the chip was started again by then, and so does a
-        pending table switch, which the start then rebases. The upstream buffer is not carried.
+        pending table switch, which the start then rebases. The upstream buffer keeps its
+        slots and queue, and discards by the schedule up to the start. Upstream frames given
+        to either run reach it at their own cycles. With load, the stop was a timebase load
+        and tb the loaded value, so the buffer's cycles move to the new timebase.
         A new width applies to the next run, and buffer entries of the other width read as missing.
         """
         assert self.stop_tb is not None and hasattr(self, "counters"), "stop and run the model first"
+        assert load or self.idle_until is None or self.idle_until <= tb, "the buffer was followed past the start"
         settings = self.active_settings(self.stop_tb).updated(width=width)
         model = ChipModel(role=self.role, position=self.position, pwr_samples=self.pwr_samples,
                           read_lag=self.read_lag, tail_lag=self.tail_lag, readout_lag=self.readout_lag,
@@ -428,6 +456,8 @@ class ChipModel:
         model.carried_bank = landed.bank if landed is not None else None
         model.previous = self
         t_start = model.enable(tb)
+        if self.upstream_buffer is not None:
+            model.carried_buffer = self.upstream_buffer.carried(None, tb - self.stop_tb if load else 0)
 
         # The buffer index runs on across the start as across an epoch, so a beat written
         # before the stop keeps its entry.
@@ -446,6 +476,18 @@ class ChipModel:
             if switch.accepted and switch.landing >= self.stop_tb:
                 model.switches.append(replace(switch, carried=True))
         return model
+
+    def counters_at(self, tb):
+        """Counters at TB tb while stopped, with the upstream buffer's discards up to tb. Call it after run()."""
+        assert self.stop_tb is not None and self.stop_tb <= tb, "the model must be stopped by tb"
+        assert self.idle_until is None or self.idle_until <= tb, "the buffer was followed past tb"
+        counters = dict(self.counters)
+        if self.upstream_buffer is not None:
+            buffer = self.upstream_buffer.carried(dict.fromkeys(COUNTER_NAMES, 0))
+            buffer.idle(tb, self._scheduled_frame)
+            for name, value in buffer.counters.items():
+                counters[name] = (counters[name] + value) & COUNTER_MASK
+        return counters
 
     def pending_at(self, tb):
         """Whether an epoch and a table switch are pending at TB tb, as STATUS shows them. Call it after run()."""
@@ -986,7 +1028,15 @@ class ChipModel:
         if self.role in (ROLE_SINGLE, ROLE_HEAD):
             return [replace(frame) for frame in self.local_frames]
 
-        buffer = UpstreamBuffer(self.upstream, counters)
+        if self.carried_buffer is None:
+            buffer = UpstreamBuffer(self.upstream, counters)
+        else:
+            # Until the run's first readout the next readout's frame is T_START
+            buffer = self.carried_buffer.carried(counters)
+            buffer.add(self.upstream)
+            buffer.idle(self.enable_tb, self._scheduled_frame)
+            buffer.next = self.t_start
+        self.upstream_buffer = buffer
         out = []
         for local in self.local_frames:
             f = local.tick
