@@ -38,7 +38,7 @@ OKAY, SLVERR, DECERR = 0, 2, 3
 RESP_NAMES = {0: "OKAY", 1: "EXOKAY", 2: "SLVERR", 3: "DECERR"}
 
 LATENCY_NAMES = ("SCHED_LEAD", "INGEST_READ_LAG", "INGEST_LAT", "BF_LAT", "LANE_LAT", "TREE_LAT",
-                 "ENGINE_LAT", "ALIGN_LAT", "TAIL_LAT", "OUT_LATENCY")
+                 "ENGINE_LAT", "ALIGN_LAT", "TAIL_LAT", "OUT_LATENCY", "LANE_LAG")
 
 IRQ_NAMES = ("IN_LATE", "IN_EARLY", "IN_TS", "CLAMP", "SWITCH_LATE", "RX_ALIGN", "RX_CRC",
              "UP_MISSING", "TX_DROP", "PKT_DROP")
@@ -179,7 +179,8 @@ def model_lags():
     """Model parameters for the latencies that the specification leaves to the design.
 
     We take the buffer read lag as the ingest read lag and the aligner readout as the
-    time a row takes to reach the aligner. The epoch end is not left to the design: the
+    time a row takes to reach the aligner, and LANE_LAG, which the specification names,
+    as the cycle of a tick's offset check in the lanes. The epoch end is not left to the design: the
     row tagged E is in the tail scaling stage in the cycle it leaves the aligner, after
     the aligner's own stages, and the epoch ends in the next cycle. A name missing from
     the package counts as zero.
@@ -187,6 +188,7 @@ def model_lags():
     get = LATENCIES.get
     to_aligner = sum(get(n, 0) for n in ("INGEST_READ_LAG", "INGEST_LAT", "BF_LAT", "LANE_LAT", "TREE_LAT"))
     return {"read_lag": get("INGEST_READ_LAG", 0),
+            "lane_lag": get("LANE_LAG", 0),
             "readout_lag": to_aligner,
             "tail_lag": to_aligner + get("ALIGN_LAT", 0) + 1}
 

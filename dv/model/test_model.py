@@ -901,7 +901,7 @@ def test_restart_after_stop_is_a_fresh_start_with_the_same_bank():
 def test_timebase_load_while_running_restarts_from_the_loaded_value():
     chip, t_start, beats, rng = stopped_chip(53)
     chip.add_beats(beats.values())
-    chip.stop(t_start + 800)
+    chip.stop(t_start + 800, load=True)
     chip.run(t_start + 800)
     load = 7 << 40
     second = chip.restarted(load)
@@ -910,6 +910,52 @@ def test_timebase_load_while_running_restarts_from_the_loaded_value():
     assert second.t_start == load + 1536
     assert [f.tick for f in second.frames] == [load + 1536 + 64 * k for k in range(8)]
     assert second.counters["CNT_FRAMES"] == len(chip.frames) + 8
+
+
+def test_timebase_load_ends_a_pending_epoch():
+    chip, t_start, beats, rng = stopped_chip(57)
+    chip.add_beats(beats.values())
+    epoch = 512 * -(-(t_start + 2048 + 600) // 512)
+    assert chip.arm_epoch(t_start + 600, epoch, mode=2, tail_scales=np.full(64, 0x70000 | 3000))
+    stop = epoch - 700
+    chip.stop(stop, load=True)
+    chip.run(stop + 64)
+    assert chip.pending_at(stop - 1)[0] and not chip.pending_at(stop)[0]
+    assert chip.active_settings(stop).mode == 2
+
+    # the new run takes the shadows from its start tick, and no epoch is left to end
+    second = chip.restarted(3 << 30)
+    assert not second.epochs and second.initial.mode == 2
+    assert second.settings_at(second.t_start).scales[0] == 0x70000 | 3000
+    second.run(second.t_start + 512)
+    assert {frame.mode for frame in second.frames} == {2}
+
+    # a stop that is not a load leaves the epoch to end on time
+    other, t_start, beats, rng = stopped_chip(57)
+    assert other.arm_epoch(t_start + 600, epoch, mode=2)
+    other.stop(stop)
+    other.run(stop + 64)
+    assert other.pending_at(stop)[0]
+    assert other.restarted(stop + 200).epochs
+
+
+def test_stop_cuts_clamps_at_the_lanes_offset_check():
+    rng = np.random.default_rng(58)
+    bank = random_bank(rng)
+    bank.c0[:, 1] = 20 << 16
+    counts = {}
+    for lane_lag in (15, 27):
+        chip = ChipModel(mode=0, readout_lag=27, align_lag=37, lane_lag=lane_lag)
+        t_start = chip.enable(0)
+        chip.arm_switch(0, t_start, bank)
+        stop = t_start + 64 * 5 + 20
+        chip.stop(stop)
+        chip.run(stop + 64)
+        counts[lane_lag] = chip.counters["CNT_CLAMP"]
+        # every tick up to the one checked in the cycle before the stop
+        assert counts[lane_lag] == 16 * (stop - lane_lag - t_start)
+    assert counts[15] - counts[27] == 12 * 16
+    assert ChipModel(readout_lag=27).lane_lag == 27
 
 
 def test_start_keeps_the_coarse_delay_buffers():
@@ -1300,10 +1346,10 @@ def test_buffer_moves_to_the_new_timebase_at_a_load():
     stop = chip.readout_tb(f) + 10
     for tick in [t_start + 64 * k for k in range(8)]:
         chip.add_upstream_span(upstream_frame(tick), chip.readout_tb(tick) - 200, chip.readout_tb(tick) - 150)
-    chip.stop(stop)
+    chip.stop(stop, load=True)
     chip.run(f + 64 * 4)
     load = 1 << 20
-    second = chip.restarted(load, load=True)
+    second = chip.restarted(load)
     second.run(second.t_start + 64 * 2)
     # the old run's two queued frames and the one still to come are stale at the start
     assert second.counters["CNT_UP_STALE"] == 3

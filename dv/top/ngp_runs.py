@@ -10,10 +10,11 @@ def output_lags():
     return {"align_lag": align_lag(), "out_lag": out_latency()}
 
 
-def chip_model(run, beats, end, stop=None, ready=None, until=None):
+def chip_model(run, beats, end, stop=None, ready=None, until=None, load=False):
     """The chip model of run, stopped at TB stop, with the MAC's TREADY by TB when given.
 
-    With a stop, the model runs at least a frame past it, to hold the frame it cuts.
+    With a stop, the model runs at least a frame past it, to hold the frame it cuts. With
+    load, the stop is a timebase load.
     """
     model = run.config.model()
     for name, value in output_lags().items():
@@ -25,7 +26,7 @@ def chip_model(run, beats, end, stop=None, ready=None, until=None):
         model.arm_switch(arm_tb, tick, bank)
     model.add_beats(beats)
     if stop is not None:
-        model.stop(stop)
+        model.stop(stop, load=load)
     if ready is not None:
         model.set_mac_ready(ready, until)
     model.run(end if stop is None else max(end, stop + 64))

@@ -284,7 +284,7 @@ async def test_timebase_load_while_running(bench):
     packets = bench.take_packets()
     counters = await read_counters(bench, COUNTERS)
 
-    model = chip_model(run, old_beats, stop, stop=stop)
+    model = chip_model(run, old_beats, stop, stop=stop, load=True)
     bench.log.info("old run: %d frames out, frame %s cut", len(model.frames),
                    None if model.cut_frame is None else model.cut_frame.tick)
     restarted = model.restarted(new_load)
@@ -424,7 +424,7 @@ async def test_timebase_load_stop_cycle(bench):
     assert len(raw) == len(bench.accepted)
     old_beats = [replace(beat, tb=old_tb(cycle)) for (cycle, _, _), beat in zip(raw, bench.accepted)]
     new_beats = [beat for (cycle, _, _), beat in zip(raw, bench.accepted) if cycle > bench.sync_cycle]
-    models = {tb: chip_model(run, old_beats, tb, stop=tb) for tb in range(stop - 2, stop + 4)}
+    models = {tb: chip_model(run, old_beats, tb, stop=tb, load=True) for tb in range(stop - 2, stop + 4)}
     model = models[stop]
     restarted = model.restarted(new_load)
     restarted.add_beats(new_beats)

@@ -346,7 +346,7 @@ class UpstreamBuffer:
 class ChipModel:
     def __init__(self, role=ROLE_SINGLE, position=0, mode=0, coarse=None, coefs=None,
                  tail_scales=None, pwr_samples=1024, read_lag=0, tail_lag=None, readout_lag=64,
-                 align_lag=None, out_lag=None, width=8):
+                 align_lag=None, out_lag=None, width=8, lane_lag=None):
         self.role = role
         self.position = position
         self.initial = Settings().updated(mode, coarse, coefs, tail_scales, width)
@@ -356,6 +356,10 @@ class ChipModel:
         # the exact cycle of buffer reads and aligner readouts.
         self.read_lag = read_lag
         self.readout_lag = readout_lag
+
+        # The lanes check the offset of tick t at TB t + lane_lag, and a stop cuts the
+        # clamps there rather than at the aligner
+        self.lane_lag = readout_lag if lane_lag is None else lane_lag
 
         # Row t leaves the aligner at TB t + H + align_lag, and the packet of frame f
         # can be presented from TB f + H + out_lag (OUT_LATENCY).
@@ -367,6 +371,7 @@ class ChipModel:
         self.tail_lag = self.align_lag + 1 if tail_lag is None else tail_lag
         self.stop_tb = None
         self.idle_until = None
+        self.loaded = False
         self.previous = None
         self.carried_bank = None
         self.mac_ready = None
@@ -422,18 +427,23 @@ class ChipModel:
         self.t_start = 512 * (tb // 512 + START_BOUNDARIES)
         return self.t_start
 
-    def stop(self, tb, idle_until=None):
-        """tb is the TB value in the first cycle with ENABLE clear, or, for a timebase load,
-        the value the old timebase would have had in the first cycle after the load.
+    def stop(self, tb, idle_until=None, load=False):
+        """tb is the TB value in the first cycle with ENABLE clear, or, with load, the value
+        the old timebase would have had in the first cycle after a timebase load.
 
         With idle_until, the upstream buffer goes on discarding by the schedule while
         stopped, up to that TB, which is when its counters are read. Without it the model
-        follows the buffer only up to the stop.
+        follows the buffer only up to the stop. A load ends a pending epoch at tb, so
+        arm the epochs first.
         """
         self.stop_tb = tb
         self.idle_until = idle_until
+        self.loaded = load
+        if load:
+            self.epochs = [replace(epoch, done_tb=tb) if epoch.arm_tb < tb < epoch.done_tb else epoch
+                           for epoch in self.epochs]
 
-    def restarted(self, tb, width=None, load=False):
+    def restarted(self, tb, width=None):
         """The next run after stop(): same role, active settings, bank and counters, enabled at tb.
 
         Call it after run(). The returned model adds this run's counters to its own. The
@@ -441,23 +451,23 @@ class ChipModel:
         by the schedule, whether or not the chip was started again by then, and so does a
         pending table switch, which the start then rebases. The upstream buffer keeps its
         slots and queue, and discards by the schedule up to the start. Upstream frames given
-        to either run reach it at their own cycles. With load, the stop was a timebase load
-        and tb the loaded value, so the buffer's cycles move to the new timebase.
-        A new width applies to the next run, and buffer entries of the other width read as missing.
+        to either run reach it at their own cycles. After a timebase load tb is the loaded
+        value, the buffer's cycles move to the new timebase, and the run starts with the
+        shadow values of an epoch that the load ended. A new width applies to the next run, and buffer entries of the other width read as missing.
         """
         assert self.stop_tb is not None and hasattr(self, "counters"), "stop and run the model first"
-        assert load or self.idle_until is None or self.idle_until <= tb, "the buffer was followed past the start"
+        assert self.loaded or self.idle_until is None or self.idle_until <= tb, "the buffer was followed past the start"
         settings = self.active_settings(self.stop_tb).updated(width=width)
         model = ChipModel(role=self.role, position=self.position, pwr_samples=self.pwr_samples,
                           read_lag=self.read_lag, tail_lag=self.tail_lag, readout_lag=self.readout_lag,
-                          align_lag=self.align_lag, out_lag=self.out_lag)
+                          align_lag=self.align_lag, out_lag=self.out_lag, lane_lag=self.lane_lag)
         model.initial = settings
         landed = self._bank_for(self.stop_tb - 1)
         model.carried_bank = landed.bank if landed is not None else None
         model.previous = self
         t_start = model.enable(tb)
         if self.upstream_buffer is not None:
-            model.carried_buffer = self.upstream_buffer.carried(None, tb - self.stop_tb if load else 0)
+            model.carried_buffer = self.upstream_buffer.carried(None, tb - self.stop_tb if self.loaded else 0)
 
         # The buffer index runs on across the start as across an epoch, so a beat written
         # before the stop keeps its entry.
@@ -933,7 +943,7 @@ class ChipModel:
         if self.stop_tb is not None:
             underrun[max(0, self.stop_tb - self.read_lag - self.t_start):] = 0
             bf_sat[max(0, self.stop_tb - self.read_lag - self.t_start):] = 0
-            clamps[max(0, self.stop_tb - self.readout_lag - self.t_start):] = 0
+            clamps[max(0, self.stop_tb - self.lane_lag - self.t_start):] = 0
 
         self.tick_counts = counts
         self.tick_clamps = clamps
