@@ -4,7 +4,8 @@
 // ahead of it, so every unit gets its tick, mode and staged-select bit from
 // one place. Staged settings live here as shadow and active copies; units pick
 // per tag, and the copies merge when the tail reports that the epoch tick has
-// passed. Register writes arrive decoded from the register file.
+// passed, or at a timebase load. Register writes arrive decoded from the
+// register file.
 module ngp_ctrl_time
   import ngp_pkg::*;
 (
@@ -87,6 +88,7 @@ module ngp_ctrl_time
   logic staged_write_ok;
   logic epoch_arm_ok;
   logic epoch_pending_r;
+  logic epoch_end;
   logic [TICK_W-1:0] epoch_tick_r;
   logic [TICK_W-1:0] epoch_before_r;
   logic [MODE_W-1:0] mode_active_r;
@@ -208,10 +210,14 @@ module ngp_ctrl_time
     end
   end
 
-  // Epoch arm and merge of the staged settings
+  // Epoch arm and merge of the staged settings. A timebase load ends the
+  // epoch at once, so no tag issued after the load is staged for it, and an
+  // arm in the load cycle is refused because it was checked against the old
+  // timebase.
   assign staged_write_ok = !epoch_pending_r;
-  assign epoch_arm_ok = tb_running_r && !epoch_pending_r && epoch_tick_r[EPOCH_ALIGN_W-1:0] == '0 &&
-      epoch_tick_r >= tb_epoch_limit_r;
+  assign epoch_arm_ok = tb_running_r && !tb_load_now && !epoch_pending_r &&
+      epoch_tick_r[EPOCH_ALIGN_W-1:0] == '0 && epoch_tick_r >= tb_epoch_limit_r;
+  assign epoch_end = epoch_pending_r && (i_epoch_passed || tb_load_now);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -220,7 +226,7 @@ module ngp_ctrl_time
     end else begin
       if (i_write_epoch_arm && i_write_data[0] && epoch_arm_ok) begin
         epoch_pending_r <= 1'b1;
-      end else if (i_epoch_passed) begin
+      end else if (epoch_end) begin
         epoch_pending_r <= 1'b0;
       end
       if (i_write_epoch_lo && staged_write_ok) begin
@@ -248,7 +254,7 @@ module ngp_ctrl_time
         scale_shadow_r[i] <= SCALE_RESET;
       end
     end else if (epoch_pending_r) begin
-      if (i_epoch_passed) begin
+      if (epoch_end) begin
         mode_active_r  <= mode_shadow_r;
         delay_active_r <= delay_shadow_r;
         coef_active_r  <= coef_shadow_r;
@@ -326,6 +332,10 @@ module ngp_ctrl_time
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
       tb_load_now
   ) |-> !o_sched.run && !o_sched.restart && !o_sched.staged);
+  a_load_ends_epoch :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      tb_load_now
+  ) |-> !epoch_pending_r && !o_sched.staged);
   a_staged_only_pending :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(
       o_sched.staged

@@ -6,6 +6,10 @@
 // stage, and the shadow outputs then carry the new epoch's values. We mark the
 // rest of the staged run at this stage as stale from the end of the epoch, so
 // that those ticks take the active copy, which holds their epoch's values.
+// A timebase load ends the epoch as well, and its idle tag clears the mark.
+// That is safe because tags issued after a load are staged only for an epoch
+// armed after it, and tags of the old timebase that reach a stage after the
+// load are not handled.
 module ngp_staged_in_force (
     input  logic i_clk,
     input  logic i_rst_n,

@@ -54,6 +54,9 @@ module ngp_tail
   localparam int HALF_ROW_OUT_W = ROW_OUT_W / 2;
   localparam int SAT_COUNTERS = 2 * NUM_BEAM;
   localparam int SAT_COUNTERS_4BIT = 2 * NUM_BEAM_4BIT;
+  localparam int EPOCH_LOOKAHEAD = 3;
+  localparam int EPOCH_AGE_MIN = 128;
+  localparam int EPOCH_AGE_W = $clog2(EPOCH_AGE_MIN + 1);
 
   typedef struct packed {
     logic [SCALE_SHIFT_W-1:0] shift;
@@ -102,8 +105,6 @@ module ngp_tail
   tail_sum_t   [              NUM_ELEM-1:0]                       row_sum;
   scale_t      [              NUM_ELEM-1:0]                       scale1_r;
   logic        [             CONTEXT_W-1:0]                       context1_r;
-  logic                                                           epoch_reached1_r;
-  logic                                                           epoch_armed1_r;
   logic        [             CONTEXT_W-1:0]                       beam_context;
 
   // Stage 2: products
@@ -134,6 +135,11 @@ module ngp_tail
   logic        [              NUM_ELEM-1:0]                       saturated;
 
   // Epoch
+  logic        [                TICK_W-1:0]                       epoch_early_r;
+  logic        [           EPOCH_AGE_W-1:0]                       epoch_age_r;
+  logic                                                           epoch_aged;
+  logic                                                           epoch_reached_r;
+  logic                                                           epoch_armed_r;
   logic                                                           epoch_passed_r;
   logic                                                           epoch_seen_r;
   logic                                                           epoch_pass;
@@ -184,7 +190,7 @@ module ngp_tail
   logic                                                           unused_tag;
 
   // Staged scales in force for the row
-  logic row_staged;
+  logic                                                           row_staged;
 
   ngp_staged_in_force u_row_staged (
       .i_clk          (i_clk),
@@ -227,8 +233,6 @@ module ngp_tail
   always_ff @(posedge i_clk) begin
     row1_r <= row_sum;
     context1_r <= beam_context;
-    epoch_reached1_r <= i_row_tag.tick >= i_epoch_tick;
-    epoch_armed1_r <= i_epoch_pending;
     for (int element = 0; element < NUM_ELEM; element++) begin
       if (i_width == WIDTH_4BIT && element < HALF_ELEM) begin
         scale1_r[element] <= scale_t'(row_staged ?
@@ -330,11 +334,44 @@ module ngp_tail
     saturated4_r <= saturated;
   end
 
-  // Epoch passed, once per pending epoch. The compare counts only if the epoch was
-  // already pending when it was made, so a new epoch is never passed on a compare
-  // against the one before.
-  assign epoch_pass = tag1_r.valid && epoch_reached1_r && epoch_armed1_r && i_epoch_pending &&
-      !epoch_seen_r;
+  // Epoch passed, once per pending epoch. The epoch ends in the cycle after
+  // the row tagged E leaves the aligner, which is the cycle in which that row
+  // is on our input, so the pulse must leave while row E - 1 is here. We
+  // compare with E - EPOCH_LOOKAHEAD three cycles ahead and rely on the ticks
+  // at the aligner output running on by one, which holds within a timebase.
+  // A compare counts only if the epoch was already pending when it was made,
+  // so a new epoch is never passed on a compare against the one before.
+  //
+  // Rows of the timebase before a load still reach us for about 100 cycles
+  // after it, until the skew buffer sees the jump in ticks. Their ticks can
+  // pass an epoch armed after a backward load, so compares count only from
+  // EPOCH_AGE_MIN cycles after the arm. A genuine end comes at least
+  // EPOCH_MIN_LEAD cycles after the arm.
+  always_ff @(posedge i_clk) begin
+    epoch_early_r <= i_epoch_tick - TICK_W'(EPOCH_LOOKAHEAD);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !i_epoch_pending) begin
+      epoch_age_r <= '0;
+    end else if (!epoch_aged) begin
+      epoch_age_r <= epoch_age_r + 1'b1;
+    end
+  end
+
+  assign epoch_aged = epoch_age_r == EPOCH_AGE_W'(EPOCH_AGE_MIN);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      epoch_reached_r <= 1'b0;
+      epoch_armed_r   <= 1'b0;
+    end else begin
+      epoch_reached_r <= i_row_tag.valid && i_row_tag.tick >= epoch_early_r;
+      epoch_armed_r   <= i_epoch_pending && epoch_aged;
+    end
+  end
+
+  assign epoch_pass = epoch_reached_r && epoch_armed_r && i_epoch_pending && !epoch_seen_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -562,6 +599,11 @@ module ngp_tail
 
   a_no_valid_in_reset :
   assert property (@(posedge i_clk) !i_rst_n |=> !o_out_tvalid);
+
+  // The ticks run on by one from the compare, or the row is invalid
+  a_epoch_before_row :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_epoch_passed && i_row_tag.valid |-> i_row_tag.tick >= i_epoch_tick - 1'b1);
 
   a_epoch_pulse :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_epoch_passed |=> !o_epoch_passed);

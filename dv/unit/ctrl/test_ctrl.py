@@ -584,6 +584,40 @@ async def test_epochs(bench):
     compare_staged("staged registers after the epoch", await read_staged(bench), staged_reads(third))
     compare_staged("active ports after the epoch", staged_ports(bench, "active"), after)
 
+    # a timebase load ends a pending epoch in the next cycle, with the shadows taking effect
+    epoch = align_up(bench.tb + EPOCH_MIN_LEAD + rng.randrange(1, 3000))
+    await bench.write64(regs.EPOCH_LO, regs.EPOCH_HI, epoch)
+    await bench.write(regs.EPOCH_ARM, regs.ARM)
+    assert port(bench, "epoch_pending") == 1
+    reload = rng.randrange(1 << 63)
+    first_load = await bench.start_timebase(reload)
+    await bench.cycles(3)
+    assert bench.trace[first_load - 1]["epoch_pending"] == 1, "epoch ended before the load"
+    assert bench.trace[first_load]["epoch_pending"] == 0, "epoch still pending in the cycle after a load"
+    assert all(bench.trace[c]["sched_staged"] == 0 for c in range(first_load, bench.cycle)), \
+        "tag staged after a load that ended its epoch"
+    compare_staged("active ports after a load ended the epoch", staged_ports(bench, "active"), third)
+    compare_staged("shadow ports after a load ended the epoch", staged_ports(bench, "shadow"), third)
+    await bench.expect(regs.MODE_ACTIVE, third[0], "MODE_ACTIVE after a load ended the epoch")
+    await bench.expect(regs.STATUS, regs.STATUS_TB_RUNNING, "STATUS after a load ended the epoch")
+
+    # an arm in the cycle of a load is refused, and a later one is judged by the new timebase
+    reload = rng.randrange(1 << 63)
+    await bench.write64(regs.TB_LOAD_LO, regs.TB_LOAD_HI, reload)
+    await bench.write(regs.TB_ARM, regs.ARM)
+    epoch = align_up(bench.tb + EPOCH_MIN_LEAD + rng.randrange(1, 3000))
+    await bench.write64(regs.EPOCH_LO, regs.EPOCH_HI, epoch)
+    bench.on_write = lambda address, data: {"sync": 1} if address == regs.EPOCH_ARM else None
+    access = await bench.write(regs.EPOCH_ARM, regs.ARM, resp=SLVERR)
+    bench.on_write = None
+    await bench.cycles(3)
+    assert bench.trace[access.cycle + 1]["tb"] == reload, "no load in the cycle of the EPOCH_ARM write"
+    assert port(bench, "epoch_pending") == 0, "epoch pending after an arm in the cycle of a load"
+    epoch = align_up(bench.tb + EPOCH_MIN_LEAD + 600)
+    await bench.write64(regs.EPOCH_LO, regs.EPOCH_HI, epoch)
+    await bench.write(regs.EPOCH_ARM, regs.ARM)
+    assert port(bench, "epoch_pending") == 1
+
 
 # table switch arm
 

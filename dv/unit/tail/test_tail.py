@@ -18,6 +18,8 @@ CORE_PERIOD_PS = 2780
 TIMEOUT_US = 4000
 TICK_MASK = (1 << 64) - 1
 FIRST_TICK = 0x0000_0ABC_DEF0_0000
+# Cycles from an arm before the tail takes a row as past the epoch tick
+EPOCH_AGE_MIN = 128
 SCALES = 64
 WIDTH_8BIT, WIDTH_4BIT = 0, 1
 MAGIC = 0x4E475042
@@ -467,32 +469,48 @@ async def test_reset_mid_packet(dut):
 
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def test_epoch_passed(dut):
-    """The epoch is reported once, when the row tagged with it has passed the scaling
-    stage, also when the output is disabled and when the stream jumps over the tick."""
+    """The epoch is reported once, in the cycle before the row tagged with it is on the
+    input, so that the control unit ends it as that row reaches the scaling stage. Also
+    when the output is disabled and when the stream jumps over the tick, and never from
+    rows that arrive within EPOCH_AGE_MIN cycles of the arm."""
     bench = TailBench(dut, seed=35)
     await bench.start()
     bench.enable = 0
+
+    # rows past the tick right after the arm are taken for the old timebase's
     epoch = FIRST_TICK + 100
     dut.i_epoch_tick.value = epoch
     dut.i_epoch_pending.value = 1
-    bench.schedule(3)
+    bench.schedule(2)
+    await bench.run_cycles(EPOCH_AGE_MIN - 8)
+    assert bench.epoch_cycles == [], f"epoch passed {bench.epoch_cycles} within {EPOCH_AGE_MIN} cycles of its arm"
+    dut.i_epoch_pending.value = 0
+    await bench.run_cycles(200)
+
+    # armed long before its row
+    epoch = FIRST_TICK + 0x1000 + 100
+    dut.i_epoch_tick.value = epoch
+    await bench.step()
+    dut.i_epoch_pending.value = 1
+    await bench.run_cycles(EPOCH_AGE_MIN + 4)
+    bench.schedule(3, first=FIRST_TICK + 0x1000)
     await bench.run_cycles(3)
-    entered = bench.row_zero_cycles[FIRST_TICK] + 100
+    entered = bench.row_zero_cycles[FIRST_TICK + 0x1000] + 100
     await bench.run_cycles(150)
-    assert len(bench.epoch_cycles) == 1, f"epoch pulses at {bench.epoch_cycles}"
-    delay = bench.epoch_cycles[0] - entered
-    assert 1 <= delay <= 3, f"epoch passed {delay} cycles after its row entered"
+    assert bench.epoch_cycles == [entered - 1], f"epoch pulses at {bench.epoch_cycles}, row E entered at {entered}"
     dut.i_epoch_pending.value = 0
     await bench.run_cycles(3)
-    # Jump over the epoch tick
+
+    # jump over the epoch tick
     epoch = FIRST_TICK + 0x10000 + 3
     dut.i_epoch_tick.value = epoch
     await bench.step()
     dut.i_epoch_pending.value = 1
+    await bench.run_cycles(EPOCH_AGE_MIN + 4)
     bench.schedule(1, first=FIRST_TICK + 0x10040)
     await bench.run_cycles(80)
-    assert len(bench.epoch_cycles) == 2
-    assert bench.epoch_cycles[1] - bench.row_zero_cycles[FIRST_TICK + 0x10040] in (1, 2, 3)
+    assert len(bench.epoch_cycles) == 2, f"epoch pulses at {bench.epoch_cycles}"
+    assert bench.epoch_cycles[1] - bench.row_zero_cycles[FIRST_TICK + 0x10040] == 2
 
 
 # 4-bit input
