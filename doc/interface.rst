@@ -512,6 +512,224 @@ with both polarizations, and each half is read with the delay of its own
 antenna. So every rule of this section applies per antenna with either width,
 and with 4-bit input to all 32 antennas, each with its own ``COARSE_DELAY``.
 
+Spectral-kurtosis flagging
+--------------------------
+
+Each antenna's samples are tested for non-Gaussian statistics over blocks of
+``M = 2^m`` samples, and an antenna whose statistic leaves a programmed band is
+flagged. Its samples then enter the branch filters flagged, so the lanes drop
+them like any other flagged entry and the antenna neither contributes to the
+beams nor counts. This catches a broken receive chain and interference that
+reaches one antenna and not the others. With ``SK_CTRL.ENABLE`` at 0, the reset
+value, every unit behaves exactly as without the flagging, and every latency
+constant is unchanged.
+
+The unit measures what the coarse delay read returns on each sample tick, with
+the sample flags as they are before any SK flag is added (input flag or
+missing). Blocks are counted in read ticks, the ticks of the schedule, so a
+block covers the same ticks for every antenna whatever its coarse delay, and
+every chip of a chain tests and flags on the same ticks.
+
+Statistics are taken per AP: 32 APs with 8-bit input and 64 with 4-bit input,
+where AP ``p = 2a + pol`` for antennas ``a`` 0 to 31. For each sample of AP
+``p`` the power is ``P = I^2 + Q^2`` of its 8-bit or 4-bit values (a missing
+sample counts as 0), at most ``2^15``. Over a block the unit forms exactly
+
+* ``S1 = sum P``, an unsigned value of ``m + 16`` bits,
+* ``S2 = sum P^2``, an unsigned value of ``m + 31`` bits.
+
+Neither sum can overflow, even for an antenna stuck at ``(-128, -128)`` at
+``m = 16``, where ``S1 = 2^31`` and ``S2 = 2^46``.
+
+Estimator and bounds
+~~~~~~~~~~~~~~~~~~~~
+
+The generalized estimator of Nita and Gary for the power of one complex
+voltage is
+
+``SK = (M + 1) / (M - 1) * (M * S2 / S1^2 - 1)``
+
+which is 1 for Gaussian noise, with a standard deviation close to
+``2 / sqrt(M)``. The unit never divides. Software turns its bounds on SK into
+bounds on ``R = M * S2 / S1^2``,
+
+``R = 1 + SK * (M - 1) / (M + 1)``
+
+and writes them as unsigned 18-bit values with 16 fractional bits (``R`` times
+``2^16``, rounded to nearest) to ``SK_R_LOW`` and ``SK_R_HIGH``. AP ``p`` is
+out of band in a tested block when any of these holds:
+
+* high: ``S2 * 2^(m+16) > SK_R_HIGH * S1^2``,
+* low: ``S2 * 2^(m+16) < SK_R_LOW * S1^2``,
+* floor: ``S1 < SK_FLOOR * 2^m``, that is, its mean power is below
+  ``SK_FLOOR`` (in input steps squared).
+
+Both sides of the first two compares are exact integers of up to 82 bits. A
+block of zeros makes both sides zero and passes them, so the floor's reset
+value of 1 flags such a block. An antenna is out of band when either of its
+two APs is.
+
+For example, with ``m = 10`` (``M = 1024``) and SK bounds of 0.8125 and
+1.1875 (three standard deviations), ``R`` is 1.810915 and 2.185183, and
+software writes ``SK_R_LOW = 118680`` (``0x1CF98``) and
+``SK_R_HIGH = 143208`` (``0x22F68``). A stuck input has constant power, so
+``R = 1`` and it is low. A pulse of noise in a quiet block raises ``R`` and it
+is high.
+
+Quantized input
+~~~~~~~~~~~~~~~
+
+Rounding and clipping move ``R`` away from its Gaussian value of 2, so bounds
+from Gaussian theory hold only over a range of input levels. The table gives
+the expected ``R`` of Gaussian noise rounded to the nearest step and clipped,
+for a standard deviation of ``sigma`` steps in each of I and Q, and the shift
+from 2 in standard deviations of ``R`` at ``M = 65536``.
+
+.. list-table:: Expected R of quantized Gaussian noise
+   :header-rows: 1
+
+   * - Input
+     - ``sigma`` (steps)
+     - Expected ``R``
+     - Shift at ``M = 65536``
+   * - 8-bit
+     - 0.7
+     - 1.9915
+     - -1.1
+   * - 8-bit
+     - 1 to 32
+     - 1.9965 to 2.0000
+     - under 0.5
+   * - 8-bit
+     - 40
+     - 1.9757
+     - -3.1
+   * - 4-bit
+     - 1 to 1.5
+     - 1.9965 to 1.9992
+     - under 0.5
+   * - 4-bit
+     - 2
+     - 1.9947
+     - -0.7
+   * - 4-bit
+     - 2.5
+     - 1.9587
+     - -5.3
+   * - 4-bit
+     - 3
+     - 1.8798
+     - -15.4
+
+With 8-bit input from 1 to 32 steps RMS, bounds from Gaussian theory can be
+used as they are. Outside that range, and with 4-bit input above 1.5 steps
+RMS, they flag healthy antennas, most at large ``M``. There software must set
+the bounds around the ``R`` of the quantized input at its actual level, which
+it can take from the capture (below) or compute from the quantizer as in the
+table, and keep their width in standard deviations. The shift grows with
+``sqrt(M)``, so at ``M = 1024`` it is 8 times smaller than in the table.
+
+Blocks and decisions
+~~~~~~~~~~~~~~~~~~~~
+
+Blocks start ``256 * N`` ticks after ``T_START`` of a run and after every epoch,
+in the mode ``N`` in force from there. That is the first read tick from which
+no read can be missing because of the start or the epoch. Block ``k`` (``k``
+0, 1, ...) of such a run of blocks covers the read ticks from
+``B0 + k * M * N`` to ``B0 + (k + 1) * M * N - 1``, where ``B0`` is the start
+of the first. Its end tick ``B`` is the first tick after it. The block is
+tested for AP ``p`` unless one of these holds:
+
+* one of its samples of AP ``p`` is flagged or missing (the flag before the SK
+  flag is added, which with either width belongs to the antenna, so both APs
+  of an antenna are tested or not together),
+* it is cut short, that is, an epoch tick lies after its first tick and
+  before its end tick, or the read of its last sample would come in or after
+  the stop cycle,
+* ``SK_CTRL.ENABLE`` in force is 0.
+
+A block cut short never completes, so nothing of it is reported. At the end of
+each complete block the sums of every AP are copied to a holding stage
+together with ``m``, ``SK_R_LOW``, ``SK_R_HIGH`` and ``SK_FLOOR``. The bounds
+and the floor are taken as the registers hold them in the cycle in which
+``TB = B + SK_COPY_LAG``. A register write takes effect in the cycle after its
+``aw`` and ``w`` handshake, so a write whose handshake comes at or before
+``TB = B + SK_COPY_LAG - 1`` is used by the block ending at ``B`` and a later
+one by the next block. Writing the bounds or the floor therefore never costs a
+sample.
+
+One shared comparator then tests the APs one per cycle, and the decision of
+the block lands at read tick ``B + SK_DECISION_LAT`` (128 ticks in every mode,
+so it lands on the same tick in every chip of a chain). For each antenna
+whose block was tested, the decision sets its flag if it is out of band and
+clears it otherwise. An antenna whose block was not tested keeps its flag. The
+flag in force at read tick ``t`` is ORed into both polarizations of the
+antenna's sample of tick ``t`` at the coarse delay read, so from read tick
+``B + SK_DECISION_LAT`` on the antenna's samples enter the branch filters
+flagged or unflagged as decided. The block during which an interference burst
+starts is therefore not flagged itself. Flagging the measured block would
+need a delay line of one block for every AP in front of the filters.
+
+With 8-bit input antennas 0 to 15 are tested and flagged. With 4-bit input
+the flag of antenna ``a`` (0 to 31) is ORed into half ``a div 16`` of buffer
+``a mod 16``, that is, into the nibbles of that antenna alone.
+
+Settings, epochs, starts and stops
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``SK_CTRL`` (enable and ``m``) is a staged setting like the mode. An epoch at
+which the active ``SK_CTRL`` changes clears every SK flag for read ticks ``E``
+and later, and every decision of an earlier block that would land at ``E`` or
+later is dropped (it sets no flag and counts nothing). Any other epoch leaves
+the flags and the pending decisions as they are, so a decision of a block that
+ended at or before ``E`` still lands, while the block cut by the epoch is not
+tested. The bounds and the floor are not staged, because each block uses the
+values copied with its sums.
+
+A stop leaves the flags as they are, and a decision whose landing read would
+come in or after the stop cycle is dropped, like every other event of the
+stopped datapath. A start, and a timebase load, leave the flags as they are
+too, and start counting blocks from ``T_START + 256 * N``. So an antenna
+flagged before a stop stays out of the beams after the next start until a
+tested block clears it. A change of ``CTRL.WIDTH`` clears every flag, because
+the antenna numbers then name other inputs. A core reset clears every flag,
+sum and pending decision, and returns the SK registers to their reset values.
+
+Reporting
+~~~~~~~~~
+
+Each decision that lands is reported to software in the cycle in which
+``TB = B + SK_DECISION_LAT + SK_REPORT_LAG``: a read whose ``ar`` handshake
+comes in that cycle or later sees it, and an earlier read does not. The
+report is:
+
+* ``SK_FLAGGED``, a bit per antenna, set while its flag is set,
+* ``SK_CNT[a]``, which counts the tested blocks in which antenna ``a`` was out
+  of band (with 8-bit input ``SK_CNT[16]`` to ``SK_CNT[31]`` keep their
+  values),
+* ``IRQ_STATUS.SK_FLAG``, set by a decision in which any antenna was out of
+  band,
+* the capture, when the block is the one the capture waits for.
+
+A clear by an epoch shows in ``SK_FLAGGED`` in the cycle in which
+``TB = E + SK_REPORT_LAG``.
+
+The capture gives software the sums of one AP in one block, so that bounds can
+be set from measured statistics and the estimator checked. Software writes the
+AP to ``SK_CAP_SEL`` and a tick to ``SK_CAP_TICK``, then writes
+``SK_CAP_ARM``, which clears ``done`` and sets ``armed``. The capture takes the
+first complete block, tested or not, whose first tick is ``SK_CAP_TICK`` or
+later and whose decision is reported after the arm. It records ``S1``, ``S2``,
+the block's first tick, whether the block was tested and which compares found
+the AP out of band, then clears ``armed`` and sets ``done``. The capture
+registers change only then, so a read always returns one consistent capture.
+With 8-bit input an AP of 32 or more captures zero sums and reads as not
+tested. A block whose decision is dropped is not captured.
+
+The flagging adds no stage to the datapath. ``SK_CNT`` counts even while the
+antenna's flag is already set, so it gives the number of bad blocks, not the
+number of changes.
+
 Branch filters
 ==============
 
@@ -1268,7 +1486,7 @@ with either width.
    * - ``0x004``
      - ``VERSION``
      - RO
-     - ``0x00010000``
+     - ``0x00010002``
      - major in ``[31:16]``, minor in ``[15:0]``
    * - ``0x008``
      - ``CTRL``
@@ -1459,6 +1677,93 @@ with either width.
      - RO
      - 0
      - power sum of AP ``p``, ``p`` 32 to 63
+   * - ``0x800``
+     - ``SK_CTRL``
+     - RW, staged
+     - ``0x00000A00``
+     - ``[0]`` ENABLE, ``[12:8]`` ``m``, 8 to 16; a write with another
+       ``m`` is refused with SLVERR
+   * - ``0x804``
+     - ``SK_CTRL_ACTIVE``
+     - RO
+     - ``0x00000A00``
+     - ``SK_CTRL`` in force
+   * - ``0x808``
+     - ``SK_R_LOW``
+     - RW
+     - 0
+     - ``[17:0]`` low bound on ``R``, 16 fractional bits
+   * - ``0x80C``
+     - ``SK_R_HIGH``
+     - RW
+     - ``0x3FFFF``
+     - ``[17:0]`` high bound on ``R``, 16 fractional bits
+   * - ``0x810``
+     - ``SK_FLOOR``
+     - RW
+     - 1
+     - ``[15:0]`` mean power floor in input steps squared
+   * - ``0x814``
+     - ``SK_FLAGGED``
+     - RO
+     - 0
+     - bit ``a`` set while antenna ``a`` (0 to 31) is flagged
+   * - ``0x818``
+     - ``SK_CAP_SEL``
+     - RW
+     - 0
+     - ``[5:0]`` AP of the capture
+   * - ``0x81C``
+     - ``SK_CAP_TICK_LO``
+     - RW
+     - 0
+     - earliest first tick of the captured block ``[31:0]``
+   * - ``0x820``
+     - ``SK_CAP_TICK_HI``
+     - RW
+     - 0
+     - ``[63:32]``
+   * - ``0x824``
+     - ``SK_CAP_ARM``
+     - WO
+     - 
+     - write 1 to arm the capture; reads 0
+   * - ``0x828``
+     - ``SK_CAP_STATE``
+     - RO
+     - 0
+     - ``[0]`` tested, ``[1]`` low, ``[2]`` high, ``[3]`` floor, ``[30]``
+       armed, ``[31]`` done
+   * - ``0x82C``
+     - ``SK_CAP_S1``
+     - RO
+     - 0
+     - ``S1`` of the captured block
+   * - ``0x830``
+     - ``SK_CAP_S2_LO``
+     - RO
+     - 0
+     - ``S2[31:0]``
+   * - ``0x834``
+     - ``SK_CAP_S2_HI``
+     - RO
+     - 0
+     - ``[14:0]`` ``S2[46:32]``
+   * - ``0x838``
+     - ``SK_CAP_BLOCK_LO``
+     - RO
+     - 0
+     - first tick of the captured block ``[31:0]``
+   * - ``0x83C``
+     - ``SK_CAP_BLOCK_HI``
+     - RO
+     - 0
+     - ``[63:32]``
+   * - ``0x880 + 4a``
+     - ``SK_CNT[a]``
+     - RO
+     - 0
+     - tested blocks in which antenna ``a`` (0 to 31) was out of band
 
 Staged registers read back their shadow value. ``FARROW`` writes take bits
 ``[17:0]`` and ignore the rest.
@@ -1572,6 +1877,9 @@ zero. It is a registered output.
    * - 9
      - ``PKT_DROP``
      - beam packet dropped
+   * - 10
+     - ``SK_FLAG``
+     - an SK decision found an antenna out of band
 
 Delay probe
 -----------
@@ -1627,6 +1935,14 @@ Concurrent requests
      - the capture completes, then the probe is armed again
    * - upstream frame commit in the first cycle of a readout
      - not seen by that readout, stale at the next one
+   * - ``SK_R_LOW``, ``SK_R_HIGH`` or ``SK_FLOOR`` write and the copy of a
+       block's settings
+     - a write whose handshake comes at or before ``TB = B + SK_COPY_LAG - 1``
+       is used by the block ending at ``B``, a later one by the next block
+   * - ``SK_CAP_ARM`` in the cycle a capture is reported
+     - the capture completes, then the capture is armed again
+   * - an SK decision and a clearing epoch on the same read tick
+     - the epoch wins, the decision is dropped and the flags are clear
 
 Resets of one domain
 ====================
@@ -1715,6 +2031,10 @@ Errors
    * - receiver lane FIFO overflow
      - FIFO flushed, search goes on
      - counter
+   * - SK statistic of an antenna outside its bounds, or its mean power below
+       the floor
+     - antenna flagged from ``SK_DECISION_LAT`` ticks after the block's end
+     - ``SK_CNT``, ``SK_FLAGGED``, interrupt
 
 Constants
 =========
@@ -1768,3 +2088,17 @@ Constants
    * - ``PKT_PAYLOAD_BEATS_4BIT``
      - 8
      - payload beats of a packet with 4-bit input
+   * - ``SK_START_SAMPLES``
+     - 256
+     - samples from a start or an epoch to the first SK block
+   * - ``SK_COPY_LAG``
+     - 16
+     - cycles from ``TB = B`` to the copy of a block's bounds and floor
+   * - ``SK_DECISION_LAT``
+     - 128
+     - ticks from a block's end tick to the read tick at which its decision
+       lands
+   * - ``SK_REPORT_LAG``
+     - 10
+     - cycles from ``TB`` equal to a landing read tick to the reads that see
+       the decision

@@ -282,6 +282,70 @@ package ngp_pkg;
     weight_t weight_y;
   } probe_capture_t;
 
+  // Spectral-kurtosis flagging
+  localparam int SK_M_LOG2_MIN = 8;
+  localparam int SK_M_LOG2_MAX = 16;
+  localparam int SK_M_LOG2_W = 5;
+  localparam int SK_M_LOG2_RESET = 10;
+  localparam int SK_POWER_W = 16;
+  localparam int SK_S1_W = SK_M_LOG2_MAX + 16;
+  localparam int SK_S2_W = SK_M_LOG2_MAX + 31;
+  localparam int SK_BOUND_W = 18;
+  localparam int SK_BOUND_FRAC = 16;
+  localparam int SK_FLOOR_W = 16;
+  localparam int SK_R_LOW_RESET = 0;
+  localparam int SK_R_HIGH_RESET = (1 << SK_BOUND_W) - 1;
+  localparam int SK_FLOOR_RESET = 1;
+  localparam int SK_START_SAMPLES = 256;
+  localparam int SK_COPY_LAG = 16;
+  localparam int SK_DECISION_LAT = 128;
+  localparam int SK_REPORT_LAG = 10;
+  localparam int NUM_SK_AP = NUM_AP_4BIT;
+  localparam int SK_AP_W = $clog2(NUM_SK_AP);
+
+  typedef struct packed {
+    logic [SK_M_LOG2_W-1:0] m_log2;
+    logic enable;
+  } sk_ctrl_t;
+
+  typedef struct packed {
+    logic [SK_BOUND_W-1:0] r_low;
+    logic [SK_BOUND_W-1:0] r_high;
+    logic [SK_FLOOR_W-1:0] floor;
+  } sk_bounds_t;
+
+  // Capture request from the control unit; arm is a one-cycle strobe
+  typedef struct packed {
+    logic arm;
+    logic [SK_AP_W-1:0] ap;
+    logic [TICK_W-1:0] tick;
+  } sk_capture_req_t;
+
+  typedef struct packed {
+    logic tested;
+    logic low;
+    logic high;
+    logic floor;
+  } sk_outcome_t;
+
+  // A completed capture, valid with done for one cycle
+  typedef struct packed {
+    logic done;
+    sk_outcome_t outcome;
+    logic [SK_S1_W-1:0] s1;
+    logic [SK_S2_W-1:0] s2;
+    logic [TICK_W-1:0] block_tick;
+  } sk_capture_t;
+
+  // Decision report towards the registers, in the cycle a decision is
+  // reported. out_of_band is valid with report and feeds SK_CNT and the
+  // interrupt; flagged is the flag state that SK_FLAGGED shows.
+  typedef struct packed {
+    logic report;
+    logic [NUM_ANT_4BIT-1:0] out_of_band;
+    logic [NUM_ANT_4BIT-1:0] flagged;
+  } sk_report_t;
+
   // Event strobes into the counters, one cycle each
   typedef struct packed {
     logic in_late;
@@ -315,7 +379,8 @@ package ngp_pkg;
   localparam int IRQ_UP_MISSING = 7;
   localparam int IRQ_TX_DROP = 8;
   localparam int IRQ_PKT_DROP = 9;
-  localparam int NUM_IRQ = 10;
+  localparam int IRQ_SK_FLAG = 10;
+  localparam int NUM_IRQ = 11;
 
   // Reset Farrow coefficients, h[r][k] at index 8r + k
   function automatic logic signed [COEF_W-1:0] farrow_reset(input int index);

@@ -63,6 +63,25 @@
 #define NGP_SAT_CNT(i)         (0x600u + 4u * (i))
 #define NGP_POWER_UPPER(p)     (0x700u + 4u * ((p) - 32u))
 
+/* Spectral-kurtosis flagging */
+#define NGP_SK_CTRL            0x800u
+#define NGP_SK_CTRL_ACTIVE     0x804u
+#define NGP_SK_R_LOW           0x808u
+#define NGP_SK_R_HIGH          0x80Cu
+#define NGP_SK_FLOOR           0x810u
+#define NGP_SK_FLAGGED         0x814u
+#define NGP_SK_CAP_SEL         0x818u
+#define NGP_SK_CAP_TICK_LO     0x81Cu
+#define NGP_SK_CAP_TICK_HI     0x820u
+#define NGP_SK_CAP_ARM         0x824u
+#define NGP_SK_CAP_STATE       0x828u
+#define NGP_SK_CAP_S1          0x82Cu
+#define NGP_SK_CAP_S2_LO       0x830u
+#define NGP_SK_CAP_S2_HI       0x834u
+#define NGP_SK_CAP_BLOCK_LO    0x838u
+#define NGP_SK_CAP_BLOCK_HI    0x83Cu
+#define NGP_SK_CNT(a)          (0x880u + 4u * (a))
+
 #define NGP_NUM_AP             32u
 #define NGP_NUM_ANT            16u
 #define NGP_NUM_COEF           32u
@@ -73,9 +92,13 @@
 
 /* Reset and fixed values */
 #define NGP_ID_VALUE           0x4E475042u
-#define NGP_VERSION_VALUE      0x00010000u
+#define NGP_VERSION_VALUE      0x00010002u
 #define NGP_PWR_SAMPLES_RESET  1024u
 #define NGP_TAIL_SCALE_RESET   0x00070001u
+#define NGP_SK_CTRL_RESET      0x00000A00u
+#define NGP_SK_R_LOW_RESET     0u
+#define NGP_SK_R_HIGH_RESET    0x3FFFFu
+#define NGP_SK_FLOOR_RESET     1u
 
 /* CTRL fields */
 #define NGP_CTRL_ENABLE        (1u << 0)
@@ -116,7 +139,8 @@
 #define NGP_IRQ_UP_MISSING     (1u << 7)
 #define NGP_IRQ_TX_DROP        (1u << 8)
 #define NGP_IRQ_PKT_DROP       (1u << 9)
-#define NGP_IRQ_ALL            0x3FFu
+#define NGP_IRQ_SK_FLAG        (1u << 10)
+#define NGP_IRQ_ALL            0x7FFu
 
 /* TB_ARM, EPOCH_ARM, SWITCH_ARM, PROBE_ARM */
 #define NGP_ARM                (1u << 0)
@@ -140,6 +164,28 @@
 #define NGP_TAIL_SCALE_MULT_MASK    0xFFFFu
 #define NGP_TAIL_SCALE_SHIFT_SHIFT  16u
 #define NGP_TAIL_SCALE_SHIFT_MASK   (31u << 16)
+
+/* SK_CTRL fields */
+#define NGP_SK_CTRL_ENABLE     (1u << 0)
+#define NGP_SK_CTRL_M_SHIFT    8u
+#define NGP_SK_CTRL_M_MASK     (31u << 8)
+#define NGP_SK_M_MIN           8u
+#define NGP_SK_M_MAX           16u
+
+/* SK_CAP_STATE fields */
+#define NGP_SK_CAP_TESTED      (1u << 0)
+#define NGP_SK_CAP_LOW         (1u << 1)
+#define NGP_SK_CAP_HIGH        (1u << 2)
+#define NGP_SK_CAP_FLOOR       (1u << 3)
+#define NGP_SK_CAP_ARMED       (1u << 30)
+#define NGP_SK_CAP_DONE        (1u << 31)
+
+/* SK timing, in ticks or core cycles */
+#define NGP_SK_START_SAMPLES   256u
+#define NGP_SK_COPY_LAG        16u
+#define NGP_SK_DECISION_LAT    128u
+#define NGP_SK_REPORT_LAG      10u
+#define NGP_SK_BOUND_FRAC      16u
 
 /* Model-table slave, byte addresses */
 #define NGP_TBL_PAIR(a, b)     (32u * (32u * (a) + (b)))
