@@ -337,9 +337,12 @@ package ngp_pkg;
     logic [TICK_W-1:0] block_tick;
   } sk_capture_t;
 
-  // Decision report towards the registers, in the cycle a decision is
-  // reported. out_of_band is valid with report and feeds SK_CNT and the
-  // interrupt; flagged is the flag state that SK_FLAGGED shows.
+  // Decision report towards the registers. The control unit registers every
+  // field, so report (a one-cycle strobe with out_of_band, for SK_CNT and the
+  // interrupt), flagged (the level SK_FLAGGED shows) and a capture's done are
+  // driven in the cycle before the first read that must see them, that is
+  // TB = B + SK_DECISION_LAT + SK_REPORT_LAG - 1 for a decision and
+  // TB = E + SK_REPORT_LAG - 1 for a clear at an epoch.
   typedef struct packed {
     logic report;
     logic [NUM_ANT_4BIT-1:0] out_of_band;
