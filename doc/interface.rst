@@ -719,9 +719,14 @@ be set from measured statistics and the estimator checked. Software writes the
 AP to ``SK_CAP_SEL`` and a tick to ``SK_CAP_TICK``, then writes
 ``SK_CAP_ARM``, which clears ``done`` and sets ``armed``. The capture takes the
 first complete block, tested or not, whose first tick is ``SK_CAP_TICK`` or
-later and whose decision is reported after the arm. It records ``S1``, ``S2``,
-the block's first tick, whether the block was tested and which compares found
-the AP out of band, then clears ``armed`` and sets ``done``. The capture
+later and whose bounds are copied after the arm, that is, a block ending at
+``B`` when the ``SK_CAP_ARM`` handshake comes at or before
+``TB = B + SK_COPY_LAG - 1``, like a write of the bounds. A block whose bounds
+were copied before the arm is not captured even if its decision is reported
+after it. The capture records ``S1``, ``S2``, the block's first tick, whether
+the block was tested and, for a tested block, which compares found the AP out
+of band, then clears ``armed`` and sets ``done``. Blocks are counted, summed
+and captured with ``SK_CTRL.ENABLE`` at 0 too, untested. The capture
 registers change only then, so a read always returns one consistent capture.
 With 8-bit input an AP of 32 or more captures zero sums and reads as not
 tested. A block whose decision is dropped is not captured.

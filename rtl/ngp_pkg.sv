@@ -314,7 +314,9 @@ package ngp_pkg;
     logic [SK_FLOOR_W-1:0] floor;
   } sk_bounds_t;
 
-  // Capture request from the control unit; arm is a one-cycle strobe
+  // Capture request from the control unit. arm is a one-cycle strobe in the
+  // cycle after the SK_CAP_ARM write's handshake, and ap and tick hold the
+  // values SK_CAP_SEL and SK_CAP_TICK have in that cycle.
   typedef struct packed {
     logic arm;
     logic [SK_AP_W-1:0] ap;
