@@ -55,12 +55,15 @@ Tests and checks
   bits alone took 0.14 dB off the beam SNR in the model, which would miss the
   target with a correct design. The gain was chosen after that figure was
   seen.
-* The staged-tick guard of the coarse delay, the branch filters and the tail
-  (``ngp_staged_in_force``) clears its mark at the first tag that is not
-  staged, which includes the idle tag of a timebase load. A load while the
-  staged ticks of an ended epoch are still in flight and a new epoch is
-  armed could let the ticks after the load take the new shadow values. No
-  test covers it.
+* ``test_timebase_load_with_staged_ticks_in_flight`` fails on Verilator
+  (bench seed 3831333644). A tail at position 4 changes from mode 0 to 1 at
+  ``E``, a second epoch to mode 2 is armed at ``E + H + 277`` and the
+  timebase is loaded so that the old run stops at ``E + H + 318``. In frames
+  ``E + 128`` and ``E + 192``, which go out before the load, every row of
+  context 1 is 0 and beams 4 to 7 count no contributor, where the model
+  evaluates the second block of the new mode whole. In the run after the
+  load every frame differs, and ``CNT_CLAMP`` reads 154,112 where the model
+  counts none, as if the tables were not rebased to the new ``T_START``.
 * A new run counts underruns, clamps and branch saturations only from
   ``INGEST_TAG_DELAY + INGEST_LAT + BF_LAT`` cycles (79) after its start, so
   that tags of the run before a stop or a timebase load are not counted in
@@ -151,20 +154,13 @@ Tests and checks
   ``test_epoch_end_status`` passes, with its last set read ending at
   ``E + 40``. Both tests fail on Verilator and are listed in
   ``dv/known_failures.txt``.
-* The model counts the clamped offsets of a stopped datapath up to the ticks
-  whose rows reach the aligner, while the design counts them up to the ticks
-  whose offsets reach the lanes, about 12 ticks later. No test reads
-  ``CNT_CLAMP`` across a stop. ``test_delay_probe`` checks it while running,
-  between the model's counts of the ticks that rows can have reached.
 * The chain's ``test_head_then_middle_stop_and_start`` gives the middle's model
   each committed upstream frame in the cycle before its readout, not at its
   arrival from the link. The model would therefore miss a full buffer that the
   earlier arrivals could cause. In the test's run on Verilator the middle's
   ``CNT_UP_FULL`` read 0.
-* The model keeps the end of an epoch that is pending at a timebase load at
-  the tick the old timebase gives it, and continues the coarse delay buffer
-  index across a timebase load. The specification gives no rule for either,
-  and no test covers them.
+* The model continues the coarse delay buffer index across a timebase load.
+  The specification gives no rule for it, and no test covers it.
 * The functional cover point of the skew window is sampled only in
   ``test_skew_window_edge``, and the inactive-bank table write only from 512
   ticks after an accepted switch.

@@ -496,6 +496,20 @@ go out. Its write is placed two cycles ahead of that stop, which is where a
 ``CTRL`` write of this bench takes effect, and a stop elsewhere fails the test
 as a stimulus error.
 
+``test_clamp_count_across_stop`` stops the chip in the same way under a bank
+in which beam 0 of five antennas leaves the offset range 300 ticks after
+``T_START`` and beam 2 of three antennas enters it 1,300 ticks after, so
+that three lane pairs clamp in every cycle around the stop. ``CNT_CLAMP`` is
+read twice while running between the two ramps, where the model's count
+stands still for at least 200 cycles before each read, and three times while
+stopped, at ``T_START + 1700`` and ``T_START + 1900`` after a stop from
+``T_START + 1600`` to ``T_START + 1680``, and with the other counters 600
+cycles later.
+Each read must equal the model, which counts the clamps of every tick whose
+offset the lanes checked before the stop cycle. The model's count must change
+for a stop a cycle earlier or later, and for a cut where the rows reach the
+aligner.
+
 ``test_timebase_load_stop_cycle`` loads the timebase while running, with the
 ``i_sync`` cycle driven by the bench and clear of frame completions at the
 aligner output. The cycle after the load is the stop cycle of the old run and
@@ -506,6 +520,17 @@ model of the old run stopped in that cycle, with the input counters of the new
 run added, before the new ``T_START``. The model's ``CNT_UNDERRUN`` and
 ``SAT_CNT`` sum must change for a stop a cycle earlier or later, and the test
 logs which stops from two cycles before to three after fit each of them.
+
+``test_timebase_load_with_staged_ticks_in_flight`` runs a tail at position 4
+with no upstream. An epoch changes the mode from 0 to 1 and every other
+staged setting. As soon as ``STATUS`` shows it ended, new shadows for mode 2
+are written and a second epoch is armed, and the timebase is loaded while
+rows tagged from the first epoch on are still in the hold (more than 64
+cycles before the last of them leaves it). After the load ``EPOCH_PENDING``
+must read clear and ``MODE_ACTIVE`` must read 2. The packets of the old run
+and of the new one, which uses the second epoch's settings from its
+``T_START``, and the counters and ``SAT_CNT`` after a final stop must equal
+the model, which ends the second epoch at the load.
 
 ``test_epoch_end_status`` reads ``STATUS`` back to back from 24 cycles before
 to 24 cycles after the model's end of an epoch. A read must show

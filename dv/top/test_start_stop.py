@@ -11,7 +11,9 @@ from ngp_env import ANTENNAS, APS, REGS, Config, InBeat, check_stream, random_ba
     random_scales, stream
 from ngp_model.tail import output_fifo
 from ngp_runs import ReadyRecord, chip_model, fifo_drops_settled, output_lags, write_ctrl_clear_of
-from test_top import SLACK, bench_test, bring_up, check_counters, check_irq, first_stamp, read_counters, soft
+from ngp_model.chip import ROLE_TAIL
+from test_top import SLACK, arm_epoch, bench_test, bring_up, check_counters, check_irq, epoch_stamps, first_stamp, \
+    log_differing_frames, read_counters, read_until_clear, soft, write_shadows
 
 COUNTERS = ["CNT_IN_LATE", "CNT_IN_EARLY", "CNT_IN_TS", "CNT_UNDERRUN", "CNT_CLAMP", "CNT_FRAMES", "CNT_PKT_SENT",
             "CNT_PKT_DROP"]
@@ -159,31 +161,45 @@ def late_count_stop(models, counters, first, last):
     return fits[0]
 
 
-async def stop_among_late_beats(bench, place_write):
+async def stop_among_late_beats(bench, place_write, bank=None, reads=()):
     """Clears ENABLE in mode 0 under a tail gain high enough that nearly every output sample
     saturates, and compares the outcome with the model of the stop cycle.
 
     place_write gives the TB of the write from T_START. Late beats in every cycle around the
     write make CNT_IN_LATE give the stop cycle, and the samples read around it are missing,
     so that a stage placed a cycle early or late changes both SAT_CNT and CNT_UNDERRUN.
-    Returns the run, the stop and its model.
+    reads(t_start) lists the TBs, before the write or after it, at which CNT_CLAMP is read.
+    Returns the run, the stop, its model and the (first TB, last TB, value) of those reads.
     """
     rng = bench.rng
     scales = random_scales(rng)
     scales[:8] = rng.integers(0x8000, 0x10000, 8) | rng.integers(6, 12, 8) << 16
     config = Config(mode=0, coarse=rng.integers(0, 8, ANTENNAS), coefs=random_coefs(rng), scales=scales)
-    run = await bring_up(bench, config, random_bank(rng), int(rng.integers(0, 1 << 40)))
+    bank = random_bank(rng) if bank is None else bank
+    run = await bring_up(bench, config, bank, int(rng.integers(0, 1 << 40)))
 
     write_tb = place_write(run.t_start)
+    read_tbs = sorted(reads(run.t_start)) if reads else []
+    clamps = []
+
+    async def read_clamps(before):
+        for tb in [tb for tb in read_tbs if (tb < write_tb) == before]:
+            await bench.until_tb(tb)
+            first = bench.tb
+            value = await bench.read(REGS.CNT_CLAMP)
+            clamps.append((first, bench.tb, value))
+
     lead = 64
     hole = (write_tb - 16, write_tb + 48)
     stamps = np.arange(first_stamp(bench, lead, 1, run), write_tb + 2000)
     stamps = stamps[(stamps < write_tb - 14) | (stamps >= write_tb + 32)]
     bench.send(late_around(rng, stamps, lead, random_samples(rng, stamps.size), hole))
 
+    await read_clamps(True)
     stop_first, stop_last = await write_ctrl_at(bench, write_tb, config.ctrl)
     bench.log.info("ENABLE cleared by a write from TB %d to %d", stop_first, stop_last)
     assert hole[0] < stop_first and stop_last + 1 < hole[1], f"stimulus: the write is outside the late beats {hole}"
+    await read_clamps(False)
     await bench.cycles(600)
     packets = bench.take_packets()
     counters = await read_counters(bench, COUNTERS)
@@ -208,16 +224,68 @@ async def stop_among_late_beats(bench, place_write):
     soft(bench, check_packets, bench, packets, model, run.t_start)
     soft(bench, check_counters, counters, model)
     soft(bench, check_sat, sat, model)
-    return run, stop, model
+    return run, stop, model, clamps
 
 
 @bench_test(cycles=12000)
 async def test_stop_cycle_counts(bench):
     rng = bench.rng
     phases = busy_phases(0, False)
-    _, _, model = await stop_among_late_beats(
+    _, _, model, _ = await stop_among_late_beats(
         bench, lambda t_start: clear_tb(t_start + 64 * 6 + int(rng.integers(0, 64)), phases))
     assert model.cut_frame is not None, "stimulus: no frame was leaving the aligner at the stop"
+
+
+def clamp_ramps(rng):
+    """A bank whose beam 0 of antennas 0 to 4 leaves the offset range 300 ticks after T_START,
+    and whose beam 2 of antennas 5 to 7 enters it 1300 ticks after, so that CNT_CLAMP
+    stands still between the two."""
+    bank = random_bank(rng)
+    bank.c0[:5, 0] = int(16.5 * 65536)
+    bank.c1[:5, 0] = -int(0.5 * 2 ** 40 / 300)
+    bank.c0[5:8, 2] = int(14.5 * 65536)
+    bank.c1[5:8, 2] = int(1.5 * 2 ** 40 / 1300)
+    bank.c2[:8, [0, 2]] = 0
+    return bank
+
+
+@bench_test(cycles=12000)
+async def test_clamp_count_across_stop(bench):
+    rng = bench.rng
+    phases = busy_phases(0, False)
+    run, stop, model, reads = await stop_among_late_beats(
+        bench, lambda t_start: clear_tb(t_start + 1600 + int(rng.integers(0, 64)), phases), clamp_ramps(rng),
+        lambda t_start: [t_start + 700, t_start + 1000, t_start + 1600 + 100, t_start + 1600 + 300])
+
+    # clamps of every tick, as if the datapath ran on
+    lane_lag = model.lane_lag
+    running = chip_model(run, bench.model_beats(), stop + 64)
+    counted = np.concatenate([[0], np.cumsum(running.tick_clamps)])
+
+    def count_at(tb):
+        """Clamps of the ticks whose offsets were checked before TB tb."""
+        return int(counted[min(max(0, tb - lane_lag - run.t_start), counted.size - 1)])
+
+    # The stop must decide the count. Cut where rows reach the aligner, it would be lower.
+    final = model.counters["CNT_CLAMP"]
+    assert count_at(stop) == final and count_at(stop - 1) != final and count_at(stop + 1) != final, \
+        "stimulus: CNT_CLAMP of the model does not change a cycle either side of the stop"
+    assert count_at(stop - model.readout_lag + lane_lag) != final, "stimulus: the lanes' lag does not matter"
+
+    # While running the count must stand still over the read and for long before it, as the
+    # specification gives no cycle for a count to show, and while stopped it must be final.
+    for first, last, value in reads:
+        if first < stop:
+            counts = {count_at(tb) for tb in range(first - 200, last + 2)}
+            assert len(counts) == 1 and counts.pop() > 0, f"stimulus: CNT_CLAMP moves in the model near TB {first}"
+            expected = count_at(first)
+        else:
+            expected = final
+        bench.log.info("CNT_CLAMP read %d from TB %d (stop + %d), model %d", value, first, first - stop, expected)
+        if value != expected:
+            bench.findings.append(f"CNT_CLAMP read {value} from TB {first} (stop at {stop}), model {expected}")
+            bench.log.error("%s", bench.findings[-1])
+    assert [first < stop for first, _, _ in reads] == [True, True, False, False]
 
 
 # A CTRL write started at TB w stops the datapath at TB w + 2 in this bench
@@ -228,7 +296,7 @@ CTRL_WRITE_STOP = 2
 async def test_stop_cycle_after_frame(bench):
     # stop in the cycle after the last row of frame 6 leaves the aligner
     frame_end = 64 * 6 + 63 + output_lags()["align_lag"]
-    run, stop, model = await stop_among_late_beats(bench, lambda t_start: t_start + frame_end + 1 - CTRL_WRITE_STOP)
+    run, stop, model, _ = await stop_among_late_beats(bench, lambda t_start: t_start + frame_end + 1 - CTRL_WRITE_STOP)
     assert stop == run.t_start + frame_end + 1, \
         f"stimulus: the stop came at T_START + {stop - run.t_start}, not in the cycle after T_START + {frame_end}"
     assert model.cut_frame is None and model.frames[-1].tick == run.t_start + 64 * 6, \
@@ -453,3 +521,104 @@ async def test_timebase_load_stop_cycle(bench):
     soft(bench, check_sat, sat, model)
     assert fits == [0], f"the load stopped the datapath at old TB {stop} + {fits} (CNT_UNDERRUN " \
                         f"{counters['CNT_UNDERRUN']}, model {underrun}), the cycle after the load is old TB {stop}"
+
+
+def staged_settings(rng, mode):
+    return dict(mode=mode, coarse=rng.integers(0, 24, ANTENNAS), coefs=random_coefs(rng), tail_scales=random_scales(rng))
+
+
+@bench_test(cycles=20000)
+async def test_timebase_load_with_staged_ticks_in_flight(bench):
+    rng = bench.rng
+    regs = REGS
+    position = 4
+    hold = 256 * position
+    config = Config(role=ROLE_TAIL, position=position, mode=0, coarse=rng.integers(0, 24, ANTENNAS),
+                    coefs=random_coefs(rng), scales=random_scales(rng))
+    load = int(rng.integers(1 << 20, 1 << 40))
+    run = await bring_up(bench, config, random_bank(rng), load)
+
+    # first epoch, mode 0 to 1
+    first = staged_settings(rng, 1)
+    await write_shadows(bench, first["mode"], first["coarse"], first["coefs"], first["tail_scales"])
+    epoch = 512 * -(-(bench.tb + 2048 + 200) // 512)
+    _, arm_tb = await arm_epoch(bench, epoch)
+    run.epochs.append((arm_tb, epoch, first))
+    lead = 64
+    stamps = epoch_stamps(bench, lead, [(run.t_start - 640, epoch, 1), (epoch, epoch + hold + 4096, 2)])
+    bench.send(stream(rng, stamps, 1, lead, random_samples(rng, stamps.size), None, (1, 64)))
+    new_load = int(rng.integers(load * 2, 1 << 42))
+    await bench.write64(regs.TB_LOAD_LO, regs.TB_LOAD_HI, new_load)
+    await bench.write(regs.TB_ARM, regs.ARM)
+
+    # Once the first epoch has ended, the rows tagged from E on that left the lanes before
+    # its end are still on their way through the hold, and they took the staged values. A
+    # second epoch with new shadows is armed and the timebase loaded while they are.
+    reads = await read_until_clear(bench, epoch + hold, 0)
+    ended = reads[-1][0]
+    second = staged_settings(rng, 2)
+    shadows_from = bench.tb
+    await write_shadows(bench, second["mode"], second["coarse"], second["coefs"], second["tail_scales"])
+    bench.log.info("second shadows written from TB %d to %d (E + H + %d to %d)", shadows_from, bench.tb,
+                   shadows_from - epoch - hold, bench.tb - epoch - hold)
+    following = 512 * -(-(bench.tb + 2048 + 64) // 512)
+    _, arm_tb = await arm_epoch(bench, following)
+    run.epochs.append((arm_tb, following, second))
+    bench.truncate_input(bench.tb + lead + 40)
+    await bench.input_done()
+    old_beats = bench.model_beats()
+    bench.clear_accepted()
+    phases = busy_phases(hold, True)
+    while any((bench.tb + 2 + k) % 64 in phases for k in range(-6, 7)):
+        await bench.cycles(1)
+    old_value, old_cycle = bench.load_value, bench.load_cycle
+    bench.load_value = new_load
+    bench.sync_request = True
+    while bench.sync_request:
+        await FallingEdge(bench.dut.clk)
+    bench.load_cycle = bench.sync_cycle
+    stop = old_value + bench.load_cycle - old_cycle
+    bench.log.info("epoch %d seen ended at TB %d (E + H + %d), epoch %d armed at TB %d, timebase loaded in the "
+                   "cycle after old TB %d (E + H + %d)", epoch, ended, ended - epoch - hold, following, arm_tb,
+                   stop - 1, stop - 1 - epoch - hold)
+    assert stop < ended + hold - 64, "stimulus: the staged rows of the first epoch have left the hold by the load"
+
+    # the load ends the second epoch at once
+    status = await bench.read(regs.STATUS)
+    mode_active = await bench.read(regs.MODE_ACTIVE)
+    if status & regs.STATUS_EPOCH_PENDING or mode_active != second["mode"]:
+        bench.findings.append(f"after the load STATUS {status:#x} and MODE_ACTIVE {mode_active}, expected "
+                              f"EPOCH_PENDING clear and mode {second['mode']}")
+        bench.log.error("%s", bench.findings[-1])
+
+    # the new run in mode 2 from its start
+    t_start = 512 * (new_load // 512 + 3)
+    n = 1 << second["mode"]
+    last = t_start + 64 * 16
+    new_stamps = np.arange(first_stamp(bench, lead, n), last + 64 + SLACK + lead, n)
+    bench.send(stream(rng, new_stamps, n, lead, random_samples(rng, new_stamps.size), None, (1, 64)))
+    await bench.until_tb(last + 64 + hold + output_lags()["out_lag"] + 200)
+    ctrl = await bench.read(regs.CTRL)
+    end_first, _ = await write_ctrl_clear_of(bench, ctrl & ~regs.CTRL_ENABLE, phases)
+    await bench.cycles(600)
+    packets = bench.take_packets()
+    names = COUNTERS + ["CNT_UP_MISSING", "CNT_BF_SAT"]
+    counters = await read_counters(bench, names)
+    sat = await read_sat(bench)
+
+    model = chip_model(run, old_beats, stop, stop=stop, load=True)
+    assert [item.done_tb for item in model.epochs] == [epoch + hold + model.tail_lag, stop], \
+        "stimulus: the model does not end the second epoch at the load"
+    restarted = model.restarted(new_load)
+    assert restarted.t_start == t_start and restarted.initial.mode == second["mode"]
+    restarted.add_beats(bench.model_beats())
+    restarted.stop(end_first + 1)
+    restarted.run(end_first + 65)
+    old_count = len(model.frames)
+    bench.log.info("old run: %d frames out, new run from T_START %d: %d frames", old_count, t_start,
+                   len(restarted.frames))
+    soft(bench, check_packets, bench, packets[:old_count], model, run.t_start)
+    log_differing_frames(bench, packets[:old_count], model)
+    soft(bench, check_packets, bench, packets[old_count:], restarted, t_start)
+    soft(bench, check_counters, counters, restarted, names)
+    soft(bench, check_sat, sat, restarted)
