@@ -59,6 +59,14 @@ module ngp_ctrl
     output logic [            16:0]              o_pwr_samples,
     input  logic                                 i_epoch_passed,
 
+    // Spectral-kurtosis flagging
+    output sk_ctrl_t        o_sk_ctrl_active,
+    output sk_ctrl_t        o_sk_ctrl_shadow,
+    output sk_bounds_t      o_sk_bounds,
+    output sk_capture_req_t o_sk_capture_req,
+    input  sk_report_t      i_sk_report,
+    input  sk_capture_t     i_sk_capture,
+
     // Table switch
     output logic              o_switch_arm,
     output logic [TICK_W-1:0] o_switch_tick,
@@ -86,7 +94,7 @@ module ngp_ctrl
   localparam logic [1:0] RESP_OKAY = 2'b00;
   localparam logic [1:0] RESP_SLVERR = 2'b10;
   localparam logic [31:0] ID_VALUE = PKT_MAGIC;
-  localparam logic [31:0] VERSION_VALUE = 32'h0001_0000;
+  localparam logic [31:0] VERSION_VALUE = 32'h0001_0002;
   localparam logic [16:0] PWR_SAMPLES_RESET = 17'd1024;
 
   // Register addresses
@@ -123,6 +131,30 @@ module ngp_ctrl
   localparam logic [11:0] ADDR_DELAY_BASE = 12'h300;
   localparam logic [11:0] ADDR_FARROW_BASE = 12'h400;
   localparam logic [11:0] ADDR_SCALE_BASE = 12'h500;
+  localparam logic [11:0] ADDR_SK_CTRL = 12'h800;
+  localparam logic [11:0] ADDR_SK_CTRL_ACTIVE = 12'h804;
+  localparam logic [11:0] ADDR_SK_R_LOW = 12'h808;
+  localparam logic [11:0] ADDR_SK_R_HIGH = 12'h80C;
+  localparam logic [11:0] ADDR_SK_FLOOR = 12'h810;
+  localparam logic [11:0] ADDR_SK_FLAGGED = 12'h814;
+  localparam logic [11:0] ADDR_SK_CAP_SEL = 12'h818;
+  localparam logic [11:0] ADDR_SK_CAP_TICK_LO = 12'h81C;
+  localparam logic [11:0] ADDR_SK_CAP_TICK_HI = 12'h820;
+  localparam logic [11:0] ADDR_SK_CAP_ARM = 12'h824;
+  localparam logic [11:0] ADDR_SK_CAP_STATE = 12'h828;
+  localparam logic [11:0] ADDR_SK_CAP_S1 = 12'h82C;
+  localparam logic [11:0] ADDR_SK_CAP_S2_LO = 12'h830;
+  localparam logic [11:0] ADDR_SK_CAP_S2_HI = 12'h834;
+  localparam logic [11:0] ADDR_SK_CAP_BLOCK_LO = 12'h838;
+  localparam logic [11:0] ADDR_SK_CAP_BLOCK_HI = 12'h83C;
+
+  // SK_CTRL field and reset values
+  localparam int SK_M_LSB = 8;
+  localparam sk_bounds_t SK_BOUNDS_RESET = '{
+      r_low: SK_BOUND_W'(SK_R_LOW_RESET),
+      r_high: SK_BOUND_W'(SK_R_HIGH_RESET),
+      floor: SK_FLOOR_W'(SK_FLOOR_RESET)
+  };
 
   // CTRL fields
   localparam int CTRL_ROLE_LSB = 2;
@@ -170,6 +202,21 @@ module ngp_ctrl
   logic [2*NUM_BEAM-1:0][20:0] scale_written;
   logic [16:0] pwr_samples_r;
   logic [31:0] tb_hi_capture_r;
+
+  // Spectral-kurtosis registers
+  sk_ctrl_t sk_ctrl_written;
+  sk_ctrl_t sk_ctrl_active;
+  sk_bounds_t sk_bounds_r;
+  logic [SK_AP_W-1:0] sk_cap_sel_r;
+  logic [TICK_W-1:0] sk_cap_tick_r;
+  logic sk_cap_arm_r;
+  logic sk_cap_armed_r;
+  sk_capture_t sk_capture_r;
+  logic [NUM_ANT_4BIT-1:0] sk_flagged_r;
+  logic [NUM_ANT_4BIT-1:0][COUNTER_W-1:0] sk_cnt_r;
+  logic [SK_M_LOG2_W-1:0] sk_m_written;
+  logic sk_m_ok;
+  logic sk_cap_take;
 
   // Switch, probe, interrupts, counters
   logic [TICK_W-1:0] switch_tick_r;
@@ -221,6 +268,14 @@ module ngp_ctrl
   logic write_delay;
   logic write_farrow;
   logic write_scale;
+  logic write_sk_ctrl;
+  logic write_sk_r_low;
+  logic write_sk_r_high;
+  logic write_sk_floor;
+  logic write_sk_cap_sel;
+  logic write_sk_cap_tick_lo;
+  logic write_sk_cap_tick_hi;
+  logic write_sk_cap_arm;
   logic switch_arm_ok;
   logic ctrl_write_ok;
   logic unused_inputs;
@@ -258,10 +313,21 @@ module ngp_ctrl
   assign write_delay = write_fire && write_addr[11:7] == ADDR_DELAY_BASE[11:7];
   assign write_farrow = write_fire && write_addr[11:7] == ADDR_FARROW_BASE[11:7];
   assign write_scale = write_fire && write_addr[11:8] == ADDR_SCALE_BASE[11:8];
+  assign write_sk_ctrl = write_fire && write_addr == ADDR_SK_CTRL;
+  assign write_sk_r_low = write_fire && write_addr == ADDR_SK_R_LOW;
+  assign write_sk_r_high = write_fire && write_addr == ADDR_SK_R_HIGH;
+  assign write_sk_floor = write_fire && write_addr == ADDR_SK_FLOOR;
+  assign write_sk_cap_sel = write_fire && write_addr == ADDR_SK_CAP_SEL;
+  assign write_sk_cap_tick_lo = write_fire && write_addr == ADDR_SK_CAP_TICK_LO;
+  assign write_sk_cap_tick_hi = write_fire && write_addr == ADDR_SK_CAP_TICK_HI;
+  assign write_sk_cap_arm = write_fire && write_addr == ADDR_SK_CAP_ARM;
 
   // Write checks
   assign staged_write_ok = !epoch_pending;
   assign switch_arm_ok = !i_switch_pending && !switch_arm_r;
+  assign sk_m_written = write_data[SK_M_LSB+:SK_M_LOG2_W];
+  assign sk_m_ok = sk_m_written >= SK_M_LOG2_W'(SK_M_LOG2_MIN) &&
+      sk_m_written <= SK_M_LOG2_W'(SK_M_LOG2_MAX);
   assign ctrl_write_ok = !enable_r || (write_data[CTRL_ROLE_LSB+:2] == role_r &&
       write_data[CTRL_POSITION_LSB+:4] == position_r && write_data[CTRL_WIDTH_BIT] == width_r);
 
@@ -272,8 +338,11 @@ module ngp_ctrl
         ADDR_CTRL: write_error = !ctrl_write_ok;
         ADDR_IRQ_STATUS, ADDR_IRQ_ENABLE, ADDR_TB_LOAD_LO, ADDR_TB_LOAD_HI, ADDR_TB_ARM,
             ADDR_PWR_SAMPLES, ADDR_SWITCH_LO, ADDR_SWITCH_HI, ADDR_PROBE_SEL,
-            ADDR_PROBE_TICK_LO, ADDR_PROBE_TICK_HI, ADDR_PROBE_ARM:
+            ADDR_PROBE_TICK_LO, ADDR_PROBE_TICK_HI, ADDR_PROBE_ARM, ADDR_SK_R_LOW, ADDR_SK_R_HIGH,
+            ADDR_SK_FLOOR, ADDR_SK_CAP_SEL, ADDR_SK_CAP_TICK_LO, ADDR_SK_CAP_TICK_HI,
+            ADDR_SK_CAP_ARM:
         write_error = 1'b0;
+        ADDR_SK_CTRL: write_error = !staged_write_ok || !sk_m_ok;
         ADDR_EPOCH_LO, ADDR_EPOCH_HI, ADDR_MODE: write_error = !staged_write_ok;
         ADDR_EPOCH_ARM: write_error = write_data[0] && !epoch_arm_ok;
         ADDR_SWITCH_ARM: write_error = write_data[0] && !switch_arm_ok;
@@ -334,6 +403,7 @@ module ngp_ctrl
       .i_write_delay     (write_delay),
       .i_write_farrow    (write_farrow),
       .i_write_scale     (write_scale),
+      .i_write_sk_ctrl   (write_sk_ctrl && sk_m_ok),
       .o_tb              (tb),
       .o_tb_running      (tb_running),
       .o_tb_armed        (tb_armed),
@@ -357,6 +427,9 @@ module ngp_ctrl
       .o_scale_active    (o_scale_active),
       .o_scale_shadow    (o_scale_shadow),
       .o_scale_written   (scale_written),
+      .o_sk_ctrl_active  (sk_ctrl_active),
+      .o_sk_ctrl_shadow  (o_sk_ctrl_shadow),
+      .o_sk_ctrl_written (sk_ctrl_written),
       .i_epoch_passed    (i_epoch_passed)
   );
 
@@ -419,6 +492,65 @@ module ngp_ctrl
     end
   end
 
+  // Spectral-kurtosis bounds and capture. The report fields arrive a cycle
+  // before the first read that must see them, so each is taken into a
+  // register here.
+  assign sk_cap_take = i_sk_capture.done && sk_cap_armed_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sk_bounds_r <= SK_BOUNDS_RESET;
+      sk_cap_sel_r <= '0;
+      sk_cap_tick_r <= '0;
+      sk_cap_arm_r <= 1'b0;
+      sk_cap_armed_r <= 1'b0;
+      sk_capture_r <= '0;
+      sk_flagged_r <= '0;
+    end else begin
+      if (write_sk_r_low) begin
+        sk_bounds_r.r_low <= write_data[SK_BOUND_W-1:0];
+      end
+      if (write_sk_r_high) begin
+        sk_bounds_r.r_high <= write_data[SK_BOUND_W-1:0];
+      end
+      if (write_sk_floor) begin
+        sk_bounds_r.floor <= write_data[SK_FLOOR_W-1:0];
+      end
+      if (write_sk_cap_sel) begin
+        sk_cap_sel_r <= write_data[SK_AP_W-1:0];
+      end
+      if (write_sk_cap_tick_lo) begin
+        sk_cap_tick_r[31:0] <= write_data;
+      end
+      if (write_sk_cap_tick_hi) begin
+        sk_cap_tick_r[63:32] <= write_data;
+      end
+      if (sk_cap_take) begin
+        sk_capture_r <= i_sk_capture;
+      end
+      sk_cap_arm_r <= write_sk_cap_arm && write_data[0];
+      if (write_sk_cap_arm && write_data[0]) begin
+        sk_cap_armed_r <= 1'b1;
+        if (!sk_cap_take) begin
+          sk_capture_r.done <= 1'b0;
+        end
+      end else if (sk_cap_take) begin
+        sk_cap_armed_r <= 1'b0;
+      end
+      sk_flagged_r <= i_sk_report.flagged;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sk_cnt_r <= '0;
+    end else if (i_sk_report.report) begin
+      for (int a = 0; a < NUM_ANT_4BIT; a++) begin
+        sk_cnt_r[a] <= sk_cnt_r[a] + COUNTER_W'(i_sk_report.out_of_band[a]);
+      end
+    end
+  end
+
   // Interrupt status, a new event wins over a clear in the same cycle
   always_comb begin
     irq_event = '0;
@@ -432,6 +564,7 @@ module ngp_ctrl
     irq_event[IRQ_UP_MISSING] = i_events.up_missing;
     irq_event[IRQ_TX_DROP] = i_events.tx_drop;
     irq_event[IRQ_PKT_DROP] = i_events.pkt_drop;
+    irq_event[IRQ_SK_FLAG] = i_sk_report.report && i_sk_report.out_of_band != '0;
   end
 
   always_ff @(posedge i_clk) begin
@@ -556,6 +689,32 @@ module ngp_ctrl
       12'b0101_????_??00: read_data = 32'(scale_written[read_addr[7:2]]);
       12'b0110_????_??00: read_data = i_sat_cnt[read_addr[7:2]];
       12'b0111_0???_??00: read_data = i_power[{1'b1, read_addr[6:2]}];
+      ADDR_SK_CTRL: read_data = {19'd0, sk_ctrl_written.m_log2, 7'd0, sk_ctrl_written.enable};
+      ADDR_SK_CTRL_ACTIVE: read_data = {19'd0, sk_ctrl_active.m_log2, 7'd0, sk_ctrl_active.enable};
+      ADDR_SK_R_LOW: read_data = 32'(sk_bounds_r.r_low);
+      ADDR_SK_R_HIGH: read_data = 32'(sk_bounds_r.r_high);
+      ADDR_SK_FLOOR: read_data = 32'(sk_bounds_r.floor);
+      ADDR_SK_FLAGGED: read_data = 32'(sk_flagged_r);
+      ADDR_SK_CAP_SEL: read_data = 32'(sk_cap_sel_r);
+      ADDR_SK_CAP_TICK_LO: read_data = sk_cap_tick_r[31:0];
+      ADDR_SK_CAP_TICK_HI: read_data = sk_cap_tick_r[63:32];
+      ADDR_SK_CAP_ARM: read_data = '0;
+      ADDR_SK_CAP_STATE:
+      read_data = {
+        sk_capture_r.done,
+        sk_cap_armed_r,
+        26'd0,
+        sk_capture_r.outcome.floor,
+        sk_capture_r.outcome.high,
+        sk_capture_r.outcome.low,
+        sk_capture_r.outcome.tested
+      };
+      ADDR_SK_CAP_S1: read_data = sk_capture_r.s1;
+      ADDR_SK_CAP_S2_LO: read_data = sk_capture_r.s2[31:0];
+      ADDR_SK_CAP_S2_HI: read_data = 32'(sk_capture_r.s2[SK_S2_W-1:32]);
+      ADDR_SK_CAP_BLOCK_LO: read_data = sk_capture_r.block_tick[31:0];
+      ADDR_SK_CAP_BLOCK_HI: read_data = sk_capture_r.block_tick[63:32];
+      12'b1000_1???_??00: read_data = sk_cnt_r[read_addr[6:2]];
       default: read_error = 1'b1;
     endcase
     if (i_regs_araddr[REG_ADDR_W-1:12] != '0) begin
@@ -603,6 +762,9 @@ module ngp_ctrl
   assign o_switch_tick = switch_tick_r;
   assign o_switch_arm_tb = switch_arm_tb_r;
   assign o_probe = probe_r;
+  assign o_sk_ctrl_active = sk_ctrl_active;
+  assign o_sk_bounds = sk_bounds_r;
+  assign o_sk_capture_req = '{arm: sk_cap_arm_r, ap: sk_cap_sel_r, tick: sk_cap_tick_r};
 
   // Assertions
 `ifndef SYNTHESIS

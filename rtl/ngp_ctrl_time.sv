@@ -27,6 +27,7 @@ module ngp_ctrl_time
     input logic                  i_write_delay,
     input logic                  i_write_farrow,
     input logic                  i_write_scale,
+    input logic                  i_write_sk_ctrl,
 
     // Timebase and run state
     output logic [TICK_W-1:0] o_tb,
@@ -39,28 +40,33 @@ module ngp_ctrl_time
     output tag_t              o_sched,
 
     // Staged settings
-    output logic                                 o_epoch_pending,
-    output logic [      TICK_W-1:0]              o_epoch_tick,
-    output logic                                 o_epoch_arm_ok,
-    output logic [      MODE_W-1:0]              o_mode_active,
-    output logic [      MODE_W-1:0]              o_mode_shadow,
-    output logic [      MODE_W-1:0]              o_mode_written,
-    output logic [NUM_ANT_4BIT-1:0][DELAY_W-1:0] o_delay_active,
-    output logic [NUM_ANT_4BIT-1:0][DELAY_W-1:0] o_delay_shadow,
-    output logic [NUM_ANT_4BIT-1:0][DELAY_W-1:0] o_delay_written,
-    output logic [    NUM_COEF-1:0][ COEF_W-1:0] o_coef_active,
-    output logic [    NUM_COEF-1:0][ COEF_W-1:0] o_coef_shadow,
-    output logic [    NUM_COEF-1:0][ COEF_W-1:0] o_coef_written,
-    output logic [  2*NUM_BEAM-1:0][       20:0] o_scale_active,
-    output logic [  2*NUM_BEAM-1:0][       20:0] o_scale_shadow,
-    output logic [  2*NUM_BEAM-1:0][       20:0] o_scale_written,
-    input  logic                                 i_epoch_passed
+    output logic                                     o_epoch_pending,
+    output logic     [      TICK_W-1:0]              o_epoch_tick,
+    output logic                                     o_epoch_arm_ok,
+    output logic     [      MODE_W-1:0]              o_mode_active,
+    output logic     [      MODE_W-1:0]              o_mode_shadow,
+    output logic     [      MODE_W-1:0]              o_mode_written,
+    output logic     [NUM_ANT_4BIT-1:0][DELAY_W-1:0] o_delay_active,
+    output logic     [NUM_ANT_4BIT-1:0][DELAY_W-1:0] o_delay_shadow,
+    output logic     [NUM_ANT_4BIT-1:0][DELAY_W-1:0] o_delay_written,
+    output logic     [    NUM_COEF-1:0][ COEF_W-1:0] o_coef_active,
+    output logic     [    NUM_COEF-1:0][ COEF_W-1:0] o_coef_shadow,
+    output logic     [    NUM_COEF-1:0][ COEF_W-1:0] o_coef_written,
+    output logic     [  2*NUM_BEAM-1:0][       20:0] o_scale_active,
+    output logic     [  2*NUM_BEAM-1:0][       20:0] o_scale_shadow,
+    output logic     [  2*NUM_BEAM-1:0][       20:0] o_scale_written,
+    output sk_ctrl_t                                 o_sk_ctrl_active,
+    output sk_ctrl_t                                 o_sk_ctrl_shadow,
+    output sk_ctrl_t                                 o_sk_ctrl_written,
+    input  logic                                     i_epoch_passed
 );
 
   localparam int EPOCH_ALIGN_W = $clog2(EPOCH_ALIGN);
   localparam int TICK_HALF_W = TICK_W / 2;
   localparam logic [TICK_HALF_W-1:0] TICK_LOW_LAST = '1;
   localparam logic [20:0] SCALE_RESET = 21'h07_0001;
+  localparam sk_ctrl_t SK_CTRL_RESET = '{m_log2: SK_M_LOG2_W'(SK_M_LOG2_RESET), enable: 1'b0};
+  localparam int SK_M_LSB = 8;
 
   // Timebase and schedule state
   logic [TICK_W-1:0] tb_r;
@@ -99,6 +105,9 @@ module ngp_ctrl_time
   logic [NUM_COEF-1:0][COEF_W-1:0] coef_shadow_r;
   logic [2*NUM_BEAM-1:0][20:0] scale_active_r;
   logic [2*NUM_BEAM-1:0][20:0] scale_shadow_r;
+  sk_ctrl_t sk_ctrl_active_r;
+  sk_ctrl_t sk_ctrl_shadow_r;
+  sk_ctrl_t sk_ctrl_data;
 
   // Timebase load
   assign tb_load_now = tb_armed_r && i_sync && !i_write_tb_arm;
@@ -239,10 +248,14 @@ module ngp_ctrl_time
   end
 
   // Shadow writes also set the active copy while the timebase is stopped
+  assign sk_ctrl_data = '{m_log2: i_write_data[SK_M_LSB+:SK_M_LOG2_W], enable: i_write_data[0]};
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      mode_active_r  <= '0;
-      mode_shadow_r  <= '0;
+      mode_active_r <= '0;
+      mode_shadow_r <= '0;
+      sk_ctrl_active_r <= SK_CTRL_RESET;
+      sk_ctrl_shadow_r <= SK_CTRL_RESET;
       delay_active_r <= '0;
       delay_shadow_r <= '0;
       for (int i = 0; i < NUM_COEF; i++) begin
@@ -255,12 +268,19 @@ module ngp_ctrl_time
       end
     end else if (epoch_pending_r) begin
       if (epoch_end) begin
-        mode_active_r  <= mode_shadow_r;
+        mode_active_r <= mode_shadow_r;
         delay_active_r <= delay_shadow_r;
-        coef_active_r  <= coef_shadow_r;
+        coef_active_r <= coef_shadow_r;
         scale_active_r <= scale_shadow_r;
+        sk_ctrl_active_r <= sk_ctrl_shadow_r;
       end
     end else begin
+      if (i_write_sk_ctrl) begin
+        sk_ctrl_shadow_r <= sk_ctrl_data;
+        if (!tb_running_r) begin
+          sk_ctrl_active_r <= sk_ctrl_data;
+        end
+      end
       if (i_write_mode) begin
         mode_shadow_r <= i_write_data[MODE_W-1:0];
         if (!tb_running_r) begin
@@ -308,6 +328,8 @@ module ngp_ctrl_time
   assign o_delay_written = delay_shadow_r;
   assign o_coef_written = coef_shadow_r;
   assign o_scale_written = scale_shadow_r;
+  assign o_sk_ctrl_active = sk_ctrl_active_r;
+  assign o_sk_ctrl_written = sk_ctrl_shadow_r;
 
   // Rows tagged staged can still be in flight when the epoch clears, and the
   // shadows may be rewritten at once, so they see the merged active copy then
@@ -315,6 +337,7 @@ module ngp_ctrl_time
   assign o_delay_shadow = epoch_pending_r ? delay_shadow_r : delay_active_r;
   assign o_coef_shadow = epoch_pending_r ? coef_shadow_r : coef_active_r;
   assign o_scale_shadow = epoch_pending_r ? scale_shadow_r : scale_active_r;
+  assign o_sk_ctrl_shadow = epoch_pending_r ? sk_ctrl_shadow_r : sk_ctrl_active_r;
 
   // Assertions
 `ifndef SYNTHESIS
@@ -351,6 +374,8 @@ module ngp_ctrl_time
       scale_shadow_r
   ) && $stable(
       delay_shadow_r
+  ) && $stable(
+      sk_ctrl_shadow_r
   ));
   a_carry_low_last :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

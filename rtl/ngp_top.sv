@@ -185,6 +185,20 @@ module ngp_top
   logic tx_in_reset;
   logic unused_tb_running;
 
+  // Spectral-kurtosis registers. The SK unit is not instanced yet, so its
+  // report and capture are held at zero until it is.
+  sk_ctrl_t sk_ctrl_active;
+  sk_ctrl_t sk_ctrl_shadow;
+  sk_bounds_t sk_bounds;
+  sk_capture_req_t sk_capture_req;
+  sk_report_t sk_report;
+  sk_capture_t sk_capture;
+  logic unused_sk;
+
+  assign sk_report  = '0;
+  assign sk_capture = '0;
+  assign unused_sk  = ^{sk_ctrl_active, sk_ctrl_shadow, sk_bounds, sk_capture_req};
+
   ngp_ctrl u_ctrl (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
@@ -230,6 +244,12 @@ module ngp_top
       .o_scale_shadow   (scale_shadow),
       .o_pwr_samples    (pwr_samples),
       .i_epoch_passed   (epoch_passed),
+      .o_sk_ctrl_active (sk_ctrl_active),
+      .o_sk_ctrl_shadow (sk_ctrl_shadow),
+      .o_sk_bounds      (sk_bounds),
+      .o_sk_capture_req (sk_capture_req),
+      .i_sk_report      (sk_report),
+      .i_sk_capture     (sk_capture),
       .o_switch_arm     (switch_arm),
       .o_switch_tick    (switch_tick),
       .o_switch_arm_tb  (switch_arm_tb),

@@ -57,6 +57,29 @@ module ngp_tb_ctrl
     output logic [                    16:0] pwr_samples,
     input  logic                            epoch_passed,
 
+    // Spectral-kurtosis flagging
+    output logic                    sk_ctrl_active_enable,
+    output logic [ SK_M_LOG2_W-1:0] sk_ctrl_active_m,
+    output logic                    sk_ctrl_shadow_enable,
+    output logic [ SK_M_LOG2_W-1:0] sk_ctrl_shadow_m,
+    output logic [  SK_BOUND_W-1:0] sk_r_low,
+    output logic [  SK_BOUND_W-1:0] sk_r_high,
+    output logic [  SK_FLOOR_W-1:0] sk_floor,
+    output logic                    sk_cap_arm,
+    output logic [     SK_AP_W-1:0] sk_cap_ap,
+    output logic [      TICK_W-1:0] sk_cap_tick,
+    input  logic                    sk_report,
+    input  logic [NUM_ANT_4BIT-1:0] sk_out_of_band,
+    input  logic [NUM_ANT_4BIT-1:0] sk_flagged,
+    input  logic                    sk_cap_done,
+    input  logic                    sk_cap_tested,
+    input  logic                    sk_cap_low,
+    input  logic                    sk_cap_high,
+    input  logic                    sk_cap_floor,
+    input  logic [     SK_S1_W-1:0] sk_cap_s1,
+    input  logic [     SK_S2_W-1:0] sk_cap_s2,
+    input  logic [      TICK_W-1:0] sk_cap_block,
+
     // Table switch
     output logic              switch_arm,
     output logic [TICK_W-1:0] switch_tick,
@@ -117,6 +140,12 @@ module ngp_tb_ctrl
   probe_req_t probe;
   probe_capture_t capture;
   events_t events;
+  sk_ctrl_t sk_ctrl_active;
+  sk_ctrl_t sk_ctrl_shadow;
+  sk_bounds_t sk_bounds;
+  sk_capture_req_t sk_capture_req;
+  sk_report_t sk_report_value;
+  sk_capture_t sk_capture;
 
   // Structures to flat ports
   assign sched_valid = sched.valid;
@@ -141,6 +170,29 @@ module ngp_tb_ctrl
   assign capture.weight_x.im = probe_wx_im;
   assign capture.weight_y.re = probe_wy_re;
   assign capture.weight_y.im = probe_wy_im;
+
+  assign sk_ctrl_active_enable = sk_ctrl_active.enable;
+  assign sk_ctrl_active_m = sk_ctrl_active.m_log2;
+  assign sk_ctrl_shadow_enable = sk_ctrl_shadow.enable;
+  assign sk_ctrl_shadow_m = sk_ctrl_shadow.m_log2;
+  assign sk_r_low = sk_bounds.r_low;
+  assign sk_r_high = sk_bounds.r_high;
+  assign sk_floor = sk_bounds.floor;
+  assign sk_cap_arm = sk_capture_req.arm;
+  assign sk_cap_ap = sk_capture_req.ap;
+  assign sk_cap_tick = sk_capture_req.tick;
+
+  assign sk_report_value.report = sk_report;
+  assign sk_report_value.out_of_band = sk_out_of_band;
+  assign sk_report_value.flagged = sk_flagged;
+  assign sk_capture.done = sk_cap_done;
+  assign sk_capture.outcome.tested = sk_cap_tested;
+  assign sk_capture.outcome.low = sk_cap_low;
+  assign sk_capture.outcome.high = sk_cap_high;
+  assign sk_capture.outcome.floor = sk_cap_floor;
+  assign sk_capture.s1 = sk_cap_s1;
+  assign sk_capture.s2 = sk_cap_s2;
+  assign sk_capture.block_tick = sk_cap_block;
 
   assign events.in_late = ev_in_late;
   assign events.in_early = ev_in_early;
@@ -205,6 +257,12 @@ module ngp_tb_ctrl
       .o_scale_shadow   (scale_shadow),
       .o_pwr_samples    (pwr_samples),
       .i_epoch_passed   (epoch_passed),
+      .o_sk_ctrl_active (sk_ctrl_active),
+      .o_sk_ctrl_shadow (sk_ctrl_shadow),
+      .o_sk_bounds      (sk_bounds),
+      .o_sk_capture_req (sk_capture_req),
+      .i_sk_report      (sk_report_value),
+      .i_sk_capture     (sk_capture),
       .o_switch_arm     (switch_arm),
       .o_switch_tick    (switch_tick),
       .o_switch_arm_tb  (switch_arm_tb),

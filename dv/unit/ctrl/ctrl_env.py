@@ -58,7 +58,7 @@ def package_constant(name, path=PACKAGE):
 SCHED_LEAD = package_constant("SCHED_LEAD")
 
 IRQ_NAMES = ("IN_LATE", "IN_EARLY", "IN_TS", "CLAMP", "SWITCH_LATE", "RX_ALIGN", "RX_CRC", "UP_MISSING",
-             "TX_DROP", "PKT_DROP")
+             "TX_DROP", "PKT_DROP", "SK_FLAG")
 
 
 @dataclass(frozen=True)
@@ -98,12 +98,17 @@ STATUS_INPUTS = {"switch_pending": "SWITCH_PENDING", "active_bank": "ACTIVE_BANK
                  "rx_aligned": "RX_ALIGNED", "up_stale_status": "UP_STALE", "rx_in_reset": "RX_IN_RESET",
                  "tx_in_reset": "TX_IN_RESET"}
 
+# Inputs from the SK unit: its decision report and a completed capture
+SK_INPUTS = ("sk_report", "sk_out_of_band", "sk_flagged", "sk_cap_done", "sk_cap_tested", "sk_cap_low",
+             "sk_cap_high", "sk_cap_floor", "sk_cap_s1", "sk_cap_s2", "sk_cap_block")
+
 PROBE_INPUTS = ("probe_done", "probe_ctx", "probe_table_valid", "probe_clamped", "probe_offset", "probe_mu",
                 "probe_wx_re", "probe_wx_im", "probe_wy_re", "probe_wy_im")
 
 # Outputs sampled in every cycle
 TRACED = ("tb", "tb_running", "running", "start_tick", "sched_valid", "sched_run", "sched_restart",
-          "sched_staged", "sched_mode", "sched_tick", "epoch_pending", "switch_arm", "irq", "rst_n")
+          "sched_staged", "sched_mode", "sched_tick", "epoch_pending", "switch_arm", "sk_cap_arm", "sk_floor", "irq",
+          "rst_n")
 
 
 def irq_bit(name):
@@ -166,7 +171,7 @@ class Bench:
         dut.switch_late.value = 0
         for name in STATUS_INPUTS:
             getattr(dut, name).value = 0
-        for name in PROBE_INPUTS:
+        for name in PROBE_INPUTS + SK_INPUTS:
             getattr(dut, name).value = 0
         for event in EVENTS:
             getattr(dut, f"ev_{event.port}").value = 0
@@ -294,6 +299,8 @@ class Bench:
             raised = sum(irq_bit(event.irq) for event in EVENTS if event.irq and events.get(event.port))
             if events.get("switch_late"):
                 raised |= irq_bit("SWITCH_LATE")
+            if events.get("sk_report") and events.get("sk_out_of_band"):
+                raised |= irq_bit("SK_FLAG")
             cleared = 0
             if write_now:
                 address, data = self.writes[-1].address, self.writes[-1].data
@@ -408,7 +415,7 @@ def _value(handle):
 
 
 def _drive(dut, name, value):
-    port = name if name in ("sync", "epoch_passed", "switch_late") or name.startswith(("probe_", "ev_")) \
+    port = name if name in ("sync", "epoch_passed", "switch_late") or name.startswith(("probe_", "ev_", "sk_")) \
         else f"ev_{name}"
     getattr(dut, port).value = value
 

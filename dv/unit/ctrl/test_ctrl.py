@@ -16,6 +16,10 @@ DELAY_W = 8
 COEF_W = 18
 SCALE_W = 21
 WEIGHT_W = 18
+SK_BOUND_W = 18
+SK_FLOOR_W = 16
+SK_AP_W = 6
+SK_S2_W = 47
 
 
 def farrow_read(value):
@@ -101,6 +105,21 @@ def full_register_table():
         table[regs.COARSE_DELAY(a)] = ("RW", 0, 0xFF)
     for p in range(regs.NUM_AP, regs.NUM_AP_4BIT):
         table[regs.POWER_UPPER(p)] = ("RO", 0, MASK32)
+    sk_ctrl_mask = regs.SK_CTRL_ENABLE | regs.SK_CTRL_M_MASK
+    table[regs.SK_CTRL] = ("SK_CTRL", regs.SK_CTRL_RESET, sk_ctrl_mask)
+    table[regs.SK_CTRL_ACTIVE] = ("RO", regs.SK_CTRL_RESET, sk_ctrl_mask)
+    table[regs.SK_R_LOW] = ("RW", regs.SK_R_LOW_RESET, (1 << SK_BOUND_W) - 1)
+    table[regs.SK_R_HIGH] = ("RW", regs.SK_R_HIGH_RESET, (1 << SK_BOUND_W) - 1)
+    table[regs.SK_FLOOR] = ("RW", regs.SK_FLOOR_RESET, (1 << SK_FLOOR_W) - 1)
+    table[regs.SK_CAP_SEL] = ("RW", 0, (1 << SK_AP_W) - 1)
+    table[regs.SK_CAP_TICK_LO] = ("RW", 0, MASK32)
+    table[regs.SK_CAP_TICK_HI] = ("RW", 0, MASK32)
+    table[regs.SK_CAP_ARM] = ("WO", 0, MASK32)
+    for name in ("SK_FLAGGED", "SK_CAP_STATE", "SK_CAP_S1", "SK_CAP_S2_LO", "SK_CAP_S2_HI", "SK_CAP_BLOCK_LO",
+                 "SK_CAP_BLOCK_HI"):
+        table[getattr(regs, name)] = ("RO", 0, MASK32)
+    for a in range(regs.NUM_ANT_4BIT):
+        table[regs.SK_CNT(a)] = ("RO", 0, MASK32)
     return table
 
 
@@ -133,12 +152,13 @@ async def test_register_map(bench):
     await check_reset_values(bench, table)
 
     # unmapped addresses, also above the 4 KB map, where the mapped offsets must not alias
-    unmapped = [a for a in range(0, 0x800, 4) if a not in table]
-    unmapped += [rng.randrange(0x800, 0x10000, 4) for _ in range(16)]
+    unmapped = [a for a in range(0, 0x1000, 4) if a not in table]
+    unmapped += [rng.randrange(0x1000, 0x10000, 4) for _ in range(16)]
     aliases = [0x1000 | regs.CTRL, 0x8000 | regs.IRQ_ENABLE, 0x1000 | regs.TB_LOAD_LO, 0xF000 | regs.MODE,
                0x2000 | regs.COARSE_DELAY(3), 0x4000 | regs.FARROW(7), 0x1000 | regs.TAIL_SCALE(9),
                0x1000 | regs.PWR_SAMPLES, 0x1000 | regs.PROBE_SEL, 0x1000 | regs.COARSE_DELAY(20),
-               0x1000 | regs.FLAGCNT(30), 0x1000 | regs.POWER_UPPER(40), 0x1000 | regs.CNT_BF_SAT]
+               0x1000 | regs.FLAGCNT(30), 0x1000 | regs.POWER_UPPER(40), 0x1000 | regs.CNT_BF_SAT,
+               0x1000 | regs.SK_CTRL, 0x3000 | regs.SK_R_HIGH, 0x1000 | regs.SK_CAP_ARM, 0x1000 | regs.SK_CNT(31)]
     for address in unmapped + aliases:
         await bench.read(address, resp=SLVERR)
     for address in rng.sample(unmapped, 24) + aliases:
@@ -234,6 +254,14 @@ async def test_ctrl_role_position(bench):
 
 # interrupts
 
+def irq_inputs(name, rng):
+    """Inputs that raise interrupt bit name for one cycle."""
+    if name == "SK_FLAG":
+        return {"sk_report": 1, "sk_out_of_band": 1 << rng.randrange(REGS.NUM_ANT_4BIT)}
+    event = next((e for e in EVENTS if e.irq == name), None)
+    return {"switch_late": 1} if event is None else {f"ev_{event.port}": 1}
+
+
 @ctrl_test(cycles=40000)
 async def test_interrupts(bench):
     regs = REGS
@@ -270,8 +298,7 @@ async def test_interrupts(bench):
     for name in IRQ_NAMES:
         bench.pulse(bench.cycle + 2, ev_rx_crc=1, switch_late=1)
         await bench.cycles(4)
-        event = next((e for e in EVENTS if e.irq == name), None)
-        raise_now = {"switch_late": 1} if event is None else {f"ev_{event.port}": 1}
+        raise_now = irq_inputs(name, rng)
         bench.on_write = lambda address, data, values=raise_now: values if address == regs.IRQ_STATUS else None
         access = await bench.write(regs.IRQ_STATUS, regs.IRQ_ALL)
         bench.on_write = None
@@ -285,8 +312,7 @@ async def test_interrupts(bench):
     for name in IRQ_NAMES:
         others = regs.IRQ_ALL & ~irq_bit(name)
         await bench.write(regs.IRQ_ENABLE, others)
-        event = next((e for e in EVENTS if e.irq == name), None)
-        bench.pulse(bench.cycle + 2, **({"switch_late": 1} if event is None else {f"ev_{event.port}": 1}))
+        bench.pulse(bench.cycle + 2, **irq_inputs(name, rng))
         await bench.cycles(5)
         assert port(bench, "irq") == 0, f"o_irq high with only {name} set and not enabled"
         await bench.write(regs.IRQ_ENABLE, irq_bit(name))
@@ -617,6 +643,184 @@ async def test_epochs(bench):
     await bench.write64(regs.EPOCH_LO, regs.EPOCH_HI, epoch)
     await bench.write(regs.EPOCH_ARM, regs.ARM)
     assert port(bench, "epoch_pending") == 1
+
+
+# spectral-kurtosis registers
+
+def sk_ctrl_value(enable, m):
+    return (enable & 1) | (m << REGS.SK_CTRL_M_SHIFT)
+
+
+def sk_ctrl_ports(bench, copy):
+    return sk_ctrl_value(port(bench, f"sk_ctrl_{copy}_enable"), port(bench, f"sk_ctrl_{copy}_m"))
+
+
+@ctrl_test(cycles=40000)
+async def test_sk_registers(bench):
+    regs = REGS
+    rng = bench.random
+    m_values = range(regs.SK_M_MIN, regs.SK_M_MAX + 1)
+    reset = regs.SK_CTRL_RESET
+    assert sk_ctrl_ports(bench, "active") == reset and sk_ctrl_ports(bench, "shadow") == reset
+    assert (port(bench, "sk_r_low"), port(bench, "sk_r_high"), port(bench, "sk_floor")) == \
+        (regs.SK_R_LOW_RESET, regs.SK_R_HIGH_RESET, regs.SK_FLOOR_RESET)
+
+    # SK_CTRL takes m from 8 to 16 only, and with the timebase stopped sets the active value too
+    for m in list(range(0, regs.SK_M_MIN)) + list(range(regs.SK_M_MAX + 1, 32)):
+        await bench.write(regs.SK_CTRL, sk_ctrl_value(1, m), resp=SLVERR)
+    await bench.expect(regs.SK_CTRL, reset, "SK_CTRL after writes with m out of range")
+    await bench.expect(regs.SK_CTRL_ACTIVE, reset)
+    for m in m_values:
+        enable = rng.randrange(2)
+        value = sk_ctrl_value(enable, m)
+        await bench.write(regs.SK_CTRL, value | (rng.randrange(1 << 32) & ~(regs.SK_CTRL_M_MASK | 1)))
+        await bench.expect(regs.SK_CTRL, value)
+        await bench.expect(regs.SK_CTRL_ACTIVE, value, "SK_CTRL_ACTIVE with the timebase stopped")
+        assert sk_ctrl_ports(bench, "active") == value and sk_ctrl_ports(bench, "shadow") == value
+    before = sk_ctrl_value(0, 12)
+    await bench.write(regs.SK_CTRL, before)
+
+    # while running a write changes the shadow alone, and an epoch moves it to the active value
+    await bench.start_timebase(rng.randrange(1 << 40))
+    after = sk_ctrl_value(1, 9)
+    await bench.write(regs.SK_CTRL, after)
+    await bench.expect(regs.SK_CTRL, after)
+    await bench.expect(regs.SK_CTRL_ACTIVE, before, "SK_CTRL_ACTIVE after a write while running")
+    assert sk_ctrl_ports(bench, "active") == before and sk_ctrl_ports(bench, "shadow") == before
+    epoch = align_up(bench.tb + EPOCH_MIN_LEAD + 100)
+    await bench.write64(regs.EPOCH_LO, regs.EPOCH_HI, epoch)
+    await bench.write(regs.EPOCH_ARM, regs.ARM)
+    assert sk_ctrl_ports(bench, "shadow") == after, "SK shadow port while the epoch is pending"
+    await bench.write(regs.SK_CTRL, sk_ctrl_value(0, 16), resp=SLVERR)
+    await bench.write(regs.SK_CTRL, sk_ctrl_value(0, 3), resp=SLVERR)
+    await bench.expect(regs.SK_CTRL, after, "SK_CTRL after writes refused while an epoch is pending")
+
+    # the bounds and the floor are not staged
+    bounds = (rng.randrange(1 << SK_BOUND_W), rng.randrange(1 << SK_BOUND_W), rng.randrange(1 << SK_FLOOR_W))
+    for address, value in zip((regs.SK_R_LOW, regs.SK_R_HIGH, regs.SK_FLOOR), bounds):
+        await bench.write(address, value | (rng.randrange(1 << 14) << 18))
+    for address, value in zip((regs.SK_R_LOW, regs.SK_R_HIGH, regs.SK_FLOOR), bounds):
+        await bench.expect(address, value, f"{regs.name_of(address)} written while an epoch is pending")
+    assert (port(bench, "sk_r_low"), port(bench, "sk_r_high"), port(bench, "sk_floor")) == bounds
+    await wait_epoch_free(bench)
+    await bench.expect(regs.SK_CTRL_ACTIVE, after, "SK_CTRL_ACTIVE after the epoch")
+    assert sk_ctrl_ports(bench, "active") == after and sk_ctrl_ports(bench, "shadow") == after
+
+    # a write takes effect in the cycle after its handshake
+    value = bounds[2] ^ (1 + rng.randrange((1 << SK_FLOOR_W) - 1))
+    access = await bench.write(regs.SK_FLOOR, value)
+    await bench.cycles(2)
+    assert bench.trace[access.cycle]["sk_floor"] == bounds[2] and bench.trace[access.cycle + 1]["sk_floor"] == value, \
+        "SK_FLOOR not taken in the cycle after the write's handshake"
+
+    # SK_FLAGGED shows the flag level of the cycle before the read
+    for _ in range(4):
+        flagged = rng.randrange(1 << regs.NUM_ANT_4BIT)
+        bench.dut.sk_flagged.value = flagged
+        await bench.cycles(2)
+        await bench.expect(regs.SK_FLAGGED, flagged)
+    bench.on_read = lambda address: {"sk_flagged": 0} if address == regs.SK_FLAGGED else None
+    await bench.expect(regs.SK_FLAGGED, flagged, "SK_FLAGGED read in the cycle the flags change")
+    bench.on_read = None
+    bench.dut.sk_flagged.value = 0
+    await bench.cycles(2)
+    await bench.expect(regs.SK_FLAGGED, 0)
+
+    # SK_CNT counts out-of-band antennas at a report, and SK_FLAG is raised when any was
+    await bench.write(regs.IRQ_STATUS, regs.IRQ_ALL)
+    counts = [0] * regs.NUM_ANT_4BIT
+    bench.pulse(bench.cycle + 2, sk_out_of_band=(1 << regs.NUM_ANT_4BIT) - 1)
+    bench.pulse(bench.cycle + 4, sk_report=1)
+    await bench.cycles(6)
+    await bench.expect(regs.IRQ_STATUS, 0, "IRQ_STATUS after out-of-band bits without a report and a bare report")
+    for _ in range(12):
+        mask = rng.randrange(1 << regs.NUM_ANT_4BIT) if rng.random() < 0.8 else 0
+        bench.pulse(bench.cycle + 2, sk_report=1, sk_out_of_band=mask)
+        await bench.cycles(4)
+        counts = [c + (mask >> a & 1) for a, c in enumerate(counts)]
+        await bench.expect(regs.IRQ_STATUS, irq_bit("SK_FLAG") if mask else 0,
+                           f"IRQ_STATUS after a report of {mask:#x}")
+        await bench.write(regs.IRQ_STATUS, regs.IRQ_ALL)
+    for a in range(regs.NUM_ANT_4BIT):
+        await bench.expect(regs.SK_CNT(a), counts[a], f"SK_CNT[{a}]")
+
+    # a report seen by the read in the next cycle, not by one in its own cycle
+    a = rng.randrange(regs.NUM_ANT_4BIT)
+    bench.on_read = lambda address: {"sk_report": 1, "sk_out_of_band": 1 << a} if address == regs.SK_CNT(a) else None
+    await bench.expect(regs.SK_CNT(a), counts[a], f"SK_CNT[{a}] read in the cycle of its report")
+    bench.on_read = None
+    await bench.expect(regs.SK_CNT(a), counts[a] + 1, f"SK_CNT[{a}] after its report")
+    await bench.write(regs.IRQ_STATUS, regs.IRQ_ALL)
+
+    # capture request: the arm strobe in the cycle after the handshake, with the selection of then
+    ap = rng.randrange(1 << SK_AP_W)
+    tick = rng.randrange(1 << 64)
+    await bench.write(regs.SK_CAP_SEL, ap)
+    await bench.write64(regs.SK_CAP_TICK_LO, regs.SK_CAP_TICK_HI, tick)
+    await bench.expect(regs.SK_CAP_STATE, 0)
+    access = await bench.write(regs.SK_CAP_ARM, regs.ARM)
+    await bench.cycles(3)
+    strobes = [c for c in range(access.cycle - 2, bench.cycle) if bench.trace[c]["sk_cap_arm"]]
+    assert strobes == [access.cycle + 1], f"capture arm strobe in cycles {strobes}, handshake in {access.cycle}"
+    assert port(bench, "sk_cap_ap") == ap and port(bench, "sk_cap_tick") == tick
+    await bench.expect(regs.SK_CAP_STATE, regs.SK_CAP_ARMED)
+    await bench.write(regs.SK_CAP_ARM, 0)
+    await bench.cycles(3)
+    assert not any(bench.trace[c]["sk_cap_arm"] for c in range(bench.cycle - 4, bench.cycle)), \
+        "capture arm strobe after writing 0"
+
+    # a completed capture is taken while armed, and its registers hold until the next one
+    def capture_values():
+        return {"sk_cap_done": 1, "sk_cap_tested": rng.randrange(2), "sk_cap_low": rng.randrange(2),
+                "sk_cap_high": rng.randrange(2), "sk_cap_floor": rng.randrange(2),
+                "sk_cap_s1": rng.randrange(1 << 32), "sk_cap_s2": rng.randrange(1 << SK_S2_W),
+                "sk_cap_block": rng.randrange(1 << 64)}
+
+    def state_of(values, armed):
+        return ((values["sk_cap_tested"] * regs.SK_CAP_TESTED) | (values["sk_cap_low"] * regs.SK_CAP_LOW) |
+                (values["sk_cap_high"] * regs.SK_CAP_HIGH) | (values["sk_cap_floor"] * regs.SK_CAP_FLOOR) |
+                regs.SK_CAP_DONE | (regs.SK_CAP_ARMED if armed else 0))
+
+    async def expect_capture(values, armed, what):
+        await bench.expect(regs.SK_CAP_STATE, state_of(values, armed), f"SK_CAP_STATE {what}")
+        await bench.expect(regs.SK_CAP_S1, values["sk_cap_s1"], f"SK_CAP_S1 {what}")
+        await bench.expect(regs.SK_CAP_S2_LO, values["sk_cap_s2"] & MASK32, f"SK_CAP_S2_LO {what}")
+        await bench.expect(regs.SK_CAP_S2_HI, values["sk_cap_s2"] >> 32, f"SK_CAP_S2_HI {what}")
+        await bench.expect(regs.SK_CAP_BLOCK_LO, values["sk_cap_block"] & MASK32, f"SK_CAP_BLOCK_LO {what}")
+        await bench.expect(regs.SK_CAP_BLOCK_HI, values["sk_cap_block"] >> 32, f"SK_CAP_BLOCK_HI {what}")
+
+    first = capture_values()
+    bench.pulse(bench.cycle + 2, **first)
+    await bench.cycles(4)
+    await expect_capture(first, False, "after a capture")
+    stray = capture_values()
+    bench.pulse(bench.cycle + 2, **stray)
+    await bench.cycles(4)
+    await expect_capture(first, False, "after a capture that was not armed")
+
+    # an arm clears done, and an arm in the cycle of a capture takes it and stays armed
+    await bench.write(regs.SK_CAP_ARM, regs.ARM)
+    await bench.expect(regs.SK_CAP_STATE, state_of(first, True) & ~regs.SK_CAP_DONE, "SK_CAP_STATE after an arm")
+    second = capture_values()
+    bench.on_write = lambda address, data: second if address == regs.SK_CAP_ARM else None
+    await bench.write(regs.SK_CAP_ARM, regs.ARM)
+    bench.on_write = None
+    await bench.cycles(2)
+    await expect_capture(second, True, "after an arm in the cycle of a capture")
+    third = capture_values()
+    bench.pulse(bench.cycle + 2, **third)
+    await bench.cycles(4)
+    await expect_capture(third, False, "after the capture of the second arm")
+    await bench.expect(regs.SK_CAP_ARM, 0)
+
+    # a core reset returns every SK register to its reset value
+    await bench.reset(4)
+    table = full_register_table()
+    sk_addresses = [address for address in table if 0x800 <= address < 0x900]
+    for address in sorted(sk_addresses):
+        access, value, _ = table[address]
+        await bench.expect(address, 0 if access == "WO" else value, f"{regs.name_of(address)} after a core reset")
+    assert sk_ctrl_ports(bench, "active") == reset and sk_ctrl_ports(bench, "shadow") == reset
 
 
 # table switch arm
