@@ -1,4 +1,5 @@
-// Control: register file, interrupts, counters, table switch arm and probe.
+// Control: register file, interrupts, counters, table switch arm, probe and the
+// SK registers.
 //
 // The AXI4-Lite slave decodes every register here and answers refused writes
 // with SLVERR. The timebase, schedule tag, epochs and staged settings sit in
@@ -148,7 +149,7 @@ module ngp_ctrl
   localparam logic [11:0] ADDR_SK_CAP_BLOCK_LO = 12'h838;
   localparam logic [11:0] ADDR_SK_CAP_BLOCK_HI = 12'h83C;
 
-  // SK_CTRL field and reset values
+  // SK register fields and reset values
   localparam int SK_M_LSB = 8;
   localparam sk_bounds_t SK_BOUNDS_RESET = '{
       r_low: SK_BOUND_W'(SK_R_LOW_RESET),
@@ -784,6 +785,20 @@ module ngp_ctrl
   a_rvalid_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_regs_rvalid && !i_regs_rready |=> o_regs_rvalid);
+  a_sk_m_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      sk_ctrl_written.m_log2 >= SK_M_LOG2_W'(SK_M_LOG2_MIN) &&
+      sk_ctrl_written.m_log2 <= SK_M_LOG2_W'(SK_M_LOG2_MAX) &&
+      sk_ctrl_active.m_log2 >= SK_M_LOG2_W'(SK_M_LOG2_MIN) &&
+      sk_ctrl_active.m_log2 <= SK_M_LOG2_W'(SK_M_LOG2_MAX));
+  a_sk_capture_only_armed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$stable(
+      sk_capture_r.s1
+  ) || !$stable(
+      sk_capture_r.block_tick
+  ) |-> $past(
+      sk_cap_take
+  ));
   a_no_ready_in_reset :
   assert property (@(posedge i_clk) !i_rst_n |-> !o_regs_awready && !o_regs_arready);
 `endif
