@@ -55,12 +55,12 @@ Tests and checks
   bits alone took 0.14 dB off the beam SNR in the model, which would miss the
   target with a correct design. The gain was chosen after that figure was
   seen.
-* The staged-tick guard of the coarse delay, the branch filters and the tail
-  (``ngp_staged_in_force``) clears its mark at the first tag that is not
-  staged, which includes the idle tag of a timebase load. A load while the
-  staged ticks of an ended epoch are still in flight and a new epoch is
-  armed could let the ticks after the load take the new shadow values. No
-  test covers it.
+* A timebase load ends a pending epoch, so the staged-tick guard of the
+  coarse delay, the branch filters and the tail (``ngp_staged_in_force``) can
+  clear its mark at the idle tag of the load. Tags of the old timebase that
+  were issued before the end and reach a stage after the load can take the
+  shadow values of an epoch armed after it, but they are not handled. No
+  top-level test loads the timebase while an epoch is pending.
 * A new run counts underruns, clamps and branch saturations only from
   ``INGEST_TAG_DELAY + INGEST_LAT + BF_LAT`` cycles (79) after its start, so
   that tags of the run before a stop or a timebase load are not counted in
@@ -97,10 +97,6 @@ Tests and checks
   13 to 15 and every 4-bit chain test but
   ``test_width4_link_faults`` (which passed there before the fixes of this
   release) have not been seen to pass in the simulator on this RTL.
-* ``test_epoch_armed_at_previous_end`` and its 4-bit twin fail in the
-  simulator as on Verilator. ``dv/known_failures.txt`` named them for
-  Verilator only when the regression ran, so that run reported them as
-  failures, and they are now named for both.
 * The chain's Verilator model is built without line and branch coverage. It
   is built as one hierarchical block for its three chips, and such a model
   crashed (signal 11) while writing its coverage data at the end of a run in
@@ -139,18 +135,17 @@ Tests and checks
   the aligner, which the specification (Tail output) places at the tail
   scaling stage, and ``test_epoch_end_status`` compares the end with the model
   while running.
-* ``EPOCH_PENDING`` reads clear a few cycles after the model ends the epoch.
-  ``test_epoch_armed_at_previous_end`` (bench seed 776495084) changes from
-  mode 0 to mode 3 at ``E`` and reads ``STATUS`` back to back from ``E``. A
-  read made wholly from ``E + 38`` to ``E + 41`` finds the flag set, where the
-  model ends the epoch at ``E + 38``, the cycle after the row tagged ``E``
-  leaves the aligner. The next read, from ``E + 41``, finds it clear.
-  ``test_width4_epoch_armed_at_previous_end`` (bench seed 1286024099) finds
-  the same with 4-bit input. The packets, counters and ``SAT_CNT`` of both
-  tests equal the model, with the next epoch armed by ``E + 56``.
-  ``test_epoch_end_status`` passes, with its last set read ending at
-  ``E + 40``. Both tests fail on Verilator and are listed in
-  ``dv/known_failures.txt``.
+* The tail sends the end of an epoch three cycles ahead of the row tagged
+  ``E``, from the first valid row tagged ``E - 3`` or later, and counts on the
+  ticks at the aligner output running on by one. Where the rows around ``E``
+  are invalid, which the skew buffer makes them for the hold plus four cycles
+  after a change of chain position, the epoch ends at the first valid row
+  after them instead. No test changes the position while an epoch is pending.
+* The tail takes no row as past an epoch tick within 128 cycles of the arm,
+  because rows of the old timebase reach it for about 100 cycles after a
+  timebase load and can carry a tick past an epoch armed after a backward
+  load. A genuine end comes at least 2048 cycles after the arm. No test arms
+  an epoch right after a load.
 * The model counts the clamped offsets of a stopped datapath up to the ticks
   whose rows reach the aligner, while the design counts them up to the ticks
   whose offsets reach the lanes, about 12 ticks later. No test reads
@@ -163,10 +158,8 @@ Tests and checks
   go out without the head's part. The discards while stopped are checked at
   the top level by ``test_link_upstream_discards_while_stopped``, which does
   not start the chip again.
-* The model keeps the end of an epoch that is pending at a timebase load at
-  the tick the old timebase gives it, and continues the coarse delay buffer
-  index across a timebase load. The specification gives no rule for either,
-  and no test covers them.
+* The model continues the coarse delay buffer index across a timebase load.
+  The specification gives no rule for it, and no test covers it.
 * The functional cover point of the skew window is sampled only in
   ``test_skew_window_edge``, and the inactive-bank table write only from 512
   ticks after an accepted switch.
