@@ -144,8 +144,9 @@ Second review
      - Staged settings could be overwritten between the timebase passing an
        epoch and the tail of a long chain reaching it.
      - medium
-     - An epoch stays pending until the row tagged with it has left the tail
-       scaling stage. Shadow writes and arms are refused meanwhile. Ticks
+     - An epoch stays pending until the cycle after the row tagged with it
+       leaves the aligner for the tail scaling stage, or until a timebase
+       load. Shadow writes and arms are refused meanwhile. Ticks
        still tagged staged when their epoch ends take the active copy at the
        coarse delay, the branch filters and the tail, so an epoch armed at
        once cannot reach them.

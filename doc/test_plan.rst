@@ -841,7 +841,12 @@ The control unit's bench drives ``ngp_ctrl`` alone and checks every counter,
 interrupt and register read against an event model in every cycle, with the
 register map taken from the software header.
 It also sets ``CTRL.WIDTH`` while stopped, sees it refused while running,
-and stages all 32 coarse delays through an epoch.
+and stages all 32 coarse delays through an epoch. A timebase load ends a
+pending epoch there, and an arm in the cycle of the load is refused. The SK
+registers are checked for their reset values, the range of ``m`` and the
+staging of ``SK_CTRL``, the bounds written while an epoch is pending, the
+report counts and the interrupt, and the capture with an arm in the cycle of
+a completed capture, with the report and capture inputs driven by the bench.
 
 The tail bench runs its packet, latency, backpressure and drop cases with
 4-bit input too, against its own computation of the halves' sum and of the
