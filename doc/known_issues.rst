@@ -8,7 +8,9 @@ also named in ``dv/known_failures.txt`` and coverage misses in
 failing it. Every feature of release 1.1 is built, the 4-bit input mode
 included. No known fault corrupts data or hangs the chip, except the crossing
 FIFO's restart after stale acknowledges when a synchronizer takes a bit a
-cycle late (see Tests and checks).
+cycle late, and the rows after a mode-raising epoch and after a timebase load
+that ends an epoch which ``test_timebase_load_with_staged_ticks_in_flight``
+finds wrong (see Tests and checks).
 
 Targets
 =======
