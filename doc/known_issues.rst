@@ -64,8 +64,8 @@ Tests and checks
   shadow values of an epoch armed after it, but they are not handled.
   ``test_timebase_load_with_staged_ticks_in_flight`` loads the timebase while
   an epoch is pending.
-* ``test_timebase_load_with_staged_ticks_in_flight`` fails on Verilator
-  (bench seed 3831333644). A tail at position 4 changes from mode 0 to 1 at
+* ``test_timebase_load_with_staged_ticks_in_flight`` fails on Verilator and
+  in the simulator, in the same way (bench seed 3831333644). A tail at position 4 changes from mode 0 to 1 at
   ``E``, a second epoch to mode 2 is armed at ``E + H + 277`` and the
   timebase is loaded so that the old run stops at ``E + H + 318``. In frames
   ``E + 128`` and ``E + 192``, which go out before the load, every row of
