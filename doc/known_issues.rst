@@ -8,9 +8,7 @@ also named in ``dv/known_failures.txt`` and coverage misses in
 failing it. Every feature of release 1.1 is built, the 4-bit input mode
 included. No known fault corrupts data or hangs the chip, except the crossing
 FIFO's restart after stale acknowledges when a synchronizer takes a bit a
-cycle late, and the rows after a mode-raising epoch and after a timebase load
-that ends an epoch which ``test_timebase_load_with_staged_ticks_in_flight``
-finds wrong (see Tests and checks).
+cycle late (see Tests and checks).
 
 Targets
 =======
@@ -64,15 +62,6 @@ Tests and checks
   shadow values of an epoch armed after it, but they are not handled.
   ``test_timebase_load_with_staged_ticks_in_flight`` loads the timebase while
   an epoch is pending.
-* ``test_timebase_load_with_staged_ticks_in_flight`` fails on Verilator and
-  in the simulator, in the same way (bench seed 3831333644). A tail at position 4 changes from mode 0 to 1 at
-  ``E``, a second epoch to mode 2 is armed at ``E + H + 277`` and the
-  timebase is loaded so that the old run stops at ``E + H + 318``. In frames
-  ``E + 128`` and ``E + 192``, which go out before the load, every row of
-  context 1 is 0 and beams 4 to 7 count no contributor, where the model
-  evaluates the second block of the new mode whole. In the run after the
-  load every frame differs, and ``CNT_CLAMP`` reads 154,112 where the model
-  counts none, as if the tables were not rebased to the new ``T_START``.
 * A new run counts underruns, clamps and branch saturations only from
   ``INGEST_TAG_DELAY + INGEST_LAT + BF_LAT`` cycles (79) after its start, so
   that tags of the run before a stop or a timebase load are not counted in

@@ -522,15 +522,18 @@ run added, before the new ``T_START``. The model's ``CNT_UNDERRUN`` and
 logs which stops from two cycles before to three after fit each of them.
 
 ``test_timebase_load_with_staged_ticks_in_flight`` runs a tail at position 4
-with no upstream. An epoch changes the mode from 0 to 1 and every other
-staged setting. As soon as ``STATUS`` shows it ended, new shadows for mode 2
-are written and a second epoch is armed, and the timebase is loaded while
-rows tagged from the first epoch on are still in the hold (more than 64
-cycles before the last of them leaves it). After the load ``EPOCH_PENDING``
-must read clear and ``MODE_ACTIVE`` must read 2. The packets of the old run
-and of the new one, which uses the second epoch's settings from its
-``T_START``, and the counters and ``SAT_CNT`` after a final stop must equal
-the model, which ends the second epoch at the load.
+with no upstream and the tables of all 32 beams written. An epoch changes the
+mode from 0 to 1 and every other staged setting. As soon as ``STATUS`` shows
+it ended, new shadows for mode 2 are written and a second epoch is armed, and
+the timebase is loaded while rows tagged from the first epoch on are still in
+the hold (more than 64 cycles before the last of them leaves it). After the
+load ``EPOCH_PENDING`` must read clear and ``MODE_ACTIVE`` must read 2, and
+the counters and ``SAT_CNT`` read before the new ``T_START`` must equal the
+model of the old run. The packets of both runs must equal the model, which
+ends the second epoch at the load and starts the new run with its settings.
+The input runs on past a last stop, so the counters and ``SAT_CNT`` after it
+must fit the model of one stop cycle within the ``CTRL`` write. On the RTL
+before the guard's fix the same stimulus fired the guard's own assertion.
 
 ``test_epoch_end_status`` reads ``STATUS`` back to back from 24 cycles before
 to 24 cycles after the model's end of an epoch. A read must show

@@ -7,7 +7,7 @@ import numpy as np
 from cocotb.triggers import FallingEdge
 
 from ngp_ctrl_write import busy_phases, clear_tb, write_ctrl_at
-from ngp_env import ANTENNAS, APS, REGS, Config, InBeat, check_stream, random_bank, random_coefs, random_samples, \
+from ngp_env import ANTENNAS, APS, BEAMS, REGS, Config, InBeat, check_stream, random_bank, random_coefs, random_samples, \
     random_scales, stream
 from ngp_model.tail import output_fifo
 from ngp_runs import ReadyRecord, chip_model, fifo_drops_settled, output_lags, write_ctrl_clear_of
@@ -536,7 +536,7 @@ async def test_timebase_load_with_staged_ticks_in_flight(bench):
     config = Config(role=ROLE_TAIL, position=position, mode=0, coarse=rng.integers(0, 24, ANTENNAS),
                     coefs=random_coefs(rng), scales=random_scales(rng))
     load = int(rng.integers(1 << 20, 1 << 40))
-    run = await bring_up(bench, config, random_bank(rng), load)
+    run = await bring_up(bench, config, random_bank(rng), load, beams=BEAMS)
 
     # first epoch, mode 0 to 1
     first = staged_settings(rng, 1)
@@ -591,29 +591,48 @@ async def test_timebase_load_with_staged_ticks_in_flight(bench):
                               f"EPOCH_PENDING clear and mode {second['mode']}")
         bench.log.error("%s", bench.findings[-1])
 
-    # the new run in mode 2 from its start
+    # the old run's counts, before any input of the new one
+    names = COUNTERS + ["CNT_UP_MISSING", "CNT_BF_SAT"]
+    await bench.cycles(200)
+    at_load = await read_counters(bench, names)
+    sat_at_load = await read_sat(bench)
     t_start = 512 * (new_load // 512 + 3)
+    assert bench.tb < t_start - 256, "stimulus: the old run's counters read after the new T_START"
+
+    # the new run in mode 2 from its start
     n = 1 << second["mode"]
     last = t_start + 64 * 16
     new_stamps = np.arange(first_stamp(bench, lead, n), last + 64 + SLACK + lead, n)
     bench.send(stream(rng, new_stamps, n, lead, random_samples(rng, new_stamps.size), None, (1, 64)))
     await bench.until_tb(last + 64 + hold + output_lags()["out_lag"] + 200)
     ctrl = await bench.read(regs.CTRL)
-    end_first, _ = await write_ctrl_clear_of(bench, ctrl & ~regs.CTRL_ENABLE, phases)
+    end_first, end_last = await write_ctrl_clear_of(bench, ctrl & ~regs.CTRL_ENABLE, phases)
     await bench.cycles(600)
     packets = bench.take_packets()
-    names = COUNTERS + ["CNT_UP_MISSING", "CNT_BF_SAT"]
     counters = await read_counters(bench, names)
     sat = await read_sat(bench)
 
     model = chip_model(run, old_beats, stop, stop=stop, load=True)
+    for check, values in ((check_counters, (at_load, model, names)), (check_sat, (sat_at_load, model))):
+        try:
+            check(*values)
+        except AssertionError as error:
+            bench.findings.append(f"after the load: {error}")
+            bench.log.error("%s", bench.findings[-1])
     assert [item.done_tb for item in model.epochs] == [epoch + hold + model.tail_lag, stop], \
         "stimulus: the model does not end the second epoch at the load"
-    restarted = model.restarted(new_load)
+    # Input runs on past the last stop, so the counters tell its cycle within the write
+    restarts = {}
+    for tb in range(end_first + 1, end_last + 2):
+        restarts[tb] = model.restarted(new_load)
+        restarts[tb].add_beats(bench.model_beats())
+        restarts[tb].stop(tb)
+        restarts[tb].run(tb + 64)
+    fits = [tb for tb, other in restarts.items() if all(counters[name] == other.counters[name] for name in names)
+            and np.array_equal(sat, other.sat_cnt)]
+    bench.log.info("counters and SAT_CNT fit a last stop at TB %s of %d to %d", fits, end_first + 1, end_last + 1)
+    restarted = restarts[fits[0] if fits else end_first + 1]
     assert restarted.t_start == t_start and restarted.initial.mode == second["mode"]
-    restarted.add_beats(bench.model_beats())
-    restarted.stop(end_first + 1)
-    restarted.run(end_first + 65)
     old_count = len(model.frames)
     bench.log.info("old run: %d frames out, new run from T_START %d: %d frames", old_count, t_start,
                    len(restarted.frames))
