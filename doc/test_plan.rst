@@ -532,8 +532,9 @@ the counters and ``SAT_CNT`` read before the new ``T_START`` must equal the
 model of the old run. The packets of both runs must equal the model, which
 ends the second epoch at the load and starts the new run with its settings.
 The input runs on past a last stop, so the counters and ``SAT_CNT`` after it
-must fit the model of one stop cycle within the ``CTRL`` write. On the RTL
-before the guard's fix the same stimulus fired the guard's own assertion.
+must fit the model of one stop cycle within the ``CTRL`` write. On RTL
+that did not end a pending epoch at a load, the same stimulus fired the
+guard's assertion ``a_stale_run_before_restart``.
 
 ``test_epoch_end_status`` reads ``STATUS`` back to back from 24 cycles before
 to 24 cycles after the model's end of an epoch. A read must show
