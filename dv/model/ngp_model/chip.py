@@ -453,7 +453,8 @@ class ChipModel:
         slots and queue, and discards by the schedule up to the start. Upstream frames given
         to either run reach it at their own cycles. After a timebase load tb is the loaded
         value, the buffer's cycles move to the new timebase, and the run starts with the
-        shadow values of an epoch that the load ended. A new width applies to the next run, and buffer entries of the other width read as missing.
+        shadow values of an epoch that the load ended. A new width applies to the next
+        run, and buffer entries of the other width read as missing.
         """
         assert self.stop_tb is not None and hasattr(self, "counters"), "stop and run the model first"
         assert self.loaded or self.idle_until is None or self.idle_until <= tb, "the buffer was followed past the start"
