@@ -7,8 +7,8 @@ import numpy as np
 from cocotb.triggers import FallingEdge
 
 from ngp_ctrl_write import busy_phases, clear_tb, write_ctrl_at
-from ngp_env import ANTENNAS, APS, BEAMS, REGS, Config, InBeat, check_stream, random_bank, random_coefs, random_samples, \
-    random_scales, stream
+from ngp_env import ANTENNAS, APS, BEAMS, REGS, Config, InBeat, check_stream, random_bank, random_coefs, \
+    random_samples, random_scales, stream
 from ngp_model.tail import output_fifo
 from ngp_runs import ReadyRecord, chip_model, fifo_drops_settled, output_lags, write_ctrl_clear_of
 from ngp_model.chip import ROLE_TAIL
@@ -524,7 +524,8 @@ async def test_timebase_load_stop_cycle(bench):
 
 
 def staged_settings(rng, mode):
-    return dict(mode=mode, coarse=rng.integers(0, 24, ANTENNAS), coefs=random_coefs(rng), tail_scales=random_scales(rng))
+    return dict(mode=mode, coarse=rng.integers(0, 24, ANTENNAS), coefs=random_coefs(rng),
+                tail_scales=random_scales(rng))
 
 
 @bench_test(cycles=20000)
