@@ -730,7 +730,9 @@ check the split filter against a direct sum with exact fractions, the 8-bit
 split ``16*xh + xl`` against the formula of the first release, saturation at
 exactly 64 steps, the lane map, halves with their own delays, the tail's
 25-bit sums, the window entry and packets of both widths, and a scalar
-restatement of the 4-bit lanes against the vector model.
+restatement of the 4-bit lanes against the vector model. Directed cases check
+the upstream buffer carried across a start and a timebase load, the end of a
+pending epoch at a load, and the clamps that a stop keeps.
 
 Chain
 =====
