@@ -12,7 +12,7 @@ from typing import Optional
 
 import numpy as np
 
-from . import engine, farrow, lane, phasor
+from . import engine, farrow, lane, phasor, sk
 from .arith import rnd, sat, to_signed, wrap
 from .frame import Frame
 from .link import check_frame, combine, pack_frame
@@ -127,6 +127,7 @@ class Settings:
     coefs: np.ndarray = field(default_factory=lambda: np.array(farrow.RESET_COEFS, dtype=np.int64))
     scales: np.ndarray = field(default_factory=lambda: np.full(2 * 32, RESET_SCALE, dtype=np.int64))
     width: int = 8
+    sk_ctrl: sk.Ctrl = field(default_factory=sk.Ctrl)
 
     @property
     def n(self):
@@ -143,8 +144,10 @@ class Settings:
         out[:len(self.coarse)] = self.coarse[:NARROW_ANTENNAS]
         return out[:self.antennas]
 
-    def updated(self, mode=None, coarse=None, coefs=None, scales=None, width=None):
+    def updated(self, mode=None, coarse=None, coefs=None, scales=None, width=None, sk_ctrl=None):
         out = replace(self)
+        if sk_ctrl is not None:
+            out.sk_ctrl = sk.Ctrl.of(sk_ctrl)
         if mode is not None:
             out.mode = int(mode) & 3
         if width is not None:
@@ -361,6 +364,9 @@ class ChipModel:
         self.upstream = []
         self.rejected = []
         self.released = 0
+        self.sk_bounds = sk.BoundWrites()
+        self.sk_arms = []
+        self.sk_carried = None
         self.link_events = dict.fromkeys(["CNT_RX_ALIGN", "CNT_RX_LANE_OVF", "CNT_TX_DROP"], 0)
 
     # configuration
@@ -391,6 +397,18 @@ class ChipModel:
 
     def set_tail_scales(self, words):
         self.initial = self.initial.updated(scales=words)
+
+    def set_sk_ctrl(self, value):
+        """SK_CTRL as a word, a Ctrl or (enable, m), written while the timebase is not running."""
+        self.initial = self.initial.updated(sk_ctrl=value)
+
+    def write_sk_bounds(self, tb, r_low=None, r_high=None, floor=None):
+        """Writes of SK_R_LOW, SK_R_HIGH and SK_FLOOR whose handshake comes at TB tb."""
+        self.sk_bounds.write(tb, r_low, r_high, floor)
+
+    def arm_sk_capture(self, tb, ap, tick):
+        """SK_CAP_ARM with SK_CAP_SEL ap and SK_CAP_TICK tick, its handshake at TB tb."""
+        self.sk_arms.append((tb + 1, int(ap) & (sk.APS - 1), int(tick)))
 
     def enable(self, tb):
         """tb is the timebase value in the first cycle with ENABLE set and the timebase running."""
@@ -427,6 +445,8 @@ class ChipModel:
         landed = self._bank_for(self.stop_tb - 1)
         model.carried_bank = landed.bank if landed is not None else None
         model.previous = self
+        model.sk_bounds = sk.BoundWrites(list(self.sk_bounds.writes))
+        model.sk_carried = self._sk_carried(settings.width)
         t_start = model.enable(tb)
 
         # The buffer index runs on across the start as across an epoch, so a beat written
@@ -474,14 +494,14 @@ class ChipModel:
                 return epoch
         return None
 
-    def arm_epoch(self, arm_tb, tick, mode=None, coarse=None, coefs=None, tail_scales=None):
+    def arm_epoch(self, arm_tb, tick, mode=None, coarse=None, coefs=None, tail_scales=None, sk_ctrl=None):
         """Arms an epoch with the given shadow values and returns whether the arm was accepted."""
         if tick % 512 or tick < arm_tb + EPOCH_MIN_LEAD or self._pending_epoch(arm_tb):
             return False
         if self.epochs and arm_tb < self.epochs[-1].arm_tb:
             raise ValueError("epochs must be armed in time order")
         previous = self.epochs[-1].settings if self.epochs else self.initial
-        settings = previous.updated(mode, coarse, coefs, tail_scales)
+        settings = previous.updated(mode, coarse, coefs, tail_scales, sk_ctrl=sk_ctrl)
         self.epochs.append(Epoch(arm_tb, tick, settings, tick + self.hold + self.tail_lag))
         return True
 
@@ -864,6 +884,7 @@ class ChipModel:
         self.writes = writes
         segments = self._segments(end)
         reads = self._read_buffers(segments, writes)
+        reads = self._sk_flags(segments, reads)
         span = segments[-1].end - self.t_start
         rows = np.zeros((span, 8, 2), dtype=np.int64)
         counts = np.zeros((span, SLOTS), dtype=np.int64)
@@ -913,6 +934,8 @@ class ChipModel:
             counters["CNT_CLAMP"] += int(clamps[here].sum())
         if counters["CNT_CLAMP"]:
             self.irq_status.add("CLAMP")
+        if self.sk.final_report.irq:
+            self.irq_status.add("SK_FLAG")
 
         self.frames = self._align(counters)
         self.cut_frame = None
@@ -1024,6 +1047,56 @@ class ChipModel:
         saturated = (samples != scaled).any(axis=-1)
         per_index = np.bincount(scale_index.ravel(), weights=saturated.ravel(), minlength=64)
         return samples, per_index.astype(np.int64)
+
+    # spectral-kurtosis flagging
+
+    def _sk_clears(self):
+        """Read ticks of the epochs at which the active SK_CTRL changes.
+
+        After a stop we keep only those before the stop cycle, because the flags carried
+        into the next run already hold them and the next run clears at the later ones.
+        """
+        clears = []
+        previous = self.initial.sk_ctrl
+        after = self.sk_carried["cleared_before"] if self.sk_carried else None
+        for epoch in self.epochs:
+            if epoch.settings.sk_ctrl != previous and (after is None or epoch.tick >= after) \
+                    and (self.stop_tb is None or epoch.tick < self.stop_tb):
+                clears.append(epoch.tick)
+            previous = epoch.settings.sk_ctrl
+        return clears
+
+    def _sk_flags(self, segments, reads):
+        """Runs the SK unit on the reads and ORs its flags into theirs, as the coarse delay read does."""
+        carried = self.sk_carried or {}
+        self.sk = sk.SkUnit(self.sk_bounds, self.read_lag, self.stop_tb, carried.get("flags"),
+                            carried.get("report"), self.sk_arms, carried.get("arm"))
+        runs = []
+        for index, (segment, (values, flags, _)) in enumerate(zip(segments, reads)):
+            runs.append(sk.Run(segment.start, segment.settings.n, segment.settings.width, segment.settings.sk_ctrl,
+                               values, flags, segment.end, index + 1 < len(segments)))
+        self.sk.evaluate(runs, self._sk_clears())
+        out = []
+        for run, (values, flags, missing) in zip(runs, reads):
+            out.append((values, flags | self.sk.flags_for(run), missing))
+        return out
+
+    def _sk_carried(self, width):
+        """SK flags, report and pending capture that the next run starts from. A new width clears the flags."""
+        flags = self.sk.final_flags.copy()
+        report = self.sk.final_report.copy()
+        if width != self.initial.width:
+            flags[:] = False
+            report.flagged[:] = False
+        return {"flags": flags, "report": report, "arm": self.sk.final_arm, "cleared_before": self.stop_tb}
+
+    def sk_registers(self, tb):
+        """SK registers and IRQ_STATUS.SK_FLAG as a read whose ar handshake comes at TB tb sees them.
+
+        Exact from the start of this run up to what run() simulated, reports included."""
+        out = self.sk.report_at(tb).registers()
+        out["SK_CTRL_ACTIVE"] = self.active_settings(tb).sk_ctrl.word
+        return out
 
     # probe
 
