@@ -1751,3 +1751,419 @@ def test_reference_runs_on_the_same_4bit_samples():
     assert np.array_equal(x, np.round(x))
     # an integer delay of the float64 reference is the same samples moved
     assert np.allclose(reference.fractional_delay(x, 7), np.roll(x, 7))
+
+
+# spectral-kurtosis flagging
+
+from ngp_model import sk
+
+
+def float_statistics(block):
+    """S1, S2 and SK of one AP's samples [M, I/Q], in float64 and straight from the samples."""
+    x = np.asarray(block, dtype=np.float64)
+    p = x[:, 0] ** 2 + x[:, 1] ** 2
+    s1, s2 = p.sum(), (p * p).sum()
+    m = float(len(p))
+    return s1, s2, (m + 1) / (m - 1) * (m * s2 / s1 ** 2 - 1) if s1 else math.nan
+
+
+def float_verdicts(block, r_low, r_high, floor):
+    """The compares in float64 on R = M S2 / S1^2, and whether R is too close to a bound to say."""
+    s1, s2, _ = float_statistics(block)
+    m = len(block)
+    if s1 == 0:
+        return (False, False, True), False
+    r = m * s2 / s1 ** 2
+    low, high = r_low / 65536, r_high / 65536
+    close = min(abs(r - low), abs(r - high)) <= 1e-6 * r
+    return (r < low, r > high, s1 < floor * m), close
+
+
+def gaussian(rng, shape, sigma, bits=8):
+    limit = 1 << (bits - 1)
+    return np.clip(np.rint(rng.normal(0, sigma, shape)), -limit, limit - 1).astype(np.int64)
+
+
+def sk_bounds(m, width_sigmas=3.0):
+    spread = width_sigmas * 2 / math.sqrt(1 << m)
+    return sk.r_bound(1 - spread, m), sk.r_bound(1 + spread, m)
+
+
+def test_sk_bound_example():
+    assert (sk.r_bound(0.8125, 10), sk.r_bound(1.1875, 10)) == (118680, 143208)
+    assert sk.r_bound(1.0, 16) == round(65536 * (1 + 65535 / 65537))
+
+
+@pytest.mark.parametrize("m", range(8, 17))
+def test_sk_sums_and_decisions_against_float(m):
+    rng = np.random.default_rng(900 + m)
+    count = 1 << m
+    blocks = 4 if m < 14 else 1
+    r_low, r_high = sk_bounds(m, 1.0)
+    decided = 0
+    for _ in range(blocks):
+        sigma = rng.uniform(1, 30)
+        values = gaussian(rng, (count, 32, 2), sigma)
+        # a few APs stuck, pulsed or quiet to reach every outcome
+        values[:, 1] = values[0, 1]
+        values[: count // 8, 2] = gaussian(rng, (count // 8, 2), 5 * sigma)
+        values[:, 3] = 0
+        s1, s2 = sk.block_sums(values)
+        for ap in range(32):
+            f1, f2, _ = float_statistics(values[:, ap])
+            assert (int(s1[ap]), int(s2[ap])) == (f1, f2)
+            got = sk.compare(s1[ap], s2[ap], m, r_low, r_high, 1)
+            expected, close = float_verdicts(values[:, ap], r_low, r_high, 1)
+            if not close:
+                assert got == expected, (m, ap)
+                decided += 1
+    assert decided >= 30 * blocks
+
+
+def test_sk_gaussian_flag_rate():
+    rng = np.random.default_rng(910)
+    m = 10
+    r_low, r_high = sk_bounds(m, 3.0)
+    values = gaussian(rng, (400, 1 << m, 2), 8.0)
+    p = values[..., 0] ** 2 + values[..., 1] ** 2
+    s1, s2 = p.sum(axis=1), (p * p).sum(axis=1)
+    out = [any(sk.compare(a, b, m, r_low, r_high, 1)) for a, b in zip(s1, s2)]
+    # three standard deviations either side leave about 0.3 % out of band
+    assert sum(out) <= 8
+
+    r_low, r_high = sk_bounds(m, 1.0)
+    out = [any(sk.compare(a, b, m, r_low, r_high, 1)) for a, b in zip(s1, s2)]
+    assert 0.2 * 400 < sum(out) < 0.45 * 400
+    estimates = [sk.estimate(a, b, m) for a, b in zip(s1, s2)]
+    assert abs(np.mean(estimates) - 1) < 0.02
+    assert abs(np.std(estimates) - 2 / math.sqrt(1 << m)) < 0.01
+
+
+def test_sk_tone_stuck_pulse_and_zero():
+    rng = np.random.default_rng(911)
+    m = 12
+    count = 1 << m
+    r_low, r_high = sk_bounds(m, 3.0)
+    phase = 2 * np.pi * 0.0173 * np.arange(count)
+    tone = np.stack([np.rint(60 * np.cos(phase)), np.rint(60 * np.sin(phase))], axis=-1).astype(np.int64)
+    stuck = np.tile([[37, -5]], (count, 1))
+    pulsed = gaussian(rng, (count, 2), 2.0)
+    pulsed[1000:1300] = gaussian(rng, (300, 2), 40.0)
+    zero = np.zeros((count, 2), dtype=np.int64)
+    noise = gaussian(rng, (count, 2), 12.0)
+    for name, block, expected in [("tone", tone, (True, False, False)), ("stuck", stuck, (True, False, False)),
+                                  ("pulsed", pulsed, (False, True, False)), ("zero", zero, (False, False, True)),
+                                  ("noise", noise, (False, False, False))]:
+        s1, s2 = sk.block_sums(block[:, None])
+        assert sk.compare(s1[0], s2[0], m, r_low, r_high, 1) == expected, name
+        if name != "zero":
+            assert float_verdicts(block, r_low, r_high, 1) == (expected, False), name
+
+    # a stuck input gives R = 1 exactly, so the low bound at 1.0 passes it and one LSB above does not
+    s1, s2 = sk.block_sums(stuck[:, None])
+    assert not sk.compare(s1[0], s2[0], m, 65536, r_high, 1)[0]
+    assert sk.compare(s1[0], s2[0], m, 65537, r_high, 1)[0]
+
+
+def test_sk_full_scale_at_m16():
+    for bits, value, power in ((8, -128, 1 << 15), (4, -8, 1 << 7)):
+        block = np.full((1 << 16, 2, 2), value, dtype=np.int64)
+        s1, s2 = sk.block_sums(block)
+        assert int(s1[0]) == power << 16 and int(s2[0]) == power * power << 16
+        if bits == 8:
+            assert (int(s1[0]), int(s2[0])) == (1 << 31, 1 << 46)
+            assert int(s1[0]) < 1 << sk.S1_W and int(s2[0]) < 1 << sk.S2_W
+        assert sk.compare(s1[0], s2[0], 16, 65537, sk.R_HIGH_RESET, power) == (True, False, False)
+        assert sk.compare(s1[0], s2[0], 16, 65536, 65536, power) == (False, False, False)
+        assert sk.compare(s1[0], s2[0], 16, 65536, 65535, power + 1) == (False, True, True)
+
+
+def test_sk_compare_edges():
+    # R_HIGH = ceil(S2 2^(m+16) / S1^2) passes and one less is high, R_LOW = floor of it
+    # passes and one more is low. A constant input lies exactly on R = 1.
+    rng = np.random.default_rng(912)
+    for m in range(8, 17):
+        for block in (gaussian(rng, (1 << m, 1, 2), rng.uniform(1, 30)), np.full((1 << m, 1, 2), 9)):
+            s1, s2 = (int(v[0]) for v in sk.block_sums(block))
+            scaled = s2 << (m + 16)
+            ceil, floor = -(-scaled // (s1 * s1)), scaled // (s1 * s1)
+            assert not sk.compare(s1, s2, m, 0, ceil, 0)[1]
+            assert sk.compare(s1, s2, m, 0, ceil - 1, 0)[1]
+            assert not sk.compare(s1, s2, m, floor, sk.R_HIGH_RESET, 0)[0]
+            assert sk.compare(s1, s2, m, floor + 1, sk.R_HIGH_RESET, 0)[0]
+        assert ceil == floor == 65536
+        # the constant block has S1 = 162 M exactly
+        assert not sk.compare(s1, s2, m, 0, sk.R_HIGH_RESET, 162)[2]
+        assert sk.compare(s1, s2, m, 0, sk.R_HIGH_RESET, 163)[2]
+        assert sk.compare(s1 - 1, s2, m, 0, sk.R_HIGH_RESET, 162)[2]
+
+
+def sk_run(start, n, m, values, flags=None, enable=True, width=8, end=None, cut=False):
+    antennas = 32 if width == 4 else 16
+    flags = np.zeros((values.shape[0], antennas), dtype=bool) if flags is None else flags
+    end = start + n * values.shape[0] if end is None else end
+    return sk.Run(start, n, width, sk.Ctrl(enable, m), values, flags, end, cut)
+
+
+@pytest.mark.parametrize("m", range(8, 17))
+def test_sk_blocks_follow_read_ticks(m):
+    for n in (1, 8):
+        count = 256 + (2 << m) + 100
+        values = np.ones((count, 32, 2), dtype=np.int64)
+        start = 512 * 41
+        blocks, _ = sk.blocks_of_run(sk_run(start, n, m, values), sk.BoundWrites())
+        first = start + 256 * n
+        assert [(b.first, b.end) for b in blocks] == [(first, first + (n << m)), (first + (n << m), first + (2 * n << m))]
+        assert all(b.landing == b.end + 128 and b.report_tb == b.end + 138 for b in blocks)
+        # a stop cuts the block whose last read would come in the stop cycle
+        last_read = blocks[1].end - n + 6
+        assert len(sk.blocks_of_run(sk_run(start, n, m, values), sk.BoundWrites(), 6, last_read + 1)[0]) == 2
+        assert len(sk.blocks_of_run(sk_run(start, n, m, values), sk.BoundWrites(), 6, last_read)[0]) == 1
+
+
+def test_sk_bounds_copied_at_the_block_end():
+    writes = sk.BoundWrites()
+    end = 10000
+    writes.write(end + 15, r_high=1234)
+    writes.write(end + 16, r_low=99)
+    writes.write(end + 16, floor=7)
+    held = writes.at(end + 16)
+    assert (held.r_low, held.r_high, held.floor) == (0, 1234, 1)
+    assert writes.at(end + 17) == sk.Bounds(99, 1234, 7)
+
+
+def test_sk_flags_measured_and_missing_samples():
+    rng = np.random.default_rng(913)
+    m, n = 8, 2
+    count = 256 + 4 * 256
+    values = gaussian(rng, (count, 32, 2), 10.0)
+    flags = np.zeros((count, 16), dtype=bool)
+    flags[256 + 5, 3] = True          # one flagged sample in block 0
+    flags[256 + 256 + 255, 9] = True  # a missing sample ends block 1
+    values[256 + 256 + 255, 18:20] = 0
+    values[256 + 512:, 10:12] = 20    # antenna 5 stuck from block 2
+    unit = sk.SkUnit()
+    r_low, r_high = sk_bounds(m, 4.0)
+    unit.bounds.write(0, r_low=r_low, r_high=r_high)
+    blocks = unit.evaluate([sk_run(0, n, m, values, flags)])
+    assert [b.tested[3] for b in blocks] == [False, True, True, True]
+    assert [b.tested[9] for b in blocks] == [True, False, True, True]
+    assert blocks[1].s1[18] == (values[512:768, 18] ** 2).sum()
+    assert [b.out_of_band[5] for b in blocks] == [False, False, True, True]
+    assert not blocks[0].tested[16:].any()
+    # flags land 128 read ticks after each end and an untested antenna keeps its flag
+    land = blocks[2].landing
+    assert not unit.flags_at(land - 1)[5] and unit.flags_at(land)[5]
+    run_flags = unit.flags_for(unit.runs[0])
+    index = land // n
+    assert not run_flags[index - 1, 5] and run_flags[index:, 5].all()
+
+
+def test_sk_disabled_blocks_are_untested_but_captured():
+    values = np.full((256 + 512, 32, 2), 3, dtype=np.int64)
+    unit = sk.SkUnit(arms=[(0, 7, 0)])
+    blocks = unit.evaluate([sk_run(0, 1, 8, values, enable=False)])
+    assert len(blocks) == 2 and not any(b.tested.any() for b in blocks)
+    assert not unit.final_flags.any() and not unit.final_report.irq
+    capture = unit.final_report.capture
+    assert capture.state == sk.CAP_DONE and capture.s1 == 18 * 256 and capture.block == 256
+
+
+def test_sk_narrow_width_tests_32_antennas():
+    rng = np.random.default_rng(914)
+    m = 8
+    count = 256 + 2 * 256
+    values = gaussian(rng, (count, 64, 2), 1.5, bits=4)
+    values[256:, 2 * 21 + 1] = [-8, -8]
+    unit = sk.SkUnit(arms=[(0, 43, 0)])
+    r_low, r_high = sk_bounds(m)
+    unit.bounds.write(-10, r_low=r_low, r_high=r_high)
+    blocks = unit.evaluate([sk_run(0, 1, m, values, width=4)])
+    assert all(b.tested.all() for b in blocks)
+    assert [np.flatnonzero(b.out_of_band).tolist() for b in blocks] == [[21], [21]]
+    assert blocks[0].s1[43] == 128 * 256 and blocks[0].s2[43] == 128 * 128 * 256
+    assert unit.final_report.capture.state == sk.CAP_DONE | sk.CAP_TESTED | sk.CAP_LOW
+    assert unit.final_report.counts[21] == 2 and unit.final_report.flagged_word == 1 << 21
+
+    # the same APs read as 8-bit input are APs 32 and up, which capture zero and are never tested
+    wide = sk.SkUnit(arms=[(0, 43, 0)])
+    wide_values = gaussian(rng, (count, 32, 2), 10.0)
+    wide.evaluate([sk_run(0, 1, m, wide_values)])
+    assert wide.final_report.capture.state == sk.CAP_DONE and wide.final_report.capture.s1 == 0
+
+
+def test_sk_capture_takes_the_block_copied_after_its_arm():
+    m = 8
+    values = np.full((256 + 4 * 256, 32, 2), 2, dtype=np.int64)
+    values[256 + 256:, 0, 0] = 3
+    end = 512
+    for strobe, block in [(end + 16, 256), (end + 17, 512), (0, 256)]:
+        unit = sk.SkUnit(arms=[(strobe, 0, 0)])
+        unit.evaluate([sk_run(0, 1, m, values)])
+        assert unit.final_report.capture.block == block, strobe
+    # a later arm before the report cancels the pending one; one in the report's cycle comes after it
+    for second, block in [(end + 137, 0), (end + 138, 256)]:
+        unit = sk.SkUnit(arms=[(0, 0, 0), (second, 0, 0)])
+        unit.evaluate([sk_run(0, 1, m, values)])
+        assert unit.report_at(end + 138).capture.state & (sk.CAP_ARMED | sk.CAP_DONE) == sk.CAP_ARMED
+        assert unit.report_at(end + 138).capture.block == block
+        assert unit.final_report.capture.block == 512
+    # the capture waits for a block that starts at or after its tick
+    unit = sk.SkUnit(arms=[(0, 0, 700)])
+    unit.evaluate([sk_run(0, 1, m, values)])
+    assert unit.final_report.capture.block == 768
+
+
+def test_sk_report_timing():
+    m = 8
+    values = np.full((256 + 2 * 256, 32, 2), 2, dtype=np.int64)
+    unit = sk.SkUnit()
+    unit.bounds.write(0, r_low=65537)
+    blocks = unit.evaluate([sk_run(0, 1, m, values)])
+    report = blocks[0].report_tb
+    assert report == 512 + 138
+    assert unit.report_at(report - 1).flagged_word == 0 and unit.report_at(report - 1).counts.sum() == 0
+    assert unit.report_at(report).flagged_word == 0xFFFF and not unit.report_at(report - 1).irq
+    assert unit.report_at(report).irq and unit.report_at(report).counts.tolist() == [1] * 16 + [0] * 16
+    assert unit.report_at(blocks[1].report_tb).counts[0] == 2
+
+
+def sk_beats(rng, stamps, width, stuck=None, sigma=None, flags=None, lead=4):
+    """Gaussian beats with antenna stuck held at one value, and input flags by (stamp, antenna)."""
+    aps = 64 if width == 4 else 32
+    sigma = sigma or (1.2 if width == 4 else 10.0)
+    beats = []
+    for stamp in stamps:
+        samples = gaussian(rng, (aps, 2), sigma, bits=width)
+        if stuck is not None and stamp >= stuck[1]:
+            samples[2 * stuck[0]:2 * stuck[0] + 2] = 3
+        word = sum(1 << a for a in range(32) if flags is not None and (stamp, a) in flags)
+        beats.append(Beat(tb=stamp - lead, samples=samples, ts=stamp, flags=word, last=True))
+    return beats
+
+
+def sk_chip(seed, width=8, mode=0, m=8, ticks=3072, stuck=(2, 0), sk_ctrl=True, flags=None, bounds=None,
+            coarse=None):
+    rng = np.random.default_rng(seed)
+    antennas = 32 if width == 4 else 16
+    coarse = rng.integers(0, 4, antennas) if coarse is None else coarse
+    chip = ChipModel(mode=mode, coarse=coarse, width=width, read_lag=6)
+    if sk_ctrl:
+        chip.set_sk_ctrl((1, m))
+    t_start = chip.enable(100)
+    chip.write_sk_bounds(20, *(bounds or sk_bounds(m, 4.0)))
+    bank = narrow_bank(rng) if width == 4 else random_bank(rng)
+    chip.arm_switch(100, 0, bank)
+    n = 1 << mode
+    stamps = range(t_start - 512, t_start + ticks, n)
+    stuck = None if stuck is None else (stuck[0], t_start + stuck[1])
+    chip.add_beats(sk_beats(rng, stamps, width, stuck, flags=flags))
+    return chip, t_start
+
+
+@pytest.mark.parametrize("width, mode", [(8, 0), (4, 1)])
+def test_sk_flag_acts_as_an_input_flag(width, mode):
+    stuck = 21 if width == 4 else 2
+    chip, t_start = sk_chip(920 + mode, width, mode, stuck=(stuck, 700))
+    chip.arm_sk_capture(30, 2 * stuck + 1, t_start + 700)
+    chip.run(t_start + 3072)
+    n = 1 << mode
+    decisions = chip.sk.decisions
+    assert decisions and all(b.tested[stuck] for b in decisions)
+    flagged = [b for b in decisions if b.out_of_band[stuck]]
+    assert flagged and flagged[0].end > t_start + 700
+    assert chip.sk.flags_at(flagged[0].landing)[stuck] and not chip.sk.flags_at(flagged[0].landing - 1)[stuck]
+
+    # the same chip without SK and with the input flag set on the samples read while flagged
+    coarse = chip.initial.delays
+    flags = {(tick - n * int(coarse[a]), a) for tick in range(t_start, t_start + 3072, n)
+             for a in range(len(coarse)) if chip.sk.flags_at(tick)[a]}
+    plain, _ = sk_chip(920 + mode, width, mode, stuck=(stuck, 700), sk_ctrl=False, flags=flags)
+    plain.run(t_start + 3072)
+    bare, _ = sk_chip(920 + mode, width, mode, stuck=(stuck, 700), sk_ctrl=False)
+    bare.run(t_start + 3072)
+    assert len(chip.frames) == len(plain.frames) == 48
+    assert all(one.same_content(other) for one, other in zip(chip.frames, plain.frames))
+    assert not all(one.same_content(other) for one, other in zip(chip.frames, bare.frames))
+
+    registers = chip.sk_registers(t_start + 3072 + 200)
+    assert registers[f"SK_CNT[{stuck}]"] == len(flagged)
+    assert registers["SK_FLAGGED"] >> stuck & 1 and "SK_FLAG" in chip.irq_status
+    assert registers["SK_CAP_STATE"] == sk.CAP_DONE | sk.CAP_TESTED | sk.CAP_LOW
+    assert registers["SK_CAP_S1"] == 18 << chip.sk.blocks[0].m
+    assert registers["SK_CAP_BLOCK_LO"] == min(b.first for b in decisions if b.first >= t_start + 700)
+
+
+def test_sk_disabled_or_never_out_of_band_changes_nothing():
+    chip, t_start = sk_chip(925, sk_ctrl=False, stuck=(4, 0))
+    chip.run(t_start + 2048)
+    wide_open, _ = sk_chip(925, stuck=(4, 0), bounds=(0, sk.R_HIGH_RESET, 0))
+    wide_open.run(t_start + 2048)
+    flagging, _ = sk_chip(925, stuck=(4, 0))
+    flagging.run(t_start + 2048)
+    assert chip.sk.blocks and not any(b.tested.any() for b in chip.sk.blocks)
+    assert wide_open.sk.blocks and all(b.tested[:16].all() for b in wide_open.sk.blocks)
+    assert all(one.same_content(other) for one, other in zip(chip.frames, wide_open.frames))
+    assert not all(one.same_content(other) for one, other in zip(chip.frames, flagging.frames))
+    assert chip.counters == wide_open.counters and "SK_FLAG" not in chip.irq_status
+    assert chip.sk_registers(t_start + 2048)["SK_CNT[4]"] == 0
+
+
+@pytest.mark.parametrize("clearing", [True, False])
+def test_sk_epoch_on_a_block_end(clearing):
+    chip, t_start = sk_chip(926, stuck=(2, 0), coarse=np.zeros(16, dtype=np.int64))
+    epoch = t_start + 1536
+    settings = {"sk_ctrl": (1, 9)} if clearing else {"coarse": np.ones(16, dtype=np.int64)}
+    assert chip.arm_epoch(t_start - 1000 if t_start > 2200 else 150, epoch, **settings)
+    chip.run(t_start + 3584)
+    before = [b for b in chip.sk.blocks if b.end <= epoch]
+    assert before[-1].end == epoch and before[-1].tested[2] and before[-1].out_of_band[2]
+    assert chip.sk.flags_at(epoch - 1)[2]
+    after = [b for b in chip.sk.blocks if b.first >= epoch]
+    assert after[0].first == epoch + 256 and after[0].m == (9 if clearing else 8)
+    if clearing:
+        assert before[-1].dropped == "epoch" and not chip.sk.flags_at(epoch).any()
+        assert not chip.sk.flags_at(after[0].landing - 1).any() and chip.sk.flags_at(after[0].landing)[2]
+        assert chip.sk_registers(epoch + 9)["SK_FLAGGED"] == 1 << 2
+        assert chip.sk_registers(epoch + 10)["SK_FLAGGED"] == 0
+        counted = [b for b in chip.sk.decisions if b.out_of_band[2]]
+    else:
+        assert before[-1].dropped is None and chip.sk.flags_at(epoch)[2]
+        assert chip.sk_registers(epoch + 10)["SK_FLAGGED"] >> 2 & 1
+        counted = [b for b in chip.sk.blocks if b.out_of_band[2]]
+    assert chip.sk_registers(t_start + 4000)["SK_CNT[2]"] == len(counted)
+
+
+def test_sk_epoch_cuts_a_block_short():
+    chip, t_start = sk_chip(927, m=9)
+    epoch = t_start + 1536
+    assert chip.arm_epoch(150, epoch, coarse=np.ones(16, dtype=np.int64))
+    chip.run(t_start + 2560)
+    # blocks of 512 from t_start + 256; the one from t_start + 1280 reaches past the epoch
+    assert [b.first - t_start for b in chip.sk.blocks] == [256, 768, 1536 + 256]
+    assert chip.sk.cut == [t_start + 1280]
+
+
+def test_sk_stop_drops_late_decisions_and_a_start_keeps_the_flags():
+    chip, t_start = sk_chip(928, stuck=(2, 0), ticks=6000)
+    # the block ending at t_start + 768 lands at read tick t_start + 896, read in TB t_start + 902
+    stop = t_start + 902
+    chip.stop(stop)
+    chip.run(t_start + 1024)
+    landed = [b for b in chip.sk.blocks if b.dropped is None]
+    assert [b.end - t_start for b in landed] == [512]
+    assert [(b.end - t_start, b.dropped) for b in chip.sk.blocks[1:]] == [(768, "stop")]
+    assert chip.sk.cut == [t_start + 768]
+    assert chip.sk.final_flags[2]
+
+    again = chip.restarted(stop + 900)
+    again.run(again.t_start + 1024)
+    assert again.sk.flags_at(again.t_start)[2]
+    assert again.sk.blocks[0].first == again.t_start + 256
+    assert again.sk_registers(again.t_start + 2000)["SK_CNT[2]"] == 1 + sum(b.out_of_band[2] for b in again.sk.decisions)
+
+    narrow = chip.restarted(stop + 900, width=4)
+    narrow.run(narrow.t_start + 256)
+    assert not narrow.sk.flags_at(narrow.t_start).any()
+    assert narrow.sk_registers(narrow.t_start)["SK_FLAGGED"] == 0
+    assert narrow.sk_registers(narrow.t_start)["SK_CNT[2]"] == 1

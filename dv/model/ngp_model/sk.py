@@ -217,7 +217,7 @@ class Block:
 
 
 def blocks_of_run(run, bounds, read_lag=0, stop_tb=None):
-    """Complete blocks of one run, and whether a block was cut short after them.
+    """Complete blocks of one run, and the first tick of the block cut short after them, or None.
 
     A block is complete when its end tick is at or before an epoch ending the run and
     the read of its last sample comes before the stop cycle. Blocks that reach past the
@@ -228,11 +228,14 @@ def blocks_of_run(run, bounds, read_lag=0, stop_tb=None):
     length = big_m * run.n
     first = run.start + START_SAMPLES * run.n
     blocks = []
+    cut = None
     while True:
         end = first + length
-        if end > run.end:
-            break
-        if stop_tb is not None and end - run.n + read_lag >= stop_tb:
+        stopped = stop_tb is not None and end - run.n + read_lag >= stop_tb
+        if end > run.end or stopped:
+            started = first < run.end and (stop_tb is None or first + read_lag < stop_tb)
+            if started and (stopped or run.cut_at_end):
+                cut = first
             break
         index = (first - run.start) // run.n
         values = np.zeros((big_m, APS, 2), dtype=np.int64)
@@ -249,7 +252,7 @@ def blocks_of_run(run, bounds, read_lag=0, stop_tb=None):
                             outcome[:, 0], outcome[:, 1], outcome[:, 2],
                             end + DECISION_LAT, end + DECISION_LAT + REPORT_LAG))
         first = end
-    return blocks
+    return blocks, cut
 
 
 # the unit over a sequence of runs
@@ -317,8 +320,12 @@ class SkUnit:
         self.runs = runs
         self.clears = sorted(clears)
         self.blocks = []
+        self.cut = []
         for run in runs:
-            self.blocks.extend(blocks_of_run(run, self.bounds, self.read_lag, self.stop_tb))
+            blocks, cut = blocks_of_run(run, self.bounds, self.read_lag, self.stop_tb)
+            self.blocks.extend(blocks)
+            if cut is not None:
+                self.cut.append(cut)
         for block in self.blocks:
             if self.stop_tb is not None and block.landing + self.read_lag >= self.stop_tb:
                 block.dropped = "stop"
@@ -353,6 +360,7 @@ class SkUnit:
         updates += [(arm[0], 2, arm) for arm in self.arms]
         updates.sort(key=lambda update: (update[0], update[1]))
         armed = self.pending_arm
+        self.captures = []
         for tb, kind, item in updates:
             if kind == 2:
                 armed = item
@@ -370,6 +378,7 @@ class SkUnit:
                     report.capture = Capture(block.outcome(ap) | CAP_DONE, int(block.s1[ap]), int(block.s2[ap]),
                                              block.first)
                     armed = None
+                    self.captures.append((tb, report.capture, block))
             self.report_changes.append((tb, report.copy()))
         self.final_report = report
         self.final_arm = armed
