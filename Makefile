@@ -61,6 +61,7 @@ $(call bench, link_rx, ngp_tb_link_rx, dv/tb/ngp_tb_link_rx.sv, dv/unit/link_rx,
 link_rx.dut := ngp_link_rx
 $(call bench, ctrl, ngp_tb_ctrl, dv/tb/ngp_tb_ctrl.sv, dv/unit/ctrl, 600, --ports-only)
 ctrl.dut := ngp_ctrl
+$(call bench, sk, ngp_sk, , dv/unit/sk, 600, --ports-only)
 $(call bench, chain, ngp_tb_chain, dv/tb/ngp_tb_top.sv dv/tb/ngp_tb_chain.sv dv/tb/ngp_top_hier.vlt, dv/chain, 3600, \
   --ports-only --hierarchical)
 chain.dut := ngp_top
@@ -144,7 +145,7 @@ SIMS := verilator $(SIMULATOR)
 SIM ?= $(SIMS)
 # Benches start slowest first, by their CPU time in make test, so that the
 # short runs fill both cores at the end
-SLOWEST_FIRST := chain top ingest wrappers aligner link_rx model_engine link_tx beam_lane ctrl \
+SLOWEST_FIRST := chain top ingest wrappers aligner link_rx model_engine sk link_tx beam_lane ctrl \
   branch_filter tail phasor
 BENCH ?= $(filter $(BENCHES),$(SLOWEST_FIRST)) $(filter-out $(SLOWEST_FIRST),$(BENCHES))
 # A test filter of your own runs each bench whole

@@ -1,4 +1,4 @@
-"""Functional cover points of the top-level and chain benches."""
+"""Functional cover points of the top-level, chain and SK unit benches."""
 
 import atexit
 import os
@@ -7,7 +7,7 @@ from pathlib import Path
 from cocotb_coverage.coverage import CoverCross, CoverPoint, coverage_db
 
 # Each run of these benches writes its database into its own run folder
-BENCHES = ("top", "chain")
+BENCHES = ("top", "chain", "sk")
 DATABASE = "cover_points.yml"
 
 ROLES = ("single", "head", "middle", "tail")
@@ -27,6 +27,8 @@ RESPONSES = ("register write OKAY", "register write SLVERR", "register read OKAY
              "table write OKAY", "table write SLVERR", "table write DECERR", "table read OKAY",
              "table read DECERR")
 RESPONSE_NAMES = {0: "OKAY", 1: "EXOKAY", 2: "SLVERR", 3: "DECERR"}
+SK_OUTCOMES = ("low", "high", "floor", "untested by flags", "untested by a cut")
+SK_M = tuple(range(8, 17))
 
 
 def skew_bin(skew):
@@ -148,6 +150,25 @@ def _axi_response(name):
 
 def axi_response(slave, direction, resp):
     _axi_response(f"{slave} {direction} {RESPONSE_NAMES.get(int(resp), resp)}")
+
+
+# spectral-kurtosis unit
+
+@CoverPoint("ngp.sk.outcome", bins=list(SK_OUTCOMES))
+def sk_outcome(name):
+    pass
+
+
+@CoverPoint("ngp.sk.width_mode.width", xf=lambda width, mode: width, bins=list(WIDTHS))
+@CoverPoint("ngp.sk.width_mode.mode", xf=lambda width, mode: mode, bins=list(MODES))
+@CoverCross("ngp.sk.width_mode.cross", items=["ngp.sk.width_mode.width", "ngp.sk.width_mode.mode"])
+def sk_width_mode(width, mode):
+    pass
+
+
+@CoverPoint("ngp.sk.m", bins=list(SK_M))
+def sk_m(value):
+    pass
 
 
 # samplers of the benches
