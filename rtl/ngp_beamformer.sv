@@ -31,6 +31,9 @@ module ngp_beamformer
     input  tag_t                                                        i_tag,
     input  lane_load_t                                                  i_load,
     input  probe_req_t                                                  i_probe,
+    // Spectral-kurtosis flags in, raw read samples out
+    input  logic           [           NUM_ANT_4BIT-1:0]                i_sk_flag,
+    output ingest_out_t                                                 o_sk_data,
     // Rows
     output tag_t                                                        o_row_tag,
     output row_t                                                        o_row,
@@ -77,8 +80,10 @@ module ngp_beamformer
       .i_delay_shadow (i_delay_shadow),
       .i_pwr_samples  (i_pwr_samples),
       .i_tag          (i_tag),
+      .i_sk_flag      (i_sk_flag),
       .o_tag          (ingest_tag),
       .o_data         (ingest_data),
+      .o_sk_data      (o_sk_data),
       .o_in_late      (o_in_late),
       .o_in_early     (o_in_early),
       .o_in_ts        (o_in_ts),

@@ -28,8 +28,10 @@ module ngp_coarse_delay
     input  logic        [          NUM_ANT_4BIT-1:0][DELAY_W-1:0] i_delay_shadow,
     input  logic        [               INDEX_W-1:0]              i_offset_active,
     input  logic        [               INDEX_W-1:0]              i_offset_shadow,
+    input  logic        [          NUM_ANT_4BIT-1:0]              i_sk_flag,
     output tag_t                                                  o_tag,
     output ingest_out_t                                           o_data,
+    output ingest_out_t                                           o_sk_data,
     output logic        [$clog2(NUM_ANT_4BIT+1)-1:0]              o_underrun
 );
 
@@ -324,7 +326,8 @@ module ngp_coarse_delay
   // Missing samples and the output
   // With 8-bit input an antenna is missing when either half is, and the two
   // halves then go out as one sample. With 4-bit input each half stands for
-  // its own antenna, in its own nibbles and flags.
+  // its own antenna, in its own nibbles and flags. The SK flag of the tick
+  // joins the flags here, and the SK unit measures the flags without it.
   logic                                                             d_sample;
   logic        [   NUM_ANT-1:0][BRANCH_HALVES-1:0]                  missing;
   logic        [   NUM_ANT-1:0][BRANCH_HALVES-1:0][HALF_DATA_W-1:0] half_data;
@@ -333,6 +336,7 @@ module ngp_coarse_delay
   logic        [   NUM_ANT-1:0][              1:0]                  buffer_count;
   logic        [UNDERRUN_W-1:0]                                     missing_count;
   ingest_out_t                                                      data_nxt;
+  logic        [    NUM_AP-1:0][BRANCH_HALVES-1:0]                  raw_flag;
 
   assign d_sample = sample_r[2];
 
@@ -362,14 +366,16 @@ module ngp_coarse_delay
       for (int pol = 0; pol < NUM_POL; pol++) begin
         if (d_width_r == WIDTH_4BIT) begin
           for (int h = 0; h < BRANCH_HALVES; h++) begin
-            data_nxt.flag[NUM_POL*a+pol][h] = missing[a][h] || d_flag_r[a][h];
+            raw_flag[NUM_POL*a+pol][h] = missing[a][h] || d_flag_r[a][h];
+            data_nxt.flag[NUM_POL*a+pol][h] = raw_flag[NUM_POL*a+pol][h] || i_sk_flag[a+NUM_ANT*h];
             data_nxt.sample[NUM_POL*a+pol].re[SAMPLE_4BIT_W*h+:SAMPLE_4BIT_W] =
                 half_data[a][h][SAMPLE_W*pol+:SAMPLE_4BIT_W];
             data_nxt.sample[NUM_POL*a+pol].im[SAMPLE_4BIT_W*h+:SAMPLE_4BIT_W] =
                 half_data[a][h][SAMPLE_W*pol+SAMPLE_4BIT_W+:SAMPLE_4BIT_W];
           end
         end else begin
-          data_nxt.flag[NUM_POL*a+pol]   = {BRANCH_HALVES{antenna_flag[a]}};
+          raw_flag[NUM_POL*a+pol] = {BRANCH_HALVES{antenna_flag[a]}};
+          data_nxt.flag[NUM_POL*a+pol] = {BRANCH_HALVES{antenna_flag[a] || i_sk_flag[a]}};
           data_nxt.sample[NUM_POL*a+pol] = antenna_missing[a] ? '0 : d_data_r[a][pol];
         end
       end
@@ -379,6 +385,7 @@ module ngp_coarse_delay
   logic                                 out_strobe_r;
   logic                                 out_missing_any_r;
   logic [NUM_AP-1:0][BRANCH_HALVES-1:0] out_flag_r;
+  logic [NUM_AP-1:0][BRANCH_HALVES-1:0] out_raw_flag_r;
   logic [NUM_AP-1:0][   2*SAMPLE_W-1:0] out_sample_r;
 
   always_ff @(posedge i_clk) begin
@@ -394,7 +401,8 @@ module ngp_coarse_delay
   end
 
   always_ff @(posedge i_clk) begin
-    out_flag_r   <= data_nxt.flag;
+    out_flag_r <= data_nxt.flag;
+    out_raw_flag_r <= raw_flag;
     out_sample_r <= data_nxt.sample;
   end
 
@@ -403,6 +411,10 @@ module ngp_coarse_delay
     o_data.missing_any = out_missing_any_r;
     o_data.flag = out_flag_r;
     o_data.sample = out_sample_r;
+    o_sk_data.strobe = out_strobe_r;
+    o_sk_data.missing_any = out_missing_any_r;
+    o_sk_data.flag = out_raw_flag_r;
+    o_sk_data.sample = out_sample_r;
   end
 
   assign o_tag = tag_r[NUM_READ_STAGES-1];

@@ -28,8 +28,10 @@ module ngp_ingest
     input  logic        [          NUM_ANT_4BIT-1:0][  DELAY_W-1:0] i_delay_shadow,
     input  logic        [         PWR_SAMPLES_W-1:0]                i_pwr_samples,
     input  tag_t                                                    i_tag,
+    input  logic        [          NUM_ANT_4BIT-1:0]                i_sk_flag,
     output tag_t                                                    o_tag,
     output ingest_out_t                                             o_data,
+    output ingest_out_t                                             o_sk_data,
     output logic                                                    o_in_late,
     output logic                                                    o_in_early,
     output logic                                                    o_in_ts,
@@ -148,8 +150,10 @@ module ngp_ingest
       .i_delay_shadow (i_delay_shadow),
       .i_offset_active(offset_active),
       .i_offset_shadow(offset_shadow),
+      .i_sk_flag      (i_sk_flag),
       .o_tag          (o_tag),
       .o_data         (o_data),
+      .o_sk_data      (o_sk_data),
       .o_underrun     (o_underrun)
   );
 

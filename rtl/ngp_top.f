@@ -14,6 +14,8 @@ rtl/ngp_ingest_write.sv
 rtl/ngp_ingest_stats.sv
 rtl/ngp_coarse_delay.sv
 rtl/ngp_ingest.sv
+rtl/ngp_sk_accumulate.sv
+rtl/ngp_sk_compare.sv
 rtl/ngp_sk.sv
 rtl/ngp_branch_filter.sv
 rtl/ngp_beam_lane.sv

@@ -139,6 +139,12 @@ module ngp_top
   logic table_valid;
   probe_req_t probe_req;
   probe_capture_t probe_capture;
+  sk_ctrl_t sk_ctrl_active;
+  sk_ctrl_t sk_ctrl_shadow;
+  sk_bounds_t sk_bounds;
+  sk_capture_req_t sk_capture_req;
+  sk_report_t sk_report;
+  sk_capture_t sk_capture;
   events_t events;
 
   // Datapath
@@ -155,6 +161,8 @@ module ngp_top
   logic in_early;
   logic in_ts;
   logic [$clog2(NUM_ANT_4BIT+1)-1:0] underrun;
+  logic [NUM_ANT_4BIT-1:0] sk_flag;
+  ingest_out_t sk_data;
   logic [$clog2(NUM_LANE_PAIR+1)-1:0] clamp;
   logic [$clog2(NUM_AP_4BIT+1)-1:0] bf_sat;
   logic [NUM_AP_4BIT-1:0][COUNTER_W-1:0] power;
@@ -292,6 +300,8 @@ module ngp_top
       .i_tag          (ingest_tag),
       .i_load         (lane_load),
       .i_probe        (probe_req),
+      .i_sk_flag      (sk_flag),
+      .o_sk_data      (sk_data),
       .o_row_tag      (row_tag),
       .o_row          (row),
       .o_frame        (row_frame),
@@ -304,6 +314,37 @@ module ngp_top
       .o_power        (power),
       .o_flagcnt      (flagcnt),
       .o_probe        (probe_capture)
+  );
+
+  // Stand-in for the control unit's SK registers until they are built
+  logic unused_sk;
+
+  assign sk_ctrl_active = '{m_log2: SK_M_LOG2_W'(SK_M_LOG2_RESET), enable: 1'b0};
+  assign sk_ctrl_shadow = '{m_log2: SK_M_LOG2_W'(SK_M_LOG2_RESET), enable: 1'b0};
+  assign sk_bounds = '{
+          r_low: SK_BOUND_W'(SK_R_LOW_RESET),
+          r_high: SK_BOUND_W'(SK_R_HIGH_RESET),
+          floor: SK_FLOOR_W'(SK_FLOOR_RESET)
+      };
+  assign sk_capture_req = '0;
+  assign unused_sk = ^{sk_report, sk_capture};
+
+  // Spectral-kurtosis flagging, on the ingest's read tag
+  ngp_sk u_sk (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_width        (width),
+      .i_running      (running),
+      .i_epoch_pending(epoch_pending),
+      .i_tag          (ingest_tag),
+      .i_data         (sk_data),
+      .i_ctrl_active  (sk_ctrl_active),
+      .i_ctrl_shadow  (sk_ctrl_shadow),
+      .i_bounds       (sk_bounds),
+      .i_capture_req  (sk_capture_req),
+      .o_flag         (sk_flag),
+      .o_report       (sk_report),
+      .o_capture      (sk_capture)
   );
 
   // Model engine and phasor
