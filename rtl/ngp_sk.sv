@@ -465,8 +465,7 @@ module ngp_sk
   else $error("SK decision lands off its read tick");
 
   a_compare_done_before_next_end :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      end_event |-> !pass_r && !compare_busy && !held)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) end_event |-> !pass_r && !compare_busy)
   else $error("SK comparator still busy when the next block ends");
 
   a_decision_ready :

@@ -49,8 +49,8 @@ module ngp_sk_accumulate
     for (int a = 0; a < NUM_ANT; a++) begin
       for (int h = 0; h < BRANCH_HALVES; h++) begin
         if (i_width == WIDTH_4BIT) begin
-          re_big[2*a+h] = SAMPLE_W'(i_data.sample[2*a].re[SAMPLE_4BIT_W*h+:SAMPLE_4BIT_W]);
-          im_big[2*a+h] = SAMPLE_W'(i_data.sample[2*a].im[SAMPLE_4BIT_W*h+:SAMPLE_4BIT_W]);
+          re_big[2*a+h] = SAMPLE_W'($signed(i_data.sample[2*a].re[SAMPLE_4BIT_W*h+:SAMPLE_4BIT_W]));
+          im_big[2*a+h] = SAMPLE_W'($signed(i_data.sample[2*a].im[SAMPLE_4BIT_W*h+:SAMPLE_4BIT_W]));
           re_small[2*a+h] = i_data.sample[2*a+1].re[SAMPLE_4BIT_W*h+:SAMPLE_4BIT_W];
           im_small[2*a+h] = i_data.sample[2*a+1].im[SAMPLE_4BIT_W*h+:SAMPLE_4BIT_W];
           antenna_flag[a+NUM_ANT*h] = i_data.flag[2*a][h];
