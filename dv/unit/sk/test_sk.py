@@ -156,7 +156,7 @@ class Bench:
         self.epoch = None
         self.epoch_done = None
         self.bounds = sk.BoundWrites()
-        self.bound_value = sk.Bounds()
+        self.bound_changes = set()
         self.arm = None
         self.reads = {}
         self.in_force = {}
@@ -166,18 +166,20 @@ class Bench:
         self.reports = []
         self.captures = []
         self.cycles = 0
+        self.driven = {}
 
     # set-up
 
-    async def start(self, timebase):
+    async def start(self, timebase, clock):
         dut = self.dut
-        Clock(dut.i_clk, CORE_PERIOD_PS, unit="ps").start()
+        if clock:
+            Clock(dut.i_clk, CORE_PERIOD_PS, unit="ps").start()
         for name in ("i_tag", "i_data", "i_capture_req", "i_running", "i_epoch_pending"):
-            getattr(dut, name).value = 0
-        dut.i_width.value = self.width
-        dut.i_ctrl_active.value = pack_ctrl(self.ctrl_active)
-        dut.i_ctrl_shadow.value = pack_ctrl(self.ctrl_shadow)
-        dut.i_bounds.value = pack_bounds(self.bound_value)
+            self.drive(name, 0)
+        self.drive("i_width", self.width)
+        self.drive("i_ctrl_active", pack_ctrl(self.ctrl_active))
+        self.drive("i_ctrl_shadow", pack_ctrl(self.ctrl_shadow))
+        self.drive("i_bounds", pack_bounds(sk.Bounds()))
         dut.i_rst_n.value = 0
         for _ in range(4):
             await FallingEdge(dut.i_clk)
@@ -193,6 +195,7 @@ class Bench:
         """A register write whose handshake comes at TB tb, by default in the current cycle."""
         tb = self.tb if tb is None else tb
         self.bounds.write(tb, r_low, r_high, floor)
+        self.bound_changes.add(tb + 1)
 
     def enable(self):
         self.enabled = True
@@ -246,7 +249,7 @@ class Bench:
             self.ctrl_active = self.ctrl_shadow
 
         tick, staged, restart, run, mode, ctrl = self.tag()
-        dut.i_tag.value = pack_tag(1, int(run), int(restart), int(staged), mode, tick)
+        self.drive("i_tag", pack_tag(1, int(run), int(restart), int(staged), mode, tick))
         self.in_force[tick] = (ctrl, mode, self.width)
         if restart:
             self.restarts.append(tick)
@@ -256,33 +259,37 @@ class Bench:
             if read_tick % (1 << read_mode) == 0:
                 values, flags, missing = self.source.sample(read_tick, self.width)
                 self.reads[read_tick] = (values, flags, self.width)
-                dut.i_data.value = pack_data(values, flags, missing, self.width)
+                self.drive("i_data", pack_data(values, flags, missing, self.width))
             else:
-                dut.i_data.value = 0
+                self.drive("i_data", 0)
 
-        dut.i_running.value = int(self.enabled)
-        dut.i_epoch_pending.value = int(self.pending)
-        dut.i_width.value = self.width
-        dut.i_ctrl_active.value = pack_ctrl(self.ctrl_active)
-        dut.i_ctrl_shadow.value = pack_ctrl(self.ctrl_shadow)
-        held = self.bounds.at(self.tb)
-        if held != self.bound_value:
-            self.bound_value = held
-            dut.i_bounds.value = pack_bounds(held)
+        self.drive("i_running", int(self.enabled))
+        self.drive("i_epoch_pending", int(self.pending))
+        self.drive("i_width", self.width)
+        self.drive("i_ctrl_active", pack_ctrl(self.ctrl_active))
+        self.drive("i_ctrl_shadow", pack_ctrl(self.ctrl_shadow))
+        if self.tb in self.bound_changes:
+            self.drive("i_bounds", pack_bounds(self.bounds.at(self.tb)))
         if self.arm is not None and self.arm[0] == self.tb:
             _, ap, arm_tick = self.arm
-            dut.i_capture_req.value = 1 << 70 | ap << 64 | (arm_tick & TICK_MASK)
+            self.drive("i_capture_req", 1 << 70 | ap << 64 | (arm_tick & TICK_MASK))
             self.sessions[-1].arms.append(self.arm)
             self.arm = None
         else:
-            dut.i_capture_req.value = 0
+            self.drive("i_capture_req", 0)
         self.tb += 1
 
+    def drive(self, name, value):
+        """Writes an input only when it changes, which halves the bench's time per cycle."""
+        if self.driven.get(name) != value:
+            self.driven[name] = value
+            getattr(self.dut, name).value = value
+
     def sample_outputs(self):
-        """Outputs of the cycle that has just begun, TB self.tb - 1 as the last step drove it."""
+        """Registered outputs of the cycle whose inputs this step drives, TB self.tb."""
         if self.tb is None:
             return
-        tb = self.tb - 1
+        tb = self.tb
         dut = self.dut
         flag = read(dut.o_flag)
         report = read(dut.o_report)
@@ -292,7 +299,10 @@ class Bench:
             self.reports.append((tb, report >> 32 & 0xFFFFFFFF))
         capture = read(dut.o_capture)
         if capture >> CAP_DONE & 1:
-            self.captures.append((tb, capture >> CAP_OUTCOME & 0xF, capture >> CAP_S1 & ((1 << S1_W) - 1),
+            # sk_outcome_t packs tested, low, high, floor from the top; SK_CAP_STATE has tested at bit 0
+            packed = capture >> CAP_OUTCOME & 0xF
+            outcome = sum((packed >> (3 - bit) & 1) << bit for bit in range(4))
+            self.captures.append((tb, outcome, capture >> CAP_S1 & ((1 << S1_W) - 1),
                                   capture >> CAP_S2 & ((1 << S2_W) - 1), capture & TICK_MASK))
 
     async def run(self, cycles):
@@ -391,7 +401,8 @@ class Bench:
                 continue
             want = units[index].flags_at(tb - FLAG_LAG)
             want_word = int(np.packbits(want, bitorder="little").view("<u4")[0])
-            assert flag == want_word, f"TB {tb} (read tick {tb - FLAG_LAG}): o_flag {flag:#010x}, expected {want_word:#010x}"
+            assert flag == want_word, (f"TB {tb} (read tick {tb - FLAG_LAG}, run {index} from {self.sessions[index].t_start}):"
+                                       f" o_flag {flag:#010x}, expected {want_word:#010x}")
             checked += 1
         assert checked > 0
 
@@ -433,11 +444,12 @@ def fmt(entry):
     return "(" + ", ".join(f"{v:#x}" if isinstance(v, int) and v > 9 else str(v) for v in entry) + ")"
 
 
-async def new_bench(dut, seed, width=WIDTH_8BIT, timebase=None):
+async def new_bench(dut, seed, width=WIDTH_8BIT, clock=True):
+    """A bench after a core reset. Pass clock=False after the first in one test."""
     ngp_cover.activate()
     bench = Bench(dut, seed)
     bench.width = width
-    await bench.start((5 << 36) + 1000 + seed if timebase is None else timebase)
+    await bench.start((5 << 36) + 1000 + seed, clock)
     return bench
 
 
@@ -506,7 +518,7 @@ async def test_random_noise(dut):
     """Gaussian noise in every mode and both widths, with stuck, loud, flagged and missing antennas."""
     for index, (width, mode, m) in enumerate([(WIDTH_8BIT, 0, 8), (WIDTH_4BIT, 1, 8), (WIDTH_8BIT, 2, 8),
                                               (WIDTH_4BIT, 3, 8), (WIDTH_8BIT, 1, 9)]):
-        bench = await new_bench(dut, 10 + index, width)
+        bench = await new_bench(dut, 10 + index, width, clock=not index)
         rng = bench.rng
         n = 1 << mode
         bench.mode_active = bench.mode_shadow = mode
@@ -543,7 +555,7 @@ async def test_random_noise(dut):
 async def test_bound_edges(dut):
     """Sums exactly on, one LSB inside and one LSB outside both bounds, and the floor's edge."""
     for width in (WIDTH_8BIT, WIDTH_4BIT):
-        bench = await new_bench(dut, 20 + width, width)
+        bench = await new_bench(dut, 20 + width, width, clock=not width)
         m, n = 8, 1
         bench.set_ctrl(1, m)
         t_start = bench.enable()
@@ -587,7 +599,7 @@ async def test_every_m_at_full_scale(dut):
     """One block at every m with one antenna at (-128, -128), or (-8, -8) with 4-bit input, captured."""
     for m in range(8, 17):
         width = WIDTH_4BIT if m % 3 == 0 else WIDTH_8BIT
-        bench = await new_bench(dut, 30 + m, width)
+        bench = await new_bench(dut, 30 + m, width, clock=m == 8)
         bench.set_ctrl(1, m)
         bench.write_bounds(65537, sk.R_HIGH_RESET, 1)
         t_start = bench.enable()
