@@ -516,8 +516,9 @@ async def settle(bench, end):
 @cocotb.test()
 async def test_random_noise(dut):
     """Gaussian noise in every mode and both widths, with stuck, loud, flagged and missing antennas."""
-    for index, (width, mode, m) in enumerate([(WIDTH_8BIT, 0, 8), (WIDTH_4BIT, 1, 8), (WIDTH_8BIT, 2, 8),
-                                              (WIDTH_4BIT, 3, 8), (WIDTH_8BIT, 1, 9)]):
+    for index, (width, mode, m) in enumerate([(WIDTH_8BIT, 0, 8), (WIDTH_4BIT, 0, 9), (WIDTH_8BIT, 1, 9),
+                                              (WIDTH_4BIT, 1, 8), (WIDTH_8BIT, 2, 8), (WIDTH_4BIT, 2, 8),
+                                              (WIDTH_8BIT, 3, 8), (WIDTH_4BIT, 3, 8)]):
         bench = await new_bench(dut, 10 + index, width, clock=not index)
         rng = bench.rng
         n = 1 << mode
@@ -527,7 +528,7 @@ async def test_random_noise(dut):
         bench.write_bounds(r_low, r_high, 2)
         t_start = bench.enable()
         antennas = 32 if width == WIDTH_4BIT else 16
-        blocks = 4
+        blocks = 4 if mode < 2 else 3
         for k in range(blocks):
             first, end = block_edges(t_start, n, m, k)
             length = end - first
