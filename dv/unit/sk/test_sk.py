@@ -31,6 +31,8 @@ READ_LAG = package_constant("INGEST_READ_LAG")
 INGEST_LAT = package_constant("INGEST_LAT")
 FLAG_LAG = READ_LAG + 3
 REPORT_DRIVE = sk.DECISION_LAT + sk.REPORT_LAG - 1
+# cycles from a change of i_width to o_flag clear, as the port list gives it
+WIDTH_CLEAR_LAG = 1
 
 # packed fields, low bit first
 S1_W, S2_W = sk.S1_W, sk.S2_W
@@ -397,12 +399,17 @@ class Bench:
             stage_a = tb - (FLAG_LAG - READ_LAG)
             index = sum(1 for stop in stops if stop is not None and stop <= stage_a)
             change = self.sessions[index - 1].width_change_tb if index else None
-            if change is not None and tb <= change + 1:
+            if change is not None and tb < change + WIDTH_CLEAR_LAG:
                 continue
             want = units[index].flags_at(tb - FLAG_LAG)
             want_word = int(np.packbits(want, bitorder="little").view("<u4")[0])
-            assert flag == want_word, (f"TB {tb} (read tick {tb - FLAG_LAG}, run {index} from {self.sessions[index].t_start}):"
-                                       f" o_flag {flag:#010x}, expected {want_word:#010x}")
+            if flag != want_word:
+                before = self.sessions[index - 1] if index else None
+                context = f"run {index} from T_START {self.sessions[index].t_start}"
+                if before is not None:
+                    context += f", stop before it at TB {before.stop_tb}, width change at {before.width_change_tb}"
+                raise AssertionError(f"TB {tb} (read tick {tb - FLAG_LAG}, {context}): o_flag {flag:#010x}, "
+                                     f"expected {want_word:#010x}")
             checked += 1
         assert checked > 0
 
@@ -776,3 +783,75 @@ async def test_reset_clears(dut):
         await FallingEdge(dut.i_clk)
         assert read(dut.o_flag) == 0 and not read(dut.o_report) >> 64 & 1
         assert not read(dut.o_capture) >> CAP_DONE & 1
+
+
+@cocotb.test()
+async def test_random_long(dut):
+    """Random epochs, stops, starts, width changes, bound writes near the copy and capture arms,
+    with stuck, loud, flagged and missing antennas, over about 200,000 cycles."""
+    bench = await new_bench(dut, 100)
+    rng = bench.rng
+    m = 9
+    bench.set_ctrl(1, m)
+    r_low, r_high = gaussian_bounds(m, 3.0)
+    bench.write_bounds(r_low, r_high, 2)
+    bench.enable()
+    antennas = 16
+    finish = bench.tb + 200000
+    while bench.tb < finish:
+        # input patterns for the next stretch
+        first = bench.tb
+        for _ in range(6):
+            antenna = int(rng.integers(0, 32))
+            start = first + int(rng.integers(0, 6000))
+            length = int(rng.integers(1, 3000))
+            kind = rng.choice(["stuck", "loud", "flagged", "missed"])
+            pattern = {"stuck": stuck(antenna, (int(rng.integers(-3, 4)), 1)),
+                       "loud": louder(antenna, 4, bench.width), "flagged": flagged(antenna),
+                       "missed": missed(antenna)}[kind]
+            if kind in ("flagged", "missed"):
+                length = int(rng.integers(1, 4))
+            bench.source.add(start, start + length, pattern)
+
+        action = rng.choice(["epoch", "stop", "bounds", "arm", "wait"], p=[0.3, 0.15, 0.25, 0.2, 0.1])
+        if action == "epoch" and not bench.pending:
+            epoch = 512 * -(-(bench.tb + 2048) // 512) + 512 * int(rng.integers(0, 3))
+            change = rng.choice(["m", "enable", "mode", "none"])
+            ctrl = (bench.ctrl_active.enable, bench.ctrl_active.m)
+            mode = None
+            if change == "m":
+                m = int(rng.integers(8, 12))
+                ctrl = (ctrl[0], m)
+                r_low, r_high = gaussian_bounds(m, 3.0)
+                bench.write_bounds(r_low, r_high, tb=epoch)
+            elif change == "enable":
+                ctrl = (not ctrl[0], ctrl[1])
+            elif change == "mode":
+                mode = int(rng.integers(0, 4))
+            bench.arm_epoch(epoch, mode=mode, ctrl=ctrl, done_after=int(rng.integers(50, 400)))
+            await bench.run_until(epoch + READ_LAG + 500)
+            if rng.random() < 0.5:
+                bench.ctrl_shadow = sk.Ctrl(bool(rng.integers(0, 2)), int(rng.integers(8, 17)))
+        elif action == "stop" and bench.enabled:
+            await bench.run(int(rng.integers(0, 1500)))
+            bench.stop()
+            await bench.run(int(rng.integers(20, 1500)))
+            if rng.random() < 0.3 and not bench.pending:
+                bench.set_width(WIDTH_4BIT if bench.width == WIDTH_8BIT else WIDTH_8BIT)
+                antennas = 32 if bench.width == WIDTH_4BIT else 16
+                await bench.run(int(rng.integers(5, 100)))
+            bench.enable()
+        elif action == "bounds":
+            n = 1 << bench.mode_active
+            block = n << bench.ctrl_active.m
+            end = bench.t_start + 256 * n + block * (-(-(bench.tb - bench.t_start - 256 * n) // block) + 1)
+            edge = end + sk.COPY_LAG + int(rng.integers(-2, 1))
+            bench.write_bounds(r_low + int(rng.integers(-500, 500)), r_high + int(rng.integers(-500, 500)),
+                               int(rng.integers(0, 40)), tb=max(edge, bench.tb))
+        elif action == "arm":
+            ap = int(rng.integers(0, 2 * antennas + 4)) % 64
+            bench.arm_capture(ap, bench.tb - int(rng.integers(-3000, 3000)))
+        await bench.run(int(rng.integers(100, 4000)))
+    await bench.run(sk.DECISION_LAT + sk.REPORT_LAG + 20)
+    units = bench.check()
+    assert sum(len(unit.decisions) for unit in units) > 100
