@@ -29,10 +29,11 @@ def package_constant(name):
 # INGEST_LAT cycles later, and the flag in force for it leaves in TB = t + FLAG_LAG.
 READ_LAG = package_constant("INGEST_READ_LAG")
 INGEST_LAT = package_constant("INGEST_LAT")
-FLAG_LAG = READ_LAG + 3
+FLAG_LAG = READ_LAG + INGEST_LAT - 1
 REPORT_DRIVE = sk.DECISION_LAT + sk.REPORT_LAG - 1
-# cycles from a change of i_width to o_flag clear, as the port list gives it
-WIDTH_CLEAR_LAG = 1
+# A change of i_width clears the flag register at stage A, which o_flag shows
+# from stage D, INGEST_LAT - 1 cycles later
+WIDTH_CLEAR_LAG = INGEST_LAT - 1
 
 # packed fields, low bit first
 S1_W, S2_W = sk.S1_W, sk.S2_W
