@@ -18,7 +18,7 @@ MACRO_FILES := rtl/ngp_macros_sim.f
 
 SYNTH_SDC := syn/ngp_top.sdc
 SYNTH_UNITS := ngp_ctrl ngp_beamformer ngp_ingest ngp_branch_filter ngp_beam_lane \
-  ngp_adder_tree ngp_model_engine ngp_aligner ngp_tail ngp_link_tx ngp_link_rx
+  ngp_adder_tree ngp_model_engine ngp_aligner ngp_tail ngp_link_tx ngp_link_rx ngp_sk
 
 include tools/flow.mk
 include tools/pnr.mk

@@ -149,16 +149,19 @@ module ngp_sk
   end
 
   // Block markers meet the data they mark
+  logic [INGEST_LAT-1:0] sample_delay_r;
   logic [INGEST_LAT-1:0] first_delay_r;
   logic [INGEST_LAT-1:0] last_delay_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      first_delay_r <= '0;
-      last_delay_r  <= '0;
+      sample_delay_r <= '0;
+      first_delay_r  <= '0;
+      last_delay_r   <= '0;
     end else begin
-      first_delay_r <= {first_delay_r[INGEST_LAT-2:0], first};
-      last_delay_r  <= {last_delay_r[INGEST_LAT-2:0], last};
+      sample_delay_r <= {sample_delay_r[INGEST_LAT-2:0], block_sample};
+      first_delay_r  <= {first_delay_r[INGEST_LAT-2:0], first};
+      last_delay_r   <= {last_delay_r[INGEST_LAT-2:0], last};
     end
   end
 
@@ -174,6 +177,7 @@ module ngp_sk
       .i_rst_n   (i_rst_n),
       .i_width   (width_r),
       .i_data    (i_data),
+      .i_sample  (sample_delay_r[INGEST_LAT-1]),
       .i_first   (first_delay_r[INGEST_LAT-1]),
       .i_last    (last_delay_r[INGEST_LAT-1]),
       .i_shift   (shift),
@@ -368,18 +372,16 @@ module ngp_sk
   assign o_report.flagged = o_flag;
 
   // Capture
-  // An arm strobe after a block's copy cancels that block's capture, the one
-  // in the cycle of the done strobe too. That strobe is ANDed straight into
-  // done, so that the control unit never sees a capture completed by an arm
-  // that came after it was taken.
+  // A block is taken in the first cycle of its pass by an arm that came up to
+  // its copy, and an arm strobe after the copy cancels it, the one in the
+  // cycle of the done strobe too. That strobe is ANDed straight into done, so
+  // that the control unit never sees a capture completed by an arm that came
+  // after it was taken. The selected AP changes only with a strobe, which
+  // cancels, so the pass matches the sums and outcome against it directly.
   logic                      armed_r;
   logic        [SK_AP_W-1:0] select_r;
   logic        [ TICK_W-1:0] select_tick_r;
-  logic                      armed_now;
-  logic        [SK_AP_W-1:0] select_now;
-  logic        [ TICK_W-1:0] select_tick_now;
   logic                      candidate_r;
-  logic        [SK_AP_W-1:0] candidate_ap_r;
   logic                      done_r;
   logic        [SK_S1_W-1:0] capture_s1_r;
   logic        [SK_S2_W-1:0] capture_s2_r;
@@ -387,9 +389,6 @@ module ngp_sk
   logic        [ TICK_W-1:0] capture_tick_r;
 
   always_comb begin
-    armed_now = armed_r || i_capture_req.arm;
-    select_now = i_capture_req.arm ? i_capture_req.ap : select_r;
-    select_tick_now = i_capture_req.arm ? i_capture_req.tick : select_tick_r;
     o_capture.done = done_r && !i_capture_req.arm;
     o_capture.outcome = capture_outcome_r;
     o_capture.s1 = capture_s1_r;
@@ -403,7 +402,6 @@ module ngp_sk
       select_r <= '0;
       select_tick_r <= '0;
       candidate_r <= 1'b0;
-      candidate_ap_r <= '0;
       done_r <= 1'b0;
     end else begin
       if (i_capture_req.arm) begin
@@ -414,9 +412,8 @@ module ngp_sk
         armed_r <= 1'b0;
       end
 
-      if (copy) begin
-        candidate_r <= armed_now && hold_tick_r >= select_tick_now;
-        candidate_ap_r <= select_now;
+      if (pass_r && pass_index_r == '0) begin
+        candidate_r <= armed_r && hold_tick_r >= select_tick_r && !i_capture_req.arm;
       end else if (i_capture_req.arm) begin
         candidate_r <= 1'b0;
       end
@@ -430,14 +427,14 @@ module ngp_sk
       capture_s1_r   <= '0;
       capture_s2_r   <= '0;
       capture_tick_r <= hold_tick_r;
-    end else if (pass_r && in_use && pass_ap == candidate_ap_r) begin
+    end else if (pass_r && in_use && pass_ap == select_r) begin
       capture_s1_r <= head_s1[chain];
       capture_s2_r <= head_s2[chain];
     end
 
     if (copy) begin
       capture_outcome_r <= '0;
-    end else if (result_valid && result_ap == candidate_ap_r) begin
+    end else if (result_valid && result_ap == select_r) begin
       capture_outcome_r.tested <= result_tested;
       capture_outcome_r.low <= result_tested && result_low;
       capture_outcome_r.high <= result_tested && result_high;
@@ -502,7 +499,7 @@ module ngp_sk
 
   a_markers_on_samples :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      first_delay_r[INGEST_LAT-1] || last_delay_r[INGEST_LAT-1] |-> i_data.strobe)
+      sample_delay_r[INGEST_LAT-1] |-> i_data.strobe)
   else $error("SK block marker off the sample strobe");
 `endif
 

@@ -17,6 +17,7 @@ module ngp_sk_accumulate
     input  logic                           i_rst_n,
     input  width_e                         i_width,
     input  ingest_out_t                    i_data,
+    input  logic                           i_sample,
     input  logic                           i_first,
     input  logic                           i_last,
     input  logic        [             1:0] i_shift,
@@ -66,48 +67,46 @@ module ngp_sk_accumulate
   end
 
   // Block markers along the stages
-  logic [2:0] first_r;
-  logic [3:0] last_r;
+  logic [1:0] sample_r;
+  logic [1:0] first_r;
+  logic [2:0] last_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      first_r <= '0;
-      last_r  <= '0;
+      sample_r <= '0;
+      first_r  <= '0;
+      last_r   <= '0;
     end else begin
-      first_r <= {first_r[1:0], i_first};
-      last_r  <= {last_r[2:0], i_last};
+      sample_r <= {sample_r[0], i_sample};
+      first_r  <= {first_r[0], i_first};
+      last_r   <= {last_r[1:0], i_last};
     end
-  end
-
-  // Squares of I and Q
-  logic [      SQUARE_W-1:0] re_square_r      [NUM_HALF];
-  logic [      SQUARE_W-1:0] im_square_r      [NUM_HALF];
-  logic [SMALL_SQUARE_W-1:0] re_small_square_r[NUM_HALF];
-  logic [SMALL_SQUARE_W-1:0] im_small_square_r[NUM_HALF];
-  logic [  NUM_ANT_4BIT-1:0] square_flag_r;
-
-  always_ff @(posedge i_clk) begin
-    for (int s = 0; s < NUM_HALF; s++) begin
-      re_square_r[s] <= SQUARE_W'(re_big[s] * re_big[s]);
-      im_square_r[s] <= SQUARE_W'(im_big[s] * im_big[s]);
-      re_small_square_r[s] <= SMALL_SQUARE_W'(re_small[s] * re_small[s]);
-      im_small_square_r[s] <= SMALL_SQUARE_W'(im_small[s] * im_small[s]);
-    end
-    square_flag_r <= antenna_flag;
   end
 
   // Powers
-  logic [   SK_POWER_W-1:0] power_r      [NUM_HALF];
-  logic [SMALL_POWER_W-1:0] small_power_r[NUM_HALF];
-  logic [ NUM_ANT_4BIT-1:0] power_flag_r;
+  logic [      SQUARE_W-1:0] re_square      [NUM_HALF];
+  logic [      SQUARE_W-1:0] im_square      [NUM_HALF];
+  logic [SMALL_SQUARE_W-1:0] re_small_square[NUM_HALF];
+  logic [SMALL_SQUARE_W-1:0] im_small_square[NUM_HALF];
+  logic [    SK_POWER_W-1:0] power_r        [NUM_HALF];
+  logic [ SMALL_POWER_W-1:0] small_power_r  [NUM_HALF];
+  logic [  NUM_ANT_4BIT-1:0] power_flag_r;
+
+  always_comb begin
+    for (int s = 0; s < NUM_HALF; s++) begin
+      re_square[s] = SQUARE_W'(re_big[s] * re_big[s]);
+      im_square[s] = SQUARE_W'(im_big[s] * im_big[s]);
+      re_small_square[s] = SMALL_SQUARE_W'(re_small[s] * re_small[s]);
+      im_small_square[s] = SMALL_SQUARE_W'(im_small[s] * im_small[s]);
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     for (int s = 0; s < NUM_HALF; s++) begin
-      power_r[s] <= SK_POWER_W'(re_square_r[s]) + SK_POWER_W'(im_square_r[s]);
-      small_power_r[s] <= SMALL_POWER_W'(re_small_square_r[s]) +
-          SMALL_POWER_W'(im_small_square_r[s]);
+      power_r[s] <= SK_POWER_W'(re_square[s]) + SK_POWER_W'(im_square[s]);
+      small_power_r[s] <= SMALL_POWER_W'(re_small_square[s]) + SMALL_POWER_W'(im_small_square[s]);
     end
-    power_flag_r <= square_flag_r;
+    power_flag_r <= antenna_flag;
   end
 
   // Squared powers and S1
@@ -121,15 +120,19 @@ module ngp_sk_accumulate
     for (int s = 0; s < NUM_HALF; s++) begin
       power_square_r[s] <= POWER_SQUARE_W'(power_r[s] * power_r[s]);
       small_power_square_r[s] <= SMALL_POWER_SQUARE_W'(small_power_r[s] * small_power_r[s]);
-      if (first_r[1]) begin
+      if (first_r[0]) begin
         s1_r[s] <= SK_S1_W'(power_r[s]);
         small_s1_r[s] <= SMALL_S1_W'(small_power_r[s]);
-      end else begin
+      end else if (sample_r[0]) begin
         s1_r[s] <= s1_r[s] + SK_S1_W'(power_r[s]);
         small_s1_r[s] <= small_s1_r[s] + SMALL_S1_W'(small_power_r[s]);
       end
     end
-    untested_r <= first_r[1] ? power_flag_r : untested_r | power_flag_r;
+    if (first_r[0]) begin
+      untested_r <= power_flag_r;
+    end else if (sample_r[0]) begin
+      untested_r <= untested_r | power_flag_r;
+    end
   end
 
   // S2
@@ -138,10 +141,10 @@ module ngp_sk_accumulate
 
   always_ff @(posedge i_clk) begin
     for (int s = 0; s < NUM_HALF; s++) begin
-      if (first_r[2]) begin
+      if (first_r[1]) begin
         s2_r[s] <= SK_S2_W'(power_square_r[s]);
         small_s2_r[s] <= SMALL_S2_W'(small_power_square_r[s]);
-      end else begin
+      end else if (sample_r[1]) begin
         s2_r[s] <= s2_r[s] + SK_S2_W'(power_square_r[s]);
         small_s2_r[s] <= small_s2_r[s] + SMALL_S2_W'(small_power_square_r[s]);
       end
@@ -159,7 +162,7 @@ module ngp_sk_accumulate
   logic [NUM_ANT_4BIT-1:0] hold_untested_r;
 
   always_ff @(posedge i_clk) begin
-    if (last_r[2]) begin
+    if (last_r[1]) begin
       hold_s1_r <= s1_r;
       hold_small_s1_r <= small_s1_r;
       hold_untested_r <= untested_r;
@@ -173,7 +176,7 @@ module ngp_sk_accumulate
       end
     end
 
-    if (last_r[3]) begin
+    if (last_r[2]) begin
       hold_s2_r <= s2_r;
       hold_small_s2_r <= small_s2_r;
     end else if (i_shift[0]) begin
@@ -192,11 +195,11 @@ module ngp_sk_accumulate
   assign o_head_s1[1] = SK_S1_W'(hold_small_s1_r[0]);
   assign o_head_s2[1] = SK_S2_W'(hold_small_s2_r[0]);
   assign o_untested = hold_untested_r;
-  assign o_held = last_r[3];
+  assign o_held = last_r[2];
 
   // Assertions
   a_no_shift_while_holding :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (last_r[2] || last_r[3]) |-> i_shift == '0)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (last_r[1] || last_r[2]) |-> i_shift == '0)
   else $error("holding stage loaded while the comparator reads it");
 
   a_one_chain_shifts :
