@@ -193,20 +193,6 @@ module ngp_top
   logic tx_in_reset;
   logic unused_tb_running;
 
-  // Spectral-kurtosis registers. The SK unit is not instanced yet, so its
-  // report and capture are held at zero until it is.
-  sk_ctrl_t sk_ctrl_active;
-  sk_ctrl_t sk_ctrl_shadow;
-  sk_bounds_t sk_bounds;
-  sk_capture_req_t sk_capture_req;
-  sk_report_t sk_report;
-  sk_capture_t sk_capture;
-  logic unused_sk;
-
-  assign sk_report  = '0;
-  assign sk_capture = '0;
-  assign unused_sk  = ^{sk_ctrl_active, sk_ctrl_shadow, sk_bounds, sk_capture_req};
-
   ngp_ctrl u_ctrl (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
@@ -335,19 +321,6 @@ module ngp_top
       .o_flagcnt      (flagcnt),
       .o_probe        (probe_capture)
   );
-
-  // Stand-in for the control unit's SK registers until they are built
-  logic unused_sk;
-
-  assign sk_ctrl_active = '{m_log2: SK_M_LOG2_W'(SK_M_LOG2_RESET), enable: 1'b0};
-  assign sk_ctrl_shadow = '{m_log2: SK_M_LOG2_W'(SK_M_LOG2_RESET), enable: 1'b0};
-  assign sk_bounds = '{
-          r_low: SK_BOUND_W'(SK_R_LOW_RESET),
-          r_high: SK_BOUND_W'(SK_R_HIGH_RESET),
-          floor: SK_FLOOR_W'(SK_FLOOR_RESET)
-      };
-  assign sk_capture_req = '0;
-  assign unused_sk = ^{sk_report, sk_capture};
 
   // Spectral-kurtosis flagging, on the ingest's read tag
   ngp_sk u_sk (
