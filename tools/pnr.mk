@@ -1,7 +1,7 @@
 # Layout by unit, in build/pnr/UNIT
 
 PNR_UNITS ?= ngp_adder_tree ngp_phasor ngp_ctrl ngp_model_engine ngp_aligner ngp_ingest \
-  ngp_branch_filter ngp_beam_lane ngp_tail ngp_link_rx ngp_link_tx
+  ngp_branch_filter ngp_beam_lane ngp_tail ngp_link_rx ngp_link_tx ngp_sk
 UNIT ?= $(PNR_UNITS)
 PNR_CONFIG := syn/config.mk
 PNR_CORES ?= 4
