@@ -238,6 +238,12 @@ module ngp_top
       .o_scale_shadow   (scale_shadow),
       .o_pwr_samples    (pwr_samples),
       .i_epoch_passed   (epoch_passed),
+      .o_sk_ctrl_active (sk_ctrl_active),
+      .o_sk_ctrl_shadow (sk_ctrl_shadow),
+      .o_sk_bounds      (sk_bounds),
+      .o_sk_capture_req (sk_capture_req),
+      .i_sk_report      (sk_report),
+      .i_sk_capture     (sk_capture),
       .o_switch_arm     (switch_arm),
       .o_switch_tick    (switch_tick),
       .o_switch_arm_tb  (switch_arm_tb),
@@ -315,19 +321,6 @@ module ngp_top
       .o_flagcnt      (flagcnt),
       .o_probe        (probe_capture)
   );
-
-  // Stand-in for the control unit's SK registers until they are built
-  logic unused_sk;
-
-  assign sk_ctrl_active = '{m_log2: SK_M_LOG2_W'(SK_M_LOG2_RESET), enable: 1'b0};
-  assign sk_ctrl_shadow = '{m_log2: SK_M_LOG2_W'(SK_M_LOG2_RESET), enable: 1'b0};
-  assign sk_bounds = '{
-          r_low: SK_BOUND_W'(SK_R_LOW_RESET),
-          r_high: SK_BOUND_W'(SK_R_HIGH_RESET),
-          floor: SK_FLOOR_W'(SK_FLOOR_RESET)
-      };
-  assign sk_capture_req = '0;
-  assign unused_sk = ^{sk_report, sk_capture};
 
   // Spectral-kurtosis flagging, on the ingest's read tag
   ngp_sk u_sk (
