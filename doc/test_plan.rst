@@ -110,6 +110,10 @@ says ``make test``.
    * - Control bench, Verilator build and run, without and with coverage (``make test``)
      - 49 s and 56 s
      - 54 s and 64 s on one core
+   * - SK bench, Verilator build and run with coverage, and the simulator
+       (``make test BENCH=sk JOBS=2``)
+     - 92 s and 87 s
+     - 118 s and 148 s on 2 cores
    * - Chain, Verilator build, hierarchical, without coverage, empty cache (``make ci``)
      - 1,807 s
      - 1,972 s on 2 cores
@@ -703,6 +707,23 @@ exactly 64 steps, the lane map, halves with their own delays, the tail's
 25-bit sums, the window entry and packets of both widths, and a scalar
 restatement of the 4-bit lanes against the vector model.
 
+The model's SK unit is checked against float64 statistics taken straight
+from the samples with numpy. At every ``m`` from 8 to 16 its ``S1`` and ``S2``
+must equal the float sums, and its compares must agree with ``R = M S2 / S1^2``
+in float64 wherever ``R`` is more than ``1e-6`` (relative) from a bound. Further
+cases are the flag rate of Gaussian noise at bounds of one and three standard
+deviations, a tone and a stuck input (low), pulsed noise (high), zeros (floor
+only), full scale at ``m = 16`` (``S1 = 2^31``, ``S2 = 2^46``), the compare
+edges one LSB either side of the exact ratio, and the example bounds of the
+specification. Through the chip model, an SK flag must give the same frames
+as an input flag on the same samples, with both widths, and SK disabled or
+bounds that are never crossed must leave every frame and counter as they
+were. Epochs on a block end with and without a change of ``SK_CTRL``, a block
+cut by an epoch and by a stop, a restart that keeps the flags and one with a
+new width that clears them are checked too. The SK cases take about 10 s
+(``python3 -m pytest dv/model/test_model.py -k sk``). ``make ci`` does not run
+the model's tests.
+
 Chain
 =====
 
@@ -802,7 +823,7 @@ Units
 
 The units with their own benches are the wrappers, the ingest, the branch
 filters, the beam lanes with the adder tree, the model engine, the phasor, the
-aligner, the tail, the control unit and the two link units. Each bench checks
+aligner, the tail, the control unit, the SK unit and the two link units. Each bench checks
 its unit against the model's functions for that step and carries the unit's
 directed cases: the buffer limits and epochs of the ingest, mu wrapping and
 rate reversal in the lanes, bursts, errors and switch edges of the table
@@ -856,6 +877,58 @@ every 4-bit beam, and the FIFO is filled with packets of both widths.
 The link benches drive their unit through the lane channel model of
 ``dv/lib/ngp_lanes.py`` and check every CRC against ``zlib.crc32``.
 
+The SK bench (``dv/unit/sk``) drives ``ngp_sk`` at its ports as the control
+unit and the ingest do: a read tag every cycle, the ingest's output for it
+``INGEST_LAT`` cycles later with the flags as they are before the SK flag,
+the active and shadow ``SK_CTRL``, the bounds a cycle after each register
+write, the capture arm, ``i_running`` and the width. Its reference is the
+model's SK unit, fed the very samples and flags the bench drove. The bench
+compares ``o_flag`` in every cycle, and every report and capture strobe with
+its cycle and fields, against the model. The flag for read tick ``t`` is
+expected in the cycle ``TB = t + INGEST_READ_LAG + INGEST_LAT - 1``, a report
+in ``TB = B + SK_DECISION_LAT + SK_REPORT_LAG - 1``, and the clear by a width
+change three cycles after ``i_width`` changes. Bound values for the edge cases
+are taken from the exact sums of the samples the bench is about to send.
+
+.. list-table:: SK unit tests
+   :header-rows: 1
+
+   * - Test
+     - Cases
+   * - ``test_random_noise``
+     - Gaussian noise in modes 0 to 3 with both widths, at ``m`` 8 and 9, with
+       stuck, loud, flagged and missing antennas, and bounds written one cycle
+       before the copy and in its cycle
+   * - ``test_bound_edges``
+     - per block, ``R`` exactly on both bounds (1.75 and 1 from built sample
+       sets), one LSB inside and one LSB outside both, and the floor at
+       ``S1 = SK_FLOOR * 2^m`` and one step above, with both widths
+   * - ``test_every_m_at_full_scale``
+     - one block at every ``m`` from 8 to 16, with an antenna at (-128, -128)
+       or (-8, -8) captured, so ``S1 = 2^31`` and ``S2 = 2^46`` at ``m = 16``
+   * - ``test_floor_edge``
+     - ``S1 = SK_FLOOR * 2^m``, 7 less, and a block of zeros that passes both
+       bounds
+   * - ``test_untested_blocks``
+     - one flagged and one missing sample in a block, a block cut by an epoch
+       and one cut by a stop
+   * - ``test_epochs``
+     - an epoch on a block end that keeps ``SK_CTRL``, one that changes ``m``
+       (flags cleared, decision dropped), one that changes the mode and cuts a
+       block, and a new shadow written right after an epoch ends
+   * - ``test_stop_start_and_width``
+     - a stop with a decision in flight, a start that keeps the flags and a
+       width change that clears them
+   * - ``test_capture_timing``
+     - arm strobes in ``TB = B + SK_COPY_LAG`` (block ``B`` taken) and a cycle
+       later (the next block), an arm that cancels a pending one, the tick,
+       an 8-bit AP of 32 or more (zero sums, untested), and ``ENABLE`` at 0
+   * - ``test_reset_clears``
+     - a core reset with a flag set and decisions pending
+   * - ``test_random_long`` (``make regress`` only)
+     - 200,000 cycles of random epochs, stops, starts, width changes, bound
+       writes around the copy and capture arms
+
 * ``link_tx``: frames bit-exact in the head and middle roles in every mode,
   link clocks 390 ppm off, ALIGN spacing and IDLE fill, IDLE and ALIGN only in
   the other roles, 120 frames at full rate with no drop, resets of either
@@ -891,9 +964,13 @@ run under a build folder and prints the hits of every bin::
    python3 dv/lib/check_cover.py build
 
 ``make coverage`` runs the same check after the line and branch figures. The
-checker exits 1 when a bin has no hit, when a run of the top-level or chain bench
-has no file or one older than the run, or when a file cannot be read or does
-not hold exactly the bins of ``dv/lib/ngp_cover.py``.
+checker exits 1 when a bin has no hit, when a run of the top-level, chain or
+SK bench has no file or one older than the run, or when a file cannot be read
+or does not hold exactly the bins of ``dv/lib/ngp_cover.py``.
+
+The SK bench samples the three ``ngp.sk`` points from the model's blocks,
+once the unit's flags, reports and captures have matched the model in that
+run.
 
 .. list-table:: Cover points
    :header-rows: 1
@@ -977,6 +1054,17 @@ not hold exactly the bins of ``dv/lib/ngp_cover.py``.
      - 8-bit and 4-bit input of the chip that drops
      - a read of ``CNT_UP_MODE`` has stepped in the chain while the chip
        upstream was last set to the other input width
+   * - ``ngp.sk.outcome``
+     - low, high, floor, untested by flags, untested by a cut
+     - a reported decision has a tested AP that is low, high or below the
+       floor, or an antenna left untested by a flagged or missing sample with
+       ``ENABLE`` set, or a block is cut short by an epoch or a stop
+   * - ``ngp.sk.width_mode``
+     - 8-bit and 4-bit input crossed with modes 0 to 3
+     - a decision is reported with that width and mode
+   * - ``ngp.sk.m``
+     - ``m`` from 8 to 16
+     - a decision is reported with that ``m``
 
 The last four points are hit on Verilator in CI. The 4-bit bins of
 ``ngp.width_mode`` come from ``test_width4_full_rate_mode0`` to
