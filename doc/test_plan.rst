@@ -968,7 +968,7 @@ checker exits 1 when a bin has no hit, when a run of the top-level, chain or
 SK bench has no file or one older than the run, or when a file cannot be read
 or does not hold exactly the bins of ``dv/lib/ngp_cover.py``.
 
-The SK bench samples the three ``ngp.sk`` points from the model's blocks,
+The SK bench samples the three ``ngp.sk_unit`` points from the model's blocks,
 once the unit's flags, reports and captures have matched the model in that
 run.
 
@@ -1054,15 +1054,15 @@ run.
      - 8-bit and 4-bit input of the chip that drops
      - a read of ``CNT_UP_MODE`` has stepped in the chain while the chip
        upstream was last set to the other input width
-   * - ``ngp.sk.outcome``
+   * - ``ngp.sk_unit.outcome``
      - low, high, floor, untested by flags, untested by a cut
      - a reported decision has a tested AP that is low, high or below the
        floor, or an antenna left untested by a flagged or missing sample with
        ``ENABLE`` set, or a block is cut short by an epoch or a stop
-   * - ``ngp.sk.width_mode``
+   * - ``ngp.sk_unit.width_mode``
      - 8-bit and 4-bit input crossed with modes 0 to 3
      - a decision is reported with that width and mode
-   * - ``ngp.sk.m``
+   * - ``ngp.sk_unit.m``
      - ``m`` from 8 to 16
      - a decision is reported with that ``m``
 

@@ -28,7 +28,6 @@ RESPONSES = ("register write OKAY", "register write SLVERR", "register read OKAY
              "table read DECERR")
 RESPONSE_NAMES = {0: "OKAY", 1: "EXOKAY", 2: "SLVERR", 3: "DECERR"}
 SK_OUTCOMES = ("low", "high", "floor", "untested by flags", "untested by a cut")
-SK_M = tuple(range(8, 17))
 
 
 def skew_bin(skew):
@@ -150,25 +149,6 @@ def _axi_response(name):
 
 def axi_response(slave, direction, resp):
     _axi_response(f"{slave} {direction} {RESPONSE_NAMES.get(int(resp), resp)}")
-
-
-# spectral-kurtosis unit
-
-@CoverPoint("ngp.sk.outcome", bins=list(SK_OUTCOMES))
-def sk_outcome(name):
-    pass
-
-
-@CoverPoint("ngp.sk.width_mode.width", xf=lambda width, mode: width, bins=list(WIDTHS))
-@CoverPoint("ngp.sk.width_mode.mode", xf=lambda width, mode: mode, bins=list(MODES))
-@CoverCross("ngp.sk.width_mode.cross", items=["ngp.sk.width_mode.width", "ngp.sk.width_mode.mode"])
-def sk_width_mode(width, mode):
-    pass
-
-
-@CoverPoint("ngp.sk.m", bins=list(SK_M))
-def sk_m(value):
-    pass
 
 
 # samplers of the benches
@@ -403,6 +383,25 @@ class ChipCover:
         if hit:
             reset(domain, "access in first cycle")
             self.alone[domain] = False
+
+
+# the SK unit bench
+
+@CoverPoint("ngp.sk_unit.outcome", bins=list(SK_OUTCOMES))
+def sk_unit_outcome(name):
+    pass
+
+
+@CoverPoint("ngp.sk_unit.width_mode.width", xf=lambda width, mode: width, bins=list(WIDTHS))
+@CoverPoint("ngp.sk_unit.width_mode.mode", xf=lambda width, mode: mode, bins=list(MODES))
+@CoverCross("ngp.sk_unit.width_mode.cross", items=["ngp.sk_unit.width_mode.width", "ngp.sk_unit.width_mode.mode"])
+def sk_unit_width_mode(width, mode):
+    pass
+
+
+@CoverPoint("ngp.sk_unit.m", bins=list(range(8, 17)))
+def sk_unit_m(value):
+    pass
 
 
 # points and bins

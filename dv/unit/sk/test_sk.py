@@ -306,7 +306,7 @@ class Bench:
             packed = capture >> CAP_OUTCOME & 0xF
             outcome = sum((packed >> (3 - bit) & 1) << bit for bit in range(4))
             self.captures.append((tb, outcome, capture >> CAP_S1 & ((1 << S1_W) - 1),
-                                  capture >> CAP_S2 & ((1 << S2_W) - 1), capture & TICK_MASK))
+                                  capture >> CAP_S2 & ((1 << S2_W) - 1), capture >> CAP_TICK & TICK_MASK))
 
     async def run(self, cycles):
         for _ in range(cycles):
@@ -422,16 +422,16 @@ class Bench:
         for unit in units:
             for block in unit.decisions:
                 width = 4 if block.width == 4 else 8
-                ngp_cover.sk_width_mode(width, block.n.bit_length() - 1)
-                ngp_cover.sk_m(block.m)
+                ngp_cover.sk_unit_width_mode(width, block.n.bit_length() - 1)
+                ngp_cover.sk_unit_m(block.m)
                 antennas = 32 if width == 4 else 16
                 if block.enable and (~block.tested[:antennas]).any():
-                    ngp_cover.sk_outcome("untested by flags")
+                    ngp_cover.sk_unit_outcome("untested by flags")
                 for name, hits in (("low", block.low), ("high", block.high), ("floor", block.floor)):
                     if (hits & np.repeat(block.tested, 2)).any():
-                        ngp_cover.sk_outcome(name)
+                        ngp_cover.sk_unit_outcome(name)
             if unit.cut:
-                ngp_cover.sk_outcome("untested by a cut")
+                ngp_cover.sk_unit_outcome("untested by a cut")
 
 
 def diff(what, got, want):
