@@ -86,10 +86,10 @@ chain.no_coverage := yes
 # make regress runs every test of every bench in both simulators, and is due
 # before each release and after any change to the datapath. A test filter of
 # your own also runs each bench whole.
+sk.regress := test_random_long
 top.$(SIMULATOR).ci := test_table_end_decerr
 chain.$(SIMULATOR).ci := test_wrong_position
 chain.regress := test_full_rate_mode1 test_full_rate_mode2 test_width4_full_rate_mode1 test_width4_full_rate_mode2
-sk.regress := test_random_long
 
 # A bench with NAME.shards := K runs its tests in K parts side by side, named
 # NAME.1 to NAME.K, and NAME.SIM.shards sets K for one simulator. On Verilator
