@@ -110,10 +110,14 @@ says ``make test``.
    * - Control bench, Verilator build and run, without and with coverage (``make test``)
      - 49 s and 56 s
      - 54 s and 64 s on one core
-   * - SK bench, Verilator build and run with coverage, and the simulator
-       (``make test BENCH=sk JOBS=2``)
-     - 92 s and 87 s
-     - 118 s and 148 s on 2 cores
+   * - SK bench, Verilator run on a built model with coverage, and the
+       simulator (``make test BENCH=sk JOBS=2``)
+     - 73 s and 113 s
+     - 136 s and 177 s on 2 cores
+   * - SK bench, ``test_random_long`` on Verilator and in the simulator
+       (``make test BENCH=sk JOBS=2 COCOTB_TEST_FILTER=test_random_long``)
+     - 63 s and 110 s
+     - 131 s and 179 s on 2 cores
    * - Chain, Verilator build, hierarchical, without coverage, empty cache (``make ci``)
      - 1,807 s
      - 1,972 s on 2 cores

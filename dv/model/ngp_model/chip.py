@@ -1053,15 +1053,17 @@ class ChipModel:
     def _sk_clears(self):
         """Read ticks of the epochs at which the active SK_CTRL changes.
 
-        After a stop we keep only those before the stop cycle, because the flags carried
-        into the next run already hold them and the next run clears at the later ones.
+        With a stop we keep only those whose read comes before the stop cycle, because
+        the flags carried into the next run already hold them and the next run clears
+        at the later ones.
         """
         clears = []
         previous = self.initial.sk_ctrl
         after = self.sk_carried["cleared_before"] if self.sk_carried else None
         for epoch in self.epochs:
-            if epoch.settings.sk_ctrl != previous and (after is None or epoch.tick >= after) \
-                    and (self.stop_tb is None or epoch.tick < self.stop_tb):
+            read_tb = epoch.tick + self.read_lag
+            if epoch.settings.sk_ctrl != previous and (after is None or read_tb >= after) \
+                    and (self.stop_tb is None or read_tb < self.stop_tb):
                 clears.append(epoch.tick)
             previous = epoch.settings.sk_ctrl
         return clears

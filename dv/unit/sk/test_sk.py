@@ -366,7 +366,8 @@ class Bench:
                     report.flagged[:] = False
             stop = session.stop_tb if session.stop_tb is not None else 1 << 70
             unit = sk.SkUnit(self.bounds, READ_LAG, session.stop_tb, flags, report, session.arms, arm)
-            unit.evaluate(self.runs_of(session, end), self.clears(begin, min(stop, end)))
+            # a clear belongs to the run in which its tag reaches stage A
+            unit.evaluate(self.runs_of(session, end), self.clears(begin - READ_LAG, min(stop - READ_LAG, end)))
             units.append(unit)
         return units
 
