@@ -925,8 +925,9 @@ are taken from the exact sums of the samples the bench is about to send.
        width change that clears them
    * - ``test_capture_timing``
      - arm strobes in ``TB = B + SK_COPY_LAG`` (block ``B`` taken) and a cycle
-       later (the next block), an arm that cancels a pending one, the tick,
-       an 8-bit AP of 32 or more (zero sums, untested), and ``ENABLE`` at 0
+       later (the next block), an arm that cancels a pending one and one with
+       a capture's done strobe (the capture completes first), the tick, an
+       8-bit AP of 32 or more (zero sums, untested), and ``ENABLE`` at 0
    * - ``test_reset_clears``
      - a core reset with a flag set and decisions pending
    * - ``test_random_long`` (``make regress`` only)

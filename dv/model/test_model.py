@@ -2001,8 +2001,8 @@ def test_sk_capture_takes_the_block_copied_after_its_arm():
         unit = sk.SkUnit(arms=[(strobe, 0, 0)])
         unit.evaluate([sk_run(0, 1, m, values)])
         assert unit.final_report.capture.block == block, strobe
-    # a later arm before the report cancels the pending one; one in the report's cycle comes after it
-    for second, block in [(end + 137, 0), (end + 138, 256)]:
+    # a later arm before the report cancels the pending one; one with the done strobe comes after it
+    for second, block in [(end + 136, 0), (end + 137, 256)]:
         unit = sk.SkUnit(arms=[(0, 0, 0), (second, 0, 0)])
         unit.evaluate([sk_run(0, 1, m, values)])
         assert unit.report_at(end + 138).capture.state & (sk.CAP_ARMED | sk.CAP_DONE) == sk.CAP_ARMED

@@ -300,7 +300,9 @@ class SkUnit:
     (tb, ap, tick) with tb the cycle of the arm strobe, one after the SK_CAP_ARM
     handshake, from which the armed bit shows. An arm takes the first block whose
     bounds are copied at or after its strobe (tb <= end + COPY_LAG) and replaces an
-    earlier arm that has not completed. A report in the cycle of an arm goes first.
+    earlier arm that has not completed, from the cycle after its strobe. So an arm
+    whose strobe comes with a capture's done strobe (report_tb - 1) lets that capture
+    complete and is armed again after it.
     """
 
     def __init__(self, bounds=None, read_lag=0, stop_tb=None, flags=None, report=None, arms=(),
@@ -357,13 +359,15 @@ class SkUnit:
         self.report_changes = []
         updates = [(clear + REPORT_LAG, 0, None) for clear in self.clears]
         updates += [(block.report_tb, 1, block) for block in self.decisions]
-        updates += [(arm[0], 2, arm) for arm in self.arms]
+        updates += [(arm[0], 2, None) for arm in self.arms]
+        updates += [(arm[0] + 1, 3, arm) for arm in self.arms]
         updates.sort(key=lambda update: (update[0], update[1]))
         armed = self.pending_arm
         self.captures = []
         for tb, kind, item in updates:
-            if kind == 2:
-                armed = item
+            if kind >= 2:
+                if item is not None:
+                    armed = item
                 report.capture = replace(report.capture, state=(report.capture.state & ~CAP_DONE) | CAP_ARMED)
             elif kind == 0:
                 report.flagged = np.zeros(ANTENNAS, dtype=bool)

@@ -742,7 +742,7 @@ async def test_capture_timing(dut):
     m, n = 8, 1
     bench.set_ctrl(0, m)
     t_start = bench.enable()
-    blocks = [block_edges(t_start, n, m, k) for k in range(8)]
+    blocks = [block_edges(t_start, n, m, k) for k in range(9)]
     bench.source.add(t_start, t_start + (1 << 20), stuck(1, (5, 5)))
     bench.arm_capture(3, 0, tb=blocks[0][1] + sk.COPY_LAG)
     await bench.run_until(blocks[0][1] + REPORT_DRIVE + 2)
@@ -753,12 +753,18 @@ async def test_capture_timing(dut):
     bench.arm_capture(2, 0)
     await bench.run_until(blocks[4][1] + REPORT_DRIVE + 3)
     bench.arm_capture(40, blocks[6][0] - 3)
-    await settle(bench, blocks[6][1])
+    await bench.run_until(blocks[6][1] + REPORT_DRIVE + 3)
+    # an arm with block 7's done strobe lets that capture complete and takes block 8
+    bench.arm_capture(3, 0)
+    await bench.run_until(blocks[7][1] + REPORT_DRIVE)
+    bench.arm_capture(2, 0)
+    await settle(bench, blocks[8][1])
     bench.check()
     got = [(tb - REPORT_DRIVE, outcome, s1, block) for tb, outcome, s1, _, block in bench.captures]
     assert got == [(blocks[0][1], 0, 50 << m, blocks[0][0]), (blocks[2][1], 0, int(
         (bench.source.block(blocks[2][0], n, m, WIDTH_8BIT)[:, 5] ** 2).sum()), blocks[2][0]),
-        (blocks[4][1], 0, 50 << m, blocks[4][0]), (blocks[6][1], 0, 0, blocks[6][0])]
+        (blocks[4][1], 0, 50 << m, blocks[4][0]), (blocks[6][1], 0, 0, blocks[6][0]),
+        (blocks[7][1], 0, 50 << m, blocks[7][0]), (blocks[8][1], 0, 50 << m, blocks[8][0])]
 
 
 @cocotb.test()
