@@ -198,6 +198,7 @@ module ngp_sk_accumulate
   assign o_held = last_r[2];
 
   // Assertions
+`ifndef SYNTHESIS
   a_no_shift_while_holding :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (last_r[1] || last_r[2]) |-> i_shift == '0)
   else $error("holding stage loaded while the comparator reads it");
@@ -205,5 +206,6 @@ module ngp_sk_accumulate
   a_one_chain_shifts :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(&i_shift))
   else $error("both holding chains shift in one cycle");
+`endif
 
 endmodule

@@ -192,6 +192,7 @@ module ngp_sk_compare
   assign o_busy  = |valid_r;
 
   // Assertions
+`ifndef SYNTHESIS
   a_square_exact :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       valid_r[2] |-> square_r == SQUARE_W'($past(
@@ -209,5 +210,6 @@ module ngp_sk_compare
       square_r, 4
   )))
   else $error("bound product is wrong");
+`endif
 
 endmodule

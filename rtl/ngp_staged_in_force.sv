@@ -38,8 +38,10 @@ module ngp_staged_in_force (
   assign o_staged = i_staged && !stale_r;
 
   // Assertions
+`ifndef SYNTHESIS
   a_stale_run_before_restart :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) stale_r && i_staged |-> !i_restart)
   else $error("the restart of a new epoch was taken for a tick of the epoch that ended");
+`endif
 
 endmodule
