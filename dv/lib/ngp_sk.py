@@ -1,0 +1,356 @@
+"""Spectral-kurtosis stimulus, bounds, expected rates, block times and register access of the benches."""
+
+import math
+
+import numpy as np
+
+from ngp_env import MASK32, REGS
+
+START_SAMPLES = REGS.SK_START_SAMPLES
+COPY_LAG = REGS.SK_COPY_LAG
+DECISION_LAT = REGS.SK_DECISION_LAT
+REPORT_LAG = REGS.SK_REPORT_LAG
+FRACTION = REGS.SK_BOUND_FRAC
+BOUND_MAX = (1 << 18) - 1
+M_MIN, M_MAX = REGS.SK_M_MIN, REGS.SK_M_MAX
+LIMITS = {8: (-128, 127), 4: (-8, 7)}
+OUTCOMES = ("low", "high", "floor", "untested by flags", "untested by a cut")
+
+
+# bounds
+
+def sk_ctrl(enable, m):
+    return (REGS.SK_CTRL_ENABLE if enable else 0) | m << REGS.SK_CTRL_M_SHIFT
+
+
+def r_of_sk(sk, m):
+    size = 1 << m
+    return 1 + sk * (size - 1) / (size + 1)
+
+
+def r_register(r):
+    """R times 2^16, rounded to nearest, as software writes it."""
+    return min(max(int(math.floor(r * (1 << FRACTION) + 0.5)), 0), BOUND_MAX)
+
+
+def sk_deviation(m):
+    """Standard deviation of the estimator on Gaussian noise, 4 M^2 / ((M - 1)(M + 2)(M + 3)) squared-rooted."""
+    size = 1 << m
+    return math.sqrt(4.0 * size * size / ((size - 1) * (size + 2) * (size + 3)))
+
+
+def gaussian_bounds(m, deviations):
+    """SK_R_LOW and SK_R_HIGH for SK bounds of 1 plus or minus deviations standard deviations."""
+    spread = deviations * sk_deviation(m)
+    return r_register(r_of_sk(1 - spread, m)), r_register(r_of_sk(1 + spread, m))
+
+
+def quantized_r(width, sigma):
+    """Expected R at large M of Gaussian noise of sigma steps in I and Q, rounded and clipped.
+
+    With x one rounded component, P = I^2 + Q^2 has E[P] = 2 E[x^2] and
+    E[P^2] = 2 E[x^4] + 2 E[x^2]^2, and R tends to E[P^2] / E[P]^2.
+    """
+    low, high = LIMITS[width]
+    values = np.arange(low, high + 1, dtype=float)
+    edges = np.concatenate([[-np.inf], values[:-1] + 0.5, [np.inf]]) / (sigma * math.sqrt(2))
+    cdf = 0.5 * (1 + np.array([math.erf(e) if np.isfinite(e) else math.copysign(1, e) for e in edges]))
+    weights = np.diff(cdf)
+    second = float(np.sum(weights * values ** 2))
+    fourth = float(np.sum(weights * values ** 4))
+    return (2 * fourth + 2 * second ** 2) / (2 * second) ** 2
+
+
+def centred_bounds(m, r_limit, deviations):
+    """Bounds around the R of quantized input, with the Gaussian width in standard deviations.
+
+    For Gaussian input (R of 2) these are the bounds of gaussian_bounds.
+    """
+    size = 1 << m
+    scale = (size - 1) / (size + 1) * (r_limit - 1)
+    spread = deviations * sk_deviation(m)
+    return r_register(1 + (1 - spread) * scale), r_register(1 + (1 + spread) * scale)
+
+
+# expected rates by float64 Monte Carlo
+
+def quantize(values, width):
+    low, high = LIMITS[width]
+    return np.clip(np.round(values), low, high)
+
+
+def out_of_band_rate(width, sigma, m, r_low, r_high, floor, blocks, seed, chunk=1 << 22):
+    """Probability that one AP of Gaussian noise is out of band in a block, and its standard error.
+
+    Each block draws its own rounded and clipped samples and is tested in float64 from R = M S2 / S1^2,
+    without the design's integer compares.
+    """
+    rng = np.random.default_rng(seed)
+    size = 1 << m
+    per_chunk = max(1, chunk // size)
+    hits = done = 0
+    low, high = r_low / (1 << FRACTION), r_high / (1 << FRACTION)
+    while done < blocks:
+        count = min(per_chunk, blocks - done)
+        parts = quantize(rng.normal(0, sigma, (count, size, 2)), width)
+        power = (parts ** 2).sum(axis=2)
+        s1 = power.sum(axis=1)
+        s2 = (power ** 2).sum(axis=1)
+        with np.errstate(divide="ignore", invalid="ignore"):
+            r = np.where(s1 > 0, size * s2 / s1 ** 2, 0.0)
+        out = (s1 > 0) & ((r > high) | (r < low))
+        out |= s1 < floor * size
+        hits += int(out.sum())
+        done += count
+    rate = hits / blocks
+    return rate, math.sqrt(max(rate * (1 - rate), 1.0 / blocks) / blocks)
+
+
+def antenna_rate(ap_rate, ap_error):
+    """An antenna is out of band when either of its two independent APs is."""
+    rate = 1 - (1 - ap_rate) ** 2
+    return rate, 2 * (1 - ap_rate) * ap_error
+
+
+def rate_band(trials, rate, error, sigmas=5.0):
+    """Counts of out-of-band antenna blocks that a correct design gives but with probability under
+    about 1e-6: the binomial spread and the Monte Carlo error, five standard deviations each way."""
+    spread = sigmas * math.sqrt(trials * rate * (1 - rate) + (trials * error) ** 2)
+    centre = trials * rate
+    return max(0, math.floor(centre - spread)), math.ceil(centre + spread)
+
+
+# stimulus by read tick
+
+class Behaviour:
+    """Samples of both polarizations of one antenna, [tick, pol, I/Q], for the read ticks given."""
+
+    def __init__(self, start=None, end=None):
+        self.start = start
+        self.end = end
+
+    def active(self, ticks):
+        inside = np.ones(ticks.shape, dtype=bool)
+        if self.start is not None:
+            inside &= ticks >= self.start
+        if self.end is not None:
+            inside &= ticks < self.end
+        return inside
+
+    def samples(self, ticks, rng, width):
+        raise NotImplementedError
+
+
+class Noise(Behaviour):
+    def __init__(self, sigma, start=None, end=None):
+        super().__init__(start, end)
+        self.sigma = sigma
+
+    def samples(self, ticks, rng, width):
+        return quantize(rng.normal(0, self.sigma, (ticks.size, 2, 2)), width)
+
+
+class Tone(Behaviour):
+    """A complex tone on both polarizations: nearly constant power, so R close to 1."""
+
+    def __init__(self, amplitude, cycles, start=None, end=None):
+        super().__init__(start, end)
+        self.amplitude = amplitude
+        self.cycles = cycles
+
+    def samples(self, ticks, rng, width):
+        phase = 2 * np.pi * self.cycles * np.arange(ticks.size)
+        wave = self.amplitude * np.stack([np.cos(phase), np.sin(phase)], axis=-1)
+        return quantize(np.repeat(wave[:, None, :], 2, axis=1), width)
+
+
+class Pulses(Behaviour):
+    """Quiet noise with bursts of loud noise, on for on ticks in every period: R well above 2."""
+
+    def __init__(self, quiet, loud, period, on, start=None, end=None):
+        super().__init__(start, end)
+        self.quiet = quiet
+        self.loud = loud
+        self.period = period
+        self.on = on
+
+    def samples(self, ticks, rng, width):
+        sigma = np.where((ticks % self.period) < self.on, self.loud, self.quiet)
+        return quantize(rng.normal(0, 1, (ticks.size, 2, 2)) * sigma[:, None, None], width)
+
+
+class Stuck(Behaviour):
+    """A constant value on both polarizations; (0, 0) falls below the floor."""
+
+    def __init__(self, value, start=None, end=None):
+        super().__init__(start, end)
+        self.value = value
+
+    def samples(self, ticks, rng, width):
+        return np.broadcast_to(np.asarray(self.value, dtype=float), (ticks.size, 2, 2)).copy()
+
+
+def antenna_samples(rng, stamps, n, width, coarse, layers):
+    """Input samples [stamp, AP, I/Q] from layers of {antenna: Behaviour}, later layers on top.
+
+    Each antenna's behaviour is given by read tick, and stamp s of antenna a is read at
+    tick s + N d_a, so a change from a read tick reaches that antenna's blocks at that tick.
+    """
+    antennas = 32 if width == 4 else 16
+    samples = np.zeros((stamps.size, 2 * antennas, 2), dtype=np.int64)
+    for antenna in range(antennas):
+        ticks = stamps + n * int(coarse[antenna])
+        values = np.zeros((stamps.size, 2, 2))
+        for layer in layers:
+            behaviour = layer.get(antenna)
+            if behaviour is None:
+                continue
+            inside = behaviour.active(ticks)
+            if inside.any():
+                values[inside] = behaviour.samples(ticks[inside], rng, width)
+        samples[:, 2 * antenna:2 * antenna + 2] = values.astype(np.int64)
+    return samples
+
+
+# block times
+
+class Blocks:
+    """Blocks of a run of blocks from first (T_START or an epoch plus 256 N), in read ticks.
+
+    Block k covers first + k M N to first + (k + 1) M N - 1, and its end tick B is the first tick after it.
+    """
+
+    def __init__(self, origin, m, n):
+        self.first = origin + START_SAMPLES * n
+        self.m = m
+        self.n = n
+        self.span = (1 << m) * n
+
+    def start(self, k):
+        return self.first + k * self.span
+
+    def end(self, k):
+        return self.start(k + 1)
+
+    def copy(self, k):
+        return self.end(k) + COPY_LAG
+
+    def decision(self, k):
+        return self.end(k) + DECISION_LAT
+
+    def report(self, k):
+        return self.decision(k) + REPORT_LAG
+
+    def index(self, tick):
+        return (tick - self.first) // self.span
+
+    def ends_before(self, tick):
+        """Number of blocks whose end tick is at or before tick."""
+        return max(0, (tick - self.first) // self.span)
+
+
+# handshakes
+
+class Handshakes:
+    """TB of every register read and write handshake of one chip, seen once per core cycle.
+
+    The chip samples a handshake at the rising edge after the falling edge at which both
+    valid and ready are seen, which is the cycle whose TB the bench gives at that edge.
+    """
+
+    def __init__(self, bench):
+        self.bench = bench
+        self.reads = []
+        self.writes = []
+        self.address = []
+        self.data = []
+        self._aw = self._w = None
+        bench.watch.append(self)
+
+    def __call__(self, cycle):
+        dut = self.bench.dut
+        tb = self.bench.tb_of(cycle)
+        if _both(dut.s_axil_arvalid, dut.s_axil_arready):
+            self.reads.append(tb)
+        if _both(dut.s_axil_awvalid, dut.s_axil_awready):
+            self.address.append(tb)
+        if _both(dut.s_axil_wvalid, dut.s_axil_wready):
+            self.data.append(tb)
+
+    def remove(self):
+        self.bench.watch.remove(self)
+
+    def last_write(self):
+        """TB of the later of the aw and w handshakes of the last write."""
+        return max(self.address[-1], self.data[-1])
+
+
+def _both(valid, ready):
+    return str(valid.value) == "1" and str(ready.value) == "1"
+
+
+async def read_at(bench, handshakes, address, tb, lead):
+    """Reads address with its ar handshake aimed at TB tb, lead cycles after the call.
+
+    Returns the value and the TB of the handshake.
+    """
+    await bench.until_tb(tb - lead)
+    count = len(handshakes.reads)
+    value = await bench.read(address)
+    assert len(handshakes.reads) == count + 1, "stimulus: no single ar handshake seen for a read"
+    return value, handshakes.reads[-1]
+
+
+async def write_at(bench, handshakes, address, value, tb, lead):
+    """Writes address with its handshake aimed at TB tb; returns the TB of the handshake."""
+    await bench.until_tb(tb - lead)
+    await bench.write(address, value)
+    return handshakes.last_write()
+
+
+async def calibrate(bench, handshakes):
+    """Cycles from the call of a read and of a write to their handshakes, on an idle bus."""
+    start = bench.tb
+    await bench.read(REGS.SK_CTRL)
+    read_lead = handshakes.reads[-1] - start
+    start = bench.tb
+    value = await bench.read(REGS.SK_FLOOR)
+    start = bench.tb
+    await bench.write(REGS.SK_FLOOR, value)
+    write_lead = handshakes.last_write() - start
+    return read_lead, write_lead
+
+
+# registers
+
+async def write_bounds(bench, r_low, r_high, floor):
+    await bench.write_many([(REGS.SK_R_LOW, r_low), (REGS.SK_R_HIGH, r_high), (REGS.SK_FLOOR, floor)])
+
+
+async def read_report(bench, antennas=32):
+    """SK_FLAGGED, SK_CNT of every antenna and IRQ_STATUS."""
+    flagged = await bench.read(REGS.SK_FLAGGED)
+    counts = [await bench.read(REGS.SK_CNT(a)) for a in range(antennas)]
+    irq = await bench.read(REGS.IRQ_STATUS)
+    return flagged, counts, irq
+
+
+async def read_capture(bench):
+    names = ("SK_CAP_STATE", "SK_CAP_S1", "SK_CAP_S2_LO", "SK_CAP_S2_HI", "SK_CAP_BLOCK_LO", "SK_CAP_BLOCK_HI")
+    values = [await bench.read(getattr(REGS, name)) for name in names]
+    state, s1, s2_low, s2_high, block_low, block_high = values
+    return {"state": state, "s1": s1, "s2": s2_high << 32 | s2_low, "block": block_high << 32 | block_low}
+
+
+async def arm_capture(bench, ap, tick):
+    await bench.write(REGS.SK_CAP_SEL, ap)
+    await bench.write64(REGS.SK_CAP_TICK_LO, REGS.SK_CAP_TICK_HI, tick)
+    return await bench.write(REGS.SK_CAP_ARM, REGS.ARM)
+
+
+def bits_of(mask):
+    return [a for a in range(32) if mask >> a & 1]
+
+
+def mask_of(antennas):
+    return sum(1 << a for a in antennas) & MASK32
