@@ -27,6 +27,7 @@ RESPONSES = ("register write OKAY", "register write SLVERR", "register read OKAY
              "table write OKAY", "table write SLVERR", "table write DECERR", "table read OKAY",
              "table read DECERR")
 RESPONSE_NAMES = {0: "OKAY", 1: "EXOKAY", 2: "SLVERR", 3: "DECERR"}
+SK_OUTCOMES = ("low", "high", "floor", "untested by flags", "untested by a cut")
 
 
 def skew_bin(skew):
@@ -148,6 +149,14 @@ def _axi_response(name):
 
 def axi_response(slave, direction, resp):
     _axi_response(f"{slave} {direction} {RESPONSE_NAMES.get(int(resp), resp)}")
+
+
+@CoverPoint("ngp.sk.outcome", xf=lambda outcome, width, mode: outcome, bins=list(SK_OUTCOMES))
+@CoverPoint("ngp.sk.width", xf=lambda outcome, width, mode: width, bins=list(WIDTHS))
+@CoverPoint("ngp.sk.mode", xf=lambda outcome, width, mode: mode, bins=list(MODES))
+@CoverCross("ngp.sk.cross", items=["ngp.sk.outcome", "ngp.sk.width", "ngp.sk.mode"])
+def sk_outcome(outcome, width, mode):
+    pass
 
 
 # samplers of the benches

@@ -1,6 +1,7 @@
 """Spectral-kurtosis stimulus, bounds, expected rates, block times and register access of the benches."""
 
 import math
+from dataclasses import dataclass, field
 
 import numpy as np
 
@@ -15,6 +16,22 @@ BOUND_MAX = (1 << 18) - 1
 M_MIN, M_MAX = REGS.SK_M_MIN, REGS.SK_M_MAX
 LIMITS = {8: (-128, 127), 4: (-8, 7)}
 OUTCOMES = ("low", "high", "floor", "untested by flags", "untested by a cut")
+
+
+@dataclass
+class SkPlan:
+    """SK settings of one run: SK_CTRL and the bounds before the start, then what was written while running.
+
+    writes holds (TB of the handshake, address, value) of bounds and floor writes, and captures
+    (TB of the SK_CAP_ARM handshake, AP, tick).
+    """
+
+    ctrl: int
+    r_low: int
+    r_high: int
+    floor: int
+    writes: list = field(default_factory=list)
+    captures: list = field(default_factory=list)
 
 
 # bounds
@@ -335,13 +352,6 @@ async def read_report(bench, antennas=32):
     return flagged, counts, irq
 
 
-async def read_capture(bench):
-    names = ("SK_CAP_STATE", "SK_CAP_S1", "SK_CAP_S2_LO", "SK_CAP_S2_HI", "SK_CAP_BLOCK_LO", "SK_CAP_BLOCK_HI")
-    values = [await bench.read(getattr(REGS, name)) for name in names]
-    state, s1, s2_low, s2_high, block_low, block_high = values
-    return {"state": state, "s1": s1, "s2": s2_high << 32 | s2_low, "block": block_high << 32 | block_low}
-
-
 async def arm_capture(bench, ap, tick):
     await bench.write(REGS.SK_CAP_SEL, ap)
     await bench.write64(REGS.SK_CAP_TICK_LO, REGS.SK_CAP_TICK_HI, tick)
@@ -354,3 +364,219 @@ def bits_of(mask):
 
 def mask_of(antennas):
     return sum(1 << a for a in antennas) & MASK32
+
+
+# reads checked against the model at their handshakes
+
+class ReadLog:
+    """SK register reads of one chip with the TB of each ar handshake, for a check against the model."""
+
+    def __init__(self, bench, handshakes):
+        self.bench = bench
+        self.handshakes = handshakes
+        self.entries = []
+
+    async def read(self, address):
+        count = len(self.handshakes.reads)
+        value = await self.bench.read(address)
+        assert len(self.handshakes.reads) == count + 1, "stimulus: no single ar handshake seen for a read"
+        tb = self.handshakes.reads[-1]
+        self.entries.append((tb, address, value))
+        return value
+
+    async def read_at(self, address, tb, lead):
+        """Reads with the ar handshake aimed at TB tb, lead cycles after the call; returns the value and its TB."""
+        await self.bench.until_tb(tb - lead)
+        value = await self.read(address)
+        return value, self.entries[-1][0]
+
+    async def write_at(self, address, value, tb, lead):
+        """Writes with the handshake aimed at TB tb; returns the TB of the handshake."""
+        await self.bench.until_tb(tb - lead)
+        await self.bench.write(address, value)
+        return self.handshakes.last_write()
+
+    async def read_counts(self, antennas):
+        return [await self.read(REGS.SK_CNT(a)) for a in range(antennas)]
+
+    async def read_report(self, antennas):
+        flagged = await self.read(REGS.SK_FLAGGED)
+        counts = await self.read_counts(antennas)
+        irq = await self.read(REGS.IRQ_STATUS)
+        return flagged, counts, irq
+
+    async def read_capture(self):
+        values = {name: await self.read(address) for address, name in SkView.CAPTURE.items()}
+        return {"state": values["SK_CAP_STATE"], "s1": values["SK_CAP_S1"],
+                "s2": values["SK_CAP_S2_HI"] << 32 | values["SK_CAP_S2_LO"],
+                "block": values["SK_CAP_BLOCK_HI"] << 32 | values["SK_CAP_BLOCK_LO"]}
+
+    def check(self, view, after_tb=None, before_tb=None):
+        """Every logged read from after_tb and before before_tb against the model's state at its handshake.
+
+        Returns the mismatches.
+        """
+        wrong = []
+        for tb, address, value in self.entries:
+            if (after_tb is not None and tb < after_tb) or (before_tb is not None and tb >= before_tb):
+                continue
+            if address == REGS.SK_FLAGGED:
+                want, got, name = view.flagged_at(tb), value, "SK_FLAGGED"
+            elif address == REGS.IRQ_STATUS:
+                want, got, name = int(view.irq_at(tb)), int(bool(value & REGS.IRQ_SK_FLAG)), "IRQ_STATUS.SK_FLAG"
+            elif address == REGS.SK_CTRL_ACTIVE:
+                want, got, name = view.ctrl_active_at(tb), value, "SK_CTRL_ACTIVE"
+            elif address in SkView.CAPTURE:
+                want, got, name = view.capture_at(address, tb), value, SkView.CAPTURE[address]
+            elif REGS.SK_CNT(0) <= address <= REGS.SK_CNT(31):
+                antenna = (address - REGS.SK_CNT(0)) // 4
+                want, got, name = view.count_at(antenna, tb), value, f"SK_CNT[{antenna}]"
+            else:
+                continue
+            if want != got:
+                wrong.append(f"{name} read {got:#x} at TB {tb}, model {want:#x}")
+        if len(wrong) > 6:
+            wrong = wrong[:6] + [f"and {len(wrong) - 6} more SK reads differ"]
+        return wrong
+
+
+def sample_cover(view, width):
+    """Cover points of the decisions and cut blocks of a run whose packets and reads matched the model."""
+    import ngp_cover
+    antennas = 32 if width == 4 else 16
+    for decision in view.decisions:
+        if not decision.landed:
+            continue
+        for antenna in range(antennas):
+            if decision.tested[antenna]:
+                for outcome in decision.outcomes(antenna):
+                    ngp_cover.sk_outcome(outcome, width, decision.mode)
+            elif decision.enabled:
+                ngp_cover.sk_outcome("untested by flags", width, decision.mode)
+    for mode in view.cut_modes():
+        ngp_cover.sk_outcome("untested by a cut", width, mode)
+
+
+# the chip model with its SK unit
+
+BEFORE_START = -(1 << 62)
+
+
+def chip_model(config, load, switches, epochs, beats, end, plan, upstream=(), stop=None):
+    """The chip model of a run with its SK settings, as ngp_env.run_model builds it otherwise."""
+    model = config.model()
+    model.set_sk_ctrl(plan.ctrl)
+    model.write_sk_bounds(BEFORE_START, plan.r_low, plan.r_high, plan.floor)
+    for tb, address, value in plan.writes:
+        name = {REGS.SK_R_LOW: "r_low", REGS.SK_R_HIGH: "r_high", REGS.SK_FLOOR: "floor"}[address]
+        model.write_sk_bounds(tb, **{name: value})
+    for tb, ap, tick in plan.captures:
+        model.arm_sk_capture(tb, ap, tick)
+    model.enable(load)
+    for arm_tb, tick, settings in epochs:
+        assert model.arm_epoch(arm_tb, tick, **settings), f"model refused the epoch at {tick}"
+    for arm_tb, tick, bank in switches:
+        model.arm_switch(arm_tb, tick, bank)
+    model.add_beats(beats)
+    for frame in upstream:
+        model.add_upstream(frame)
+    if stop is not None:
+        model.stop(stop)
+    model.run(end)
+    return model
+
+
+def restarted_model(model, start_tb, beats, end):
+    """The run after a start, from a model run up to its stop, with every SK state carried."""
+    second = model.restarted(start_tb)
+    second.add_beats(beats)
+    second.run(end)
+    return second
+
+
+class Decision:
+    """One complete block of the model and what it decided, per antenna."""
+
+    def __init__(self, block):
+        self.block = block
+        self.first = block.first
+        self.end = block.end
+        self.landing = block.landing
+        self.landed = block.dropped is None
+        self.tested = np.asarray(block.tested, dtype=bool)
+        self.out_of_band = np.asarray(block.out_of_band, dtype=bool)
+        self.enabled = block.enable
+        self.mode = block.n.bit_length() - 1
+
+    def outcomes(self, antenna):
+        """The compares that found either AP of a tested antenna out of band."""
+        if not self.tested[antenna]:
+            return set()
+        found = set()
+        for ap in (2 * antenna, 2 * antenna + 1):
+            for name in ("low", "high", "floor"):
+                if getattr(self.block, name)[ap]:
+                    found.add(name)
+        return found
+
+
+class SkView:
+    """What the model's SK unit decided and what a register read sees at each TB."""
+
+    CAPTURE = {REGS.SK_CAP_STATE: "SK_CAP_STATE", REGS.SK_CAP_S1: "SK_CAP_S1", REGS.SK_CAP_S2_LO: "SK_CAP_S2_LO",
+               REGS.SK_CAP_S2_HI: "SK_CAP_S2_HI", REGS.SK_CAP_BLOCK_LO: "SK_CAP_BLOCK_LO",
+               REGS.SK_CAP_BLOCK_HI: "SK_CAP_BLOCK_HI"}
+
+    def __init__(self, model):
+        self.model = model
+        self.unit = model.sk
+        self.decisions = [Decision(block) for block in self.unit.blocks]
+
+    def registers(self, tb):
+        return self.model.sk_registers(tb)
+
+    def flagged_at(self, tb):
+        return self.registers(tb)["SK_FLAGGED"]
+
+    def count_at(self, antenna, tb):
+        return self.registers(tb)[f"SK_CNT[{antenna}]"]
+
+    def irq_at(self, tb):
+        return bool(self.registers(tb)["IRQ_SK_FLAG"])
+
+    def ctrl_active_at(self, tb):
+        return self.registers(tb)["SK_CTRL_ACTIVE"]
+
+    def capture_at(self, address, tb):
+        return self.registers(tb)[self.CAPTURE[address]]
+
+    def decision_of(self, first):
+        for decision in self.decisions:
+            if decision.first == first:
+                return decision
+        return None
+
+    def flag_changes(self):
+        """Changes of any antenna's flag in force."""
+        changes = 0
+        previous = self.unit.initial_flags
+        for _, flags in self.unit.flag_changes:
+            changes += int(np.sum(flags != previous))
+            previous = flags
+        return changes
+
+    def cut_modes(self):
+        """Modes of the enabled blocks that an epoch or the stop cut short."""
+        stop = self.unit.stop_tb
+        modes = []
+        for run in self.unit.runs:
+            if not run.ctrl.enable:
+                continue
+            span = (1 << run.ctrl.m) * run.n
+            done = [b for b in self.unit.blocks if run.start <= b.first < run.end]
+            first = done[-1].end if done else run.start + START_SAMPLES * run.n
+            if run.cut_at_end and first < run.end < first + span:
+                modes.append(run.n.bit_length() - 1)
+            elif stop is not None and first + self.unit.read_lag < stop and first < run.end:
+                modes.append(run.n.bit_length() - 1)
+        return modes
