@@ -41,7 +41,7 @@ LATENCY_NAMES = ("SCHED_LEAD", "INGEST_READ_LAG", "INGEST_LAT", "BF_LAT", "LANE_
                  "ENGINE_LAT", "ALIGN_LAT", "TAIL_LAT", "OUT_LATENCY")
 
 IRQ_NAMES = ("IN_LATE", "IN_EARLY", "IN_TS", "CLAMP", "SWITCH_LATE", "RX_ALIGN", "RX_CRC",
-             "UP_MISSING", "TX_DROP", "PKT_DROP")
+             "UP_MISSING", "TX_DROP", "PKT_DROP", "SK_FLAG")
 
 
 # register map from the software header
@@ -139,6 +139,22 @@ def register_table(regs=REGS):
     for i in range(regs.NUM_SCALE):
         add(regs.TAIL_SCALE(i), "RW", regs.TAIL_SCALE_RESET, regs.TAIL_SCALE_MULT_MASK | regs.TAIL_SCALE_SHIFT_MASK)
         add(regs.SAT_CNT(i), "RO")
+
+    # SK_CTRL refuses any m outside 8 to 16, so random values cannot be written to it
+    add(regs.SK_CTRL, "SK_CTRL", regs.SK_CTRL_RESET)
+    add(regs.SK_CTRL_ACTIVE, "RO", regs.SK_CTRL_RESET)
+    add(regs.SK_R_LOW, "RW", regs.SK_R_LOW_RESET, 0x3FFFF)
+    add(regs.SK_R_HIGH, "RW", regs.SK_R_HIGH_RESET, 0x3FFFF)
+    add(regs.SK_FLOOR, "RW", regs.SK_FLOOR_RESET, 0xFFFF)
+    add(regs.SK_CAP_SEL, "RW", 0, 0x3F)
+    add(regs.SK_CAP_TICK_LO, "RW")
+    add(regs.SK_CAP_TICK_HI, "RW")
+    add(regs.SK_CAP_ARM, "WO")
+    for name in ("SK_FLAGGED", "SK_CAP_STATE", "SK_CAP_S1", "SK_CAP_S2_LO", "SK_CAP_S2_HI", "SK_CAP_BLOCK_LO",
+                 "SK_CAP_BLOCK_HI"):
+        add(getattr(regs, name), "RO")
+    for a in range(regs.NUM_ANT_4BIT):
+        add(regs.SK_CNT(a), "RO")
     return table
 
 

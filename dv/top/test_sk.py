@@ -5,7 +5,7 @@ from dataclasses import dataclass
 import numpy as np
 
 import ngp_sk as sk
-from ngp_env import (FD_SCALE, REGS, SNR_SCALE, Config, check_counters, check_stream, random_bank, random_coefs,
+from ngp_env import (FD_SCALE, REGS, SLVERR, SNR_SCALE, Config, check_counters, check_stream, random_bank, random_coefs,
                      random_scales, read_counters, soft, stream)
 from ngp_sk import Blocks, Handshakes, Noise, Pulses, SkPlan, SkView, Stuck, Tone
 from test_top import (SLACK, Run, arm_epoch, beam_snr, bench_test, bring_up, check_every_frame_sent, check_timing,
@@ -97,6 +97,41 @@ async def finish_and_check(bench, run, handshakes, log, last, stop=True):
     if not bench.findings:
         sk.sample_cover(view, run.config.width)
     return model, view
+
+
+# registers
+
+@bench_test(cycles=12000)
+async def test_sk_registers(bench):
+    """SK_CTRL takes m from 8 to 16 and refuses the rest, is staged, and the capture arm sets armed."""
+    rng = bench.rng
+    for m in range(32):
+        value = sk.sk_ctrl(m % 2 == 0, m)
+        accepted = sk.M_MIN <= m <= sk.M_MAX
+        await bench.write(REGS.SK_CTRL, value, resp=0 if accepted else SLVERR)
+        if accepted:
+            await bench.expect(REGS.SK_CTRL_ACTIVE, value, f"SK_CTRL_ACTIVE after writing m = {m} while stopped")
+    await bench.expect(REGS.SK_CTRL, sk.sk_ctrl(True, 16), "SK_CTRL after the refused writes")
+
+    # while running a write reaches the shadow alone, and none is taken while an epoch is pending
+    await bring_up(bench, sk_config(rng, 8, 0), None, int(rng.integers(0, 1 << 40)))
+    await bench.write(REGS.SK_CTRL, sk.sk_ctrl(False, 9))
+    await bench.expect(REGS.SK_CTRL, sk.sk_ctrl(False, 9))
+    await bench.expect(REGS.SK_CTRL_ACTIVE, sk.sk_ctrl(True, 16), "SK_CTRL_ACTIVE after a shadow write")
+    tick = 512 * -(-(bench.tb + 2048 + 100) // 512)
+    await arm_epoch(bench, tick)
+    await bench.write(REGS.SK_CTRL, sk.sk_ctrl(True, 12), resp=SLVERR)
+    await bench.expect(REGS.SK_CTRL, sk.sk_ctrl(False, 9), "SK_CTRL after a write refused while pending")
+    await wait_epoch_done(bench, tick, 0)
+    await bench.expect(REGS.SK_CTRL_ACTIVE, sk.sk_ctrl(False, 9), "SK_CTRL_ACTIVE after the epoch")
+
+    # the capture arm clears done and sets armed, and reads 0
+    await sk.arm_capture(bench, 63, (1 << 40) + 5)
+    state = await bench.read(REGS.SK_CAP_STATE)
+    assert state & REGS.SK_CAP_ARMED and not state & REGS.SK_CAP_DONE, f"SK_CAP_STATE {state:#x} after the arm"
+    await bench.expect(REGS.SK_CAP_ARM, 0)
+    await bench.expect(REGS.SK_CAP_SEL, 63)
+    await bench.expect(REGS.SK_CAP_TICK_HI, 1 << 8)
 
 
 # false flags of Gaussian noise
