@@ -150,7 +150,8 @@ async def test_registers(bench):
 
     # unmapped addresses
     unmapped = [a for a in range(0, 0x800, 4) if a not in table]
-    unmapped += [int(a) for a in rng.choice(np.arange(0x800, 0x10000, 4), 16, replace=False)]
+    unmapped += [int(a) for a in rng.choice([a for a in range(0x800, 0x10000, 4) if a not in table], 16,
+                                            replace=False)]
     for address in unmapped:
         await bench.read(address, resp=SLVERR)
     for address in rng.choice(unmapped, 24, replace=False):
