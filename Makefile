@@ -88,6 +88,7 @@ chain.no_coverage := yes
 top.$(SIMULATOR).ci := test_table_end_decerr
 chain.$(SIMULATOR).ci := test_wrong_position
 chain.regress := test_full_rate_mode1 test_full_rate_mode2 test_width4_full_rate_mode1 test_width4_full_rate_mode2
+top.regress := test_sk_largest_m_mode3
 
 # A bench with NAME.shards := K runs its tests in K parts side by side, named
 # NAME.1 to NAME.K, and NAME.SIM.shards sets K for one simulator. On Verilator

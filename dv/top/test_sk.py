@@ -428,11 +428,11 @@ async def writes_at_copy(bench, width):
         run.plan.writes.append((tb, address, value))
     model, view = await finish_and_check(bench, run, handshakes, log, last)
 
-    # the stuck antenna is low in blocks 2 to 4, the zero antenna below the floor in blocks 6 and 7
+    # the stuck antenna is low in blocks 2 to 4, the zero antenna below the floor in blocks 5 to 7
     wrong = []
     for k in range(1, 9):
         decision = view.decision_of(blocks.start(k))
-        for antenna, outcome, span in ((stuck, "low", (2, 4)), (zero, "floor", (6, 7))):
+        for antenna, outcome, span in ((stuck, "low", (2, 4)), (zero, "floor", (5, 7))):
             want = span[0] <= k <= span[1]
             if decision is None or (outcome in decision.outcomes(antenna)) != want:
                 wrong.append(f"block {k}: antenna {antenna} {outcome} in the model is not {want}")
