@@ -306,32 +306,18 @@ def _both(valid, ready):
     return str(valid.value) == "1" and str(ready.value) == "1"
 
 
-async def read_at(bench, handshakes, address, tb, lead):
-    """Reads address with its ar handshake aimed at TB tb, lead cycles after the call.
-
-    Returns the value and the TB of the handshake.
-    """
-    await bench.until_tb(tb - lead)
-    count = len(handshakes.reads)
-    value = await bench.read(address)
-    assert len(handshakes.reads) == count + 1, "stimulus: no single ar handshake seen for a read"
-    return value, handshakes.reads[-1]
-
-
-async def write_at(bench, handshakes, address, value, tb, lead):
-    """Writes address with its handshake aimed at TB tb; returns the TB of the handshake."""
-    await bench.until_tb(tb - lead)
-    await bench.write(address, value)
-    return handshakes.last_write()
-
-
 async def calibrate(bench, handshakes):
-    """Cycles from the call of a read and of a write to their handshakes, on an idle bus."""
+    """Cycles from the call of a read and of a write to their handshakes, on an idle bus.
+
+    Each call is made as read_at and write_at make theirs, at the falling edge that
+    until_tb returns on.
+    """
+    await bench.until_tb(bench.tb + 4)
     start = bench.tb
     await bench.read(REGS.SK_CTRL)
     read_lead = handshakes.reads[-1] - start
-    start = bench.tb
     value = await bench.read(REGS.SK_FLOOR)
+    await bench.until_tb(bench.tb + 4)
     start = bench.tb
     await bench.write(REGS.SK_FLOOR, value)
     write_lead = handshakes.last_write() - start

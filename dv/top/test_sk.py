@@ -647,11 +647,11 @@ def changing_layers(rng, width, blocks, count):
     antennas = 32 if width == 4 else 16
     layers = [everyone(width, Noise(QUIET[width]))]
     full = 7 if width == 4 else 100
-    for _ in range(count):
+    for index in range(count):
         antenna = int(rng.integers(0, antennas))
         begin = int(rng.integers(0, blocks[1]))
         end = begin + int(rng.integers(1, 4))
-        kind = int(rng.integers(0, 4))
+        kind = index % 4
         start, stop = blocks[0].start(begin), blocks[0].start(end)
         behaviour = (Tone(0.8 * full, float(rng.uniform(0.01, 0.4)), start, stop),
                      Pulses(QUIET[width] / 4, full, 64, 8, start, stop), Stuck((1, -1), start, stop),
