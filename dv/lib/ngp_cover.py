@@ -151,6 +151,14 @@ def axi_response(slave, direction, resp):
     _axi_response(f"{slave} {direction} {RESPONSE_NAMES.get(int(resp), resp)}")
 
 
+@CoverPoint("ngp.sk.outcome", xf=lambda outcome, width, mode: outcome, bins=list(SK_OUTCOMES))
+@CoverPoint("ngp.sk.width", xf=lambda outcome, width, mode: width, bins=list(WIDTHS))
+@CoverPoint("ngp.sk.mode", xf=lambda outcome, width, mode: mode, bins=list(MODES))
+@CoverCross("ngp.sk.cross", items=["ngp.sk.outcome", "ngp.sk.width", "ngp.sk.mode"])
+def sk_outcome(outcome, width, mode):
+    pass
+
+
 # samplers of the benches
 
 def _bit(handle):
