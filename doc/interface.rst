@@ -1661,6 +1661,26 @@ while the crossing is being flushed or the core is in reset. After a reset of
 the link receive domain alone, a frame whose ALIGN column arrives in the first
 cycle after the reset is received.
 
+Around a reset of the link transmit domain alone, ``CNT_TX_DROP`` counts
+exactly the frames that are not yet whole in the crossing FIFO when its core
+side stops, and whose first row leaves the aligner before the FIFO has
+restarted. A frame is whole within 16 core cycles after its last row leaves
+the aligner. The core side stops within the restart bound after the reset's
+first edge, and the FIFO restarts within that bound after its last edge (the
+first and last rising edges of ``i_tx_clk`` that sample the reset low). The
+count is therefore fixed by the two edges when no frame's last row leaves the
+aligner from 16 core cycles before the first edge to 32 cycles of each clock
+after it, and no frame's first row within 32 cycles of each clock after the
+last edge. A frame whose last row leaves earlier is sent or dropped without
+being counted, one whose last row leaves later and whose first row leaves
+before the last edge is counted, and one whose first row leaves later is
+sent. For example, in mode 0 a frame leaves the aligner in 64 consecutive
+cycles, and a transmit reset from row 20 of frame ``f`` to row 20 of frame
+``f + 128`` (about 139 link cycles) counts 3, for frames ``f``, ``f + 64``
+and ``f + 128``. Frame ``f - 64`` left 21 cycles before the reset and is not
+counted, and frame ``f + 192``, whose first row leaves 44 core cycles after
+the reset, is sent.
+
 Errors
 ======
 

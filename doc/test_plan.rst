@@ -425,6 +425,17 @@ over a whole upstream frame, which goes out local-only, and
 ``test_link_tx_reset_pulses`` checks ``o_tx_valid`` in every link cycle
 around transmit resets of 1, 2 and 7 link cycles.
 
+``test_link_tx_reset`` starts the transmit reset 16 to 30 rows into a frame's
+readout at the aligner and ends it 4 to 27 rows into the readout two or three
+frames later, drawn from the test's seed. No frame's last row then leaves the
+aligner from 16 core cycles before to 32 after the first edge, and no frame's
+first row within 32 core cycles after the last edge, so the rule of the
+specification (Resets of one domain) gives one value of ``CNT_TX_DROP``. The test computes it from the reset's two edges in TB
+cycles, each row's TB taken from the model's latency to the aligner output,
+and checks the counter for exactly that value. Every counted frame must be
+missing from the lanes, every frame that leaves the aligner after the
+restart bound must be sent, and the frames not sent must be one run.
+
 The table below gives the tests of each reset input of the top. The AXI4-Lite
 and table slaves have no reset of their own and go with the core reset, and
 one receive reset serves all four lanes.
@@ -449,7 +460,9 @@ one receive reset serves all four lanes.
      - ``test_link_rx_reset_spans_frame`` (the lanes have no ready)
      - ``test_link_rx_reset``, ``test_link_rx_reset_spans_frame``
    * - ``i_tx_rst_n``
-     - ``test_link_tx_reset``, ``test_link_tx_reset_pulses``
+     - ``test_link_tx_reset`` (from row 16 to 30 of a frame to row 4 to 27
+       two or three frames later, ``CNT_TX_DROP`` exact),
+       ``test_link_tx_reset_pulses``
      - ``test_link_tx_reset_pulses`` and the twin ``a_no_valid_in_reset``
      - both, IDLE from the first cycle and ALIGN with sequence number 0
        within five

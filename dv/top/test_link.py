@@ -17,6 +17,16 @@ LINK_COUNTERS = ["CNT_RX_CRC", "CNT_RX_ALIGN", "CNT_RX_LANE_OVF", "CNT_TX_DROP"]
 UP_COUNTERS = ["CNT_UP_MISSING", "CNT_UP_STALE", "CNT_UP_FULL", "CNT_UP_MODE", "CNT_UP_MATCH"]
 READOUT_LAG = model_lags()["readout_lag"]
 
+# Row 0 of frame f leaves the aligner in the cycle of TB f + ALIGNER_OUT_LAG
+ALIGNER_OUT_LAG = model_lags()["tail_lag"] - 1
+
+# Restart bound of the transmit crossing FIFO, in cycles of each clock. The
+# core clock is the slower, so it is also the bound in core cycles.
+TX_RESTART_CYCLES = 32
+
+# Core cycles after its last row within which a frame is whole in the crossing FIFO
+TX_WHOLE_CYCLES = 16
+
 # A chip upstream sends a frame about one frame of rows after its readout starts,
 # because its transmitter waits for the whole frame. We send each frame that long
 # after the upstream readout, which leaves about 180 cycles of the 256-cycle hop
@@ -732,6 +742,26 @@ def check_after_tx_reset(cycles):
         f"columns after the transmit reset: {kinds}, expected IDLE from the first cycle and ALIGN within five"
 
 
+def tx_reset_drops(ticks, low_tb, high_tb):
+    """Frames of mode 0 that a transmit reset drops and counts, by the rule of
+    the specification (Resets of one domain).
+
+    low_tb and high_tb are the first and last edges of the reset. A frame is
+    counted when it is not whole as the reset starts and its first row leaves
+    the aligner before the reset ends. Returns the counted frames and the
+    frames that the restart bound or the time to be whole leaves undecided."""
+    counted, undecided = [], []
+    for tick in ticks:
+        first = tick + ALIGNER_OUT_LAG
+        last = first + 63
+        if (low_tb - TX_WHOLE_CYCLES <= last < low_tb + TX_RESTART_CYCLES
+                or high_tb <= first < high_tb + TX_RESTART_CYCLES):
+            undecided.append(tick)
+        elif last >= low_tb and first < high_tb:
+            counted.append(tick)
+    return counted, undecided
+
+
 @bench_test(cycles=20000)
 async def test_link_tx_reset(bench):
     rng = bench.rng
@@ -740,16 +770,22 @@ async def test_link_tx_reset(bench):
     run = await bring_up(bench, config, random_bank(rng), int(rng.integers(0, 1 << 40)))
     last = run.t_start + 64 * 24
     send_input(bench, run, last)
-    reset_cycles = 150
+
+    # The reset starts at a row of frame cut and ends at a row of the frame
+    # spans later, each far enough from a frame edge that the restart bound
+    # decides every frame
+    cut = run.t_start + 64 * 8
+    spans = int(rng.integers(2, 4))
+    low_target = cut + ALIGNER_OUT_LAG + int(rng.integers(16, 31))
+    high_target = cut + 64 * spans + ALIGNER_OUT_LAG + int(rng.integers(4, 28))
     marks = {}
 
     def action(cycle, entries):
-        frame = side.checker.frame
-        if "armed" in marks and "low" not in marks and frame is not None and len(frame) == 20:
+        if "low" not in marks and bench.tb is not None and bench.tb >= low_target:
             side.set_tx_reset(True)
             marks["low"] = cycle
             marks["low_tb"] = bench.tb
-        elif "low" in marks and "high" not in marks and cycle - marks["low"] == reset_cycles:
+        elif "low" in marks and "high" not in marks and bench.tb >= high_target:
             side.set_tx_reset(False)
             marks["high"] = cycle
             marks["high_tb"] = bench.tb
@@ -757,10 +793,7 @@ async def test_link_tx_reset(bench):
             marks.setdefault("after", []).append(entries)
 
     side.tx_action = action
-    await bench.until_tb(run.t_start + 64 * 6)
-    marks["armed"] = True
     while "low" not in marks:
-        assert bench.tb < run.t_start + 64 * 16, "no frame on the transmit lanes to reset into"
         await bench.cycles(4)
     await bench.cycles(40)
     in_reset = await bench.read(REGS.STATUS)
@@ -770,19 +803,21 @@ async def test_link_tx_reset(bench):
     after_reset = await bench.read(REGS.STATUS)
     await stop_in_readout(bench, run, last)
 
-    # Frames missing on the lanes are one run around the reset. A frame read out once
-    # the crossing FIFO has restarted, a few tens of cycles after the reset, is sent.
+    wanted = list(range(run.t_start, last, 64))
+    counted, undecided = tx_reset_drops(wanted, marks["low_tb"], marks["high_tb"])
+    assert not undecided, f"stimulus: frames {undecided} start or end within the restart bound of a reset edge"
+    assert len(counted) == spans + 1, f"stimulus: frames {counted} counted"
     model = link_model(run, bench, last + 64, side)
     sent = [frame.tick for frame in side.checker.frames]
-    wanted = list(range(run.t_start, last, 64))
     gone = [tick for tick in wanted if tick not in sent]
-    bench.log.info("transmit reset at TB %d to %d: frames %s not sent", marks["low_tb"], marks["high_tb"], gone)
+    bench.log.info("transmit reset at TB %d to %d (%d link cycles): frames %s not sent, %s counted",
+                   marks["low_tb"], marks["high_tb"], marks["high"] - marks["low"], gone, counted)
     soft(bench, check_columns, side.checker)
     assert gone and gone == list(range(gone[0], gone[-1] + 1, 64)), f"frames not sent: {gone}"
-    late = [tick for tick in gone if tick + READOUT_LAG >= marks["high_tb"] + 100]
-    assert not late, f"frames {late} read out after the transmit reset ended were not sent"
-    during = [tick for tick in gone if marks["low_tb"] + 8 <= tick + READOUT_LAG
-              and tick + READOUT_LAG + 64 <= marks["high_tb"]]
+    sent_counted = [tick for tick in counted if tick in sent]
+    assert not sent_counted, f"frames {sent_counted} sent, which the transmit reset drops"
+    late = [tick for tick in gone if tick + ALIGNER_OUT_LAG >= marks["high_tb"] + TX_RESTART_CYCLES]
+    assert not late, f"frames {late} leaving the aligner after the crossing FIFO's restart were not sent"
 
     expected = dict(zip(model.link_ticks, model.link_frames))
     differing = [frame.tick for frame in side.checker.frames
@@ -792,8 +827,8 @@ async def test_link_tx_reset(bench):
     soft(bench, expect, in_reset & REGS.STATUS_TX_IN_RESET, f"STATUS {in_reset:#x} during the transmit reset")
     soft(bench, expect, not after_reset & REGS.STATUS_TX_IN_RESET, f"STATUS {after_reset:#x} after the transmit reset")
     drops = await bench.read(REGS.CNT_TX_DROP)
-    soft(bench, expect, len(during) <= drops <= len(gone),
-         f"CNT_TX_DROP {drops}: {len(during)} frames came from the aligner during the reset, {len(gone)} not sent")
+    soft(bench, expect, drops == len(counted),
+         f"CNT_TX_DROP {drops}, expected {len(counted)} for frames {counted} around the transmit reset")
     status = await bench.read(REGS.IRQ_STATUS)
     soft(bench, expect, status & REGS.IRQ_TX_DROP, f"IRQ_STATUS {status:#x} without TX_DROP after dropped frames")
     side.stop()
