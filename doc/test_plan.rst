@@ -838,6 +838,45 @@ in every role, and checks that only whole frames leave
 (``test_partial_run_frames``), and a partial frame right after a matched one
 (``test_partial_frame_after_match``).
 
+The crossing FIFO's stress tests (``test_cdc_flops_reset_stress`` and
+``test_cdc_ram_reset_stress``) run 500 random reset episodes at each of four
+clock pairs, the link and core clocks both ways and 2:1 both ways, with the
+synchronizer jitter on. An episode is a reset of one side, of both sides in
+the same cycle or a few cycles apart, a reset of one side in the other's
+restart, a second reset of the same side back to back or in its own restart,
+or a chain of three to six resets of one to three cycles. About half the resets last
+one cycle, and the next episode may start in the same cycle. Each word
+carries its sequence number and a check pattern made from it. A word read must
+have been written while the write side was out of reset, in order, and never
+twice. A word may be missing only if a reset of either side was on at some
+time from its write to the read of a later word, or had ended less than 32
+cycles of the slower clock before its write, because the other side can
+learn of a reset that late. Every 25 episodes the FIFO is drained with no
+reset, and every word that this rule keeps must come out. The write side must
+also show ready before each clock has had 32 edges after the last reset. The
+flush checks of the seventeen-ratio tests run as well. With ``SEED=1`` each
+test gives about 3,250 resets and 27,000 words read.
+
+.. list-table:: Stress test run times, ``make test BENCH=wrappers`` with the two tests as the filter
+   :header-rows: 1
+
+   * - Test
+     - Verilator
+     - Simulator
+   * - ``test_cdc_flops_reset_stress``
+     - 30 s
+     - 51 s
+   * - ``test_cdc_ram_reset_stress``
+     - 39 s
+     - 45 s
+
+On the crossing FIFO before its restart was redesigned, both tests passed with
+``SEED`` 1 to 3 (up to 4,600 resets each at 700 episodes a pair), so they
+did not reach the case that ``test_cdc_late_stop_after_stale_acknowledge``
+replays. On faulted copies of that FIFO they failed with mutants cdc2 and
+cdc5, which the restart check and the twin ``a_both_sides_restart`` both
+caught. cdc5 had been caught before only by the replay of the miter's trace.
+
 The aligner bench's reference is the model's upstream buffer. Each upstream
 frame takes its slot at its first column and holds it until its verdict, also
 when the verdict releases it, and a frame cut short without a verdict holds it

@@ -1,11 +1,13 @@
 """Unit tests of the RAM, FIFO and synchronizer wrappers."""
 
+import math
 import random
 from collections import deque
 
 import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, Timer
+from cocotb.utils import get_sim_time
 
 CORE_PERIOD_PS = 2780
 LINK_PERIOD_PS = 2560
@@ -822,6 +824,7 @@ class CdcResetBench:
             ready = read(port.o_wr_ready)
             flush = read(port.o_wr_flush)
             self.wr_ready = ready
+            self.write_cycle(ready)
             if self.wr_in_reset:
                 # The first edge of a reset may still take a word, which the reset drops
                 if reset_edges:
@@ -839,6 +842,7 @@ class CdcResetBench:
             self.wr_blocked = 0 if ready else self.wr_blocked + 1
             if valid and ready:
                 self.written[self.next_sequence] = self.word(self.next_sequence)
+                self.accepted(self.next_sequence)
                 self.last_written = self.next_sequence
                 self.next_sequence += 1
 
@@ -866,6 +870,7 @@ class CdcResetBench:
             valid = read(port.o_rd_valid)
             flush = read(port.o_rd_flush)
             self.rd_valid = valid
+            self.read_cycle()
             if self.rd_in_reset:
                 if reset_edges:
                     assert not valid and not flush, "read side active in its own reset"
@@ -889,10 +894,24 @@ class CdcResetBench:
                 f"{self.label}: read side offers word {tag} of 2^{SEQUENCE_BITS}, "
                 f"expected {lowest} or later, up to {self.last_written}"
             )
+            self.offered(sequence)
             if ready:
                 self.taken.append(sequence)
                 self.taken_set.add(sequence)
                 self.last_taken = sequence
+
+    # Hooks for a stricter bench
+    def write_cycle(self, ready):
+        pass
+
+    def read_cycle(self):
+        pass
+
+    def accepted(self, sequence):
+        pass
+
+    def offered(self, sequence):
+        pass
 
     async def slow_cycles(self, count):
         """Wait count cycles of the slower clock."""
@@ -956,6 +975,24 @@ class CdcResetBench:
         assert not self.rd_valid and self.wr_ready, f"{label}: sides do not end empty"
 
 
+async def switch_clocks(bench, running, wr_period, rd_period, phase):
+    """Stops the clocks given, starts a new pair with the read clock phase
+    of its period late, and returns the pair."""
+    dut = bench.dut
+    if running:
+        for clock in running:
+            clock.stop()
+    wr_clock = Clock(dut.i_wr_clk, wr_period, unit="ps")
+    rd_clock = Clock(dut.i_rd_clk, rd_period, unit="ps")
+    wr_clock.start()
+    if phase:
+        await Timer(round(phase * rd_period), unit="ps")
+    rd_clock.start()
+    bench.slow_clock = dut.i_rd_clk if rd_period >= wr_period else dut.i_wr_clk
+    bench.periods = (wr_period, rd_period)
+    return wr_clock, rd_clock
+
+
 async def run_cdc_resets(dut, unit, width, capacity, seed, clocks, episodes):
     bench = CdcResetBench(dut, unit, width, capacity, seed)
     rng = random.Random(seed + 1000)
@@ -964,20 +1001,10 @@ async def run_cdc_resets(dut, unit, width, capacity, seed, clocks, episodes):
     bench.port.i_rd_rst_n.value = 0
     cocotb.start_soon(bench.writer())
     cocotb.start_soon(bench.reader())
-    wr_clk, rd_clk = dut.i_wr_clk, dut.i_rd_clk
-    wr_clock = rd_clock = None
+    clocks_running = None
 
     for wr_period, rd_period, phase in clocks:
-        if wr_clock:
-            wr_clock.stop()
-            rd_clock.stop()
-        wr_clock = Clock(wr_clk, wr_period, unit="ps")
-        rd_clock = Clock(rd_clk, rd_period, unit="ps")
-        wr_clock.start()
-        if phase:
-            await Timer(round(phase * rd_period), unit="ps")
-        rd_clock.start()
-        bench.slow_clock = rd_clk if rd_period >= wr_period else wr_clk
+        clocks_running = await switch_clocks(bench, clocks_running, wr_period, rd_period, phase)
         name = f"{1e6 / wr_period:.1f} to {1e6 / rd_period:.1f} MHz, phase {phase}"
 
         # A new clock pair starts from a reset of both sides
@@ -1034,6 +1061,12 @@ async def episode(bench, kind, first, second, gap):
         bench.reset_read(first)
         await ClockCycles(rd_clk, first + gap, rising=False)
         bench.reset_read(second)
+    elif kind == "chain":
+        # first short resets of random sides, each a few cycles into the restart before it
+        for _ in range(first):
+            side = bench.rng.choice((bench.reset_write, bench.reset_read))
+            side(bench.rng.randint(1, 3))
+            await bench.slow_cycles(bench.rng.randint(1, 24))
 
 
 def full_episodes(rng):
@@ -1070,6 +1103,171 @@ async def test_cdc_ram_resets(dut):
     clocks = tuple(CDC_CLOCKS[index] for index in (0, 1, 7, 8))
     await run_cdc_resets(dut, "cdc_ram", width=40, capacity=257, seed=62,
                          clocks=clocks, episodes=short_episodes)
+
+
+# Asynchronous FIFO reset stress
+
+# Edges of each clock within which both sides run again after the last reset
+CDC_RESTART_EDGES = 32
+
+# The chip's two clocks both ways, and 2:1 both ways
+CDC_STRESS_CLOCKS = (
+    (2560, 2778),
+    (2778, 2560),
+    (1390, 2780),
+    (2780, 1390),
+)
+
+
+class CdcStressBench(CdcResetBench):
+    """The strict bench with the loss rule taken in time and the restart bound.
+
+    A word may be missing only if a reset of either side was on at some time
+    from its write to the read of a later word, or had ended less than the
+    restart bound before its write, because the other side may learn of a
+    reset only that late. Once each clock has had the restart bound of edges
+    since the last reset, the write side must have shown ready.
+    """
+
+    def __init__(self, dut, unit, width, capacity, seed):
+        super().__init__(dut, unit, width, capacity, seed)
+        self.accepted_at = {}
+        self.loss_until = math.inf
+        self.periods = (CORE_PERIOD_PS, CORE_PERIOD_PS)
+        self.wr_edges = 0
+        self.rd_edges = 0
+        self.restarted = False
+
+    def restart_window(self):
+        return CDC_RESTART_EDGES * max(self.periods)
+
+    def count_edge(self, side):
+        """Counts one edge of a side's clock since the last reset of either side."""
+        if self.wr_in_reset or self.rd_in_reset:
+            self.wr_edges = self.rd_edges = 0
+            self.restarted = False
+            self.loss_until = math.inf
+            return False
+        if self.loss_until == math.inf:
+            self.loss_until = get_sim_time("ps") + self.restart_window()
+        if side == "write":
+            self.wr_edges += 1
+        else:
+            self.rd_edges += 1
+        return True
+
+    def write_cycle(self, ready):
+        if not self.count_edge("write"):
+            return
+        self.restarted = self.restarted or bool(ready)
+        assert self.restarted or min(self.wr_edges, self.rd_edges) <= CDC_RESTART_EDGES, (
+            f"{self.label}: write side not ready {self.wr_edges} write and {self.rd_edges} read "
+            f"cycles after the last reset"
+        )
+
+    def read_cycle(self):
+        self.count_edge("read")
+
+    def accepted(self, sequence):
+        self.accepted_at[sequence] = get_sim_time("ps")
+
+    def offered(self, sequence):
+        if sequence - 1 > self.last_taken:
+            self.check_lost(sequence - 1, f"before word {sequence}")
+
+    def check_lost(self, sequence, where):
+        """Words up to sequence are missing. The latest is the hardest to excuse."""
+        at = self.accepted_at[sequence]
+        assert at < self.loss_until, (
+            f"{self.label}: word {sequence} written at {at} ps is missing {where}, "
+            f"with no reset since {self.loss_until - self.restart_window()} ps"
+        )
+
+    async def drain_check(self, label):
+        """With no reset, every word that the loss rule keeps comes out."""
+        self.p_valid, self.p_ready = 0.0, 1.0
+        while self.in_reset:
+            await self.slow_cycles(1)
+        idle = 0
+        for _ in range(self.capacity + 2 * CDC_RESTART_EDGES + 40):
+            idle = 0 if self.rd_valid else idle + 1
+            if idle == 8:
+                break
+            await self.slow_cycles(1)
+        assert idle == 8, f"{label}: read side still offers words after draining"
+        if self.last_written > self.last_taken:
+            self.check_lost(self.last_written, "after a drain")
+
+
+def stress_episode(rng):
+    """One random pattern of resets for episode(): one side, both, back to back,
+    one side's reset in the other's restart, or a chain of short resets."""
+    def length():
+        return rng.choice((1, 1, 1, rng.randint(2, 4), rng.randint(5, 40)))
+
+    kind = rng.choice(("write", "read", "both", "both", "read then write", "write again", "read again", "chain"))
+    if kind == "chain":
+        return kind, rng.randint(3, 6), 0, 0
+    if kind == "both":
+        gap = rng.choice((0, rng.randint(1, 3), rng.randint(4, 2 * CDC_RESTART_EDGES)))
+    elif kind == "read then write":
+        gap = rng.randint(0, 2 * CDC_RESTART_EDGES)
+    else:
+        gap = rng.choice((0, 1, rng.randint(2, 2 * CDC_RESTART_EDGES)))
+    return kind, length(), length(), gap
+
+
+async def run_cdc_stress(dut, unit, width, capacity, seed, episodes):
+    bench = CdcStressBench(dut, unit, width, capacity, seed)
+    rng = random.Random(seed + 1000)
+    idle_inputs(dut)
+    bench.port.i_wr_rst_n.value = 0
+    bench.port.i_rd_rst_n.value = 0
+    cocotb.start_soon(bench.writer())
+    cocotb.start_soon(bench.reader())
+    clocks_running = None
+
+    for wr_period, rd_period in CDC_STRESS_CLOCKS:
+        phase = round(rng.random(), 2)
+        clocks_running = await switch_clocks(bench, clocks_running, wr_period, rd_period, phase)
+        name = f"{1e6 / wr_period:.1f} to {1e6 / rd_period:.1f} MHz, phase {phase}"
+        bench.label = f"{name}, start"
+        bench.reset_write(4)
+        bench.reset_read(4)
+        await bench.drain_check(bench.label)
+
+        # Episodes follow each other with no gap at times, so that a reset can
+        # land in any part of the restart before it
+        for number in range(episodes):
+            kind, first, second, gap = stress_episode(rng)
+            bench.label = f"{name}, episode {number}, {kind} {first} {second} gap {gap}"
+            bench.p_valid, bench.p_ready = rng.choice((0.3, 0.7, 1.0)), rng.choice((0.2, 0.6, 1.0))
+            await bench.slow_cycles(rng.choice((0, rng.randint(1, 8), rng.randint(9, 48), rng.randint(49, 150))))
+            await episode(bench, kind, first, second, gap)
+            if number % 25 == 24:
+                await bench.drain_check(bench.label)
+        await bench.drain_check(f"{name}, end")
+
+    resets = bench.wr_resets + bench.rd_resets
+    dut._log.info(
+        f"{unit}: {bench.next_sequence} writes, {len(bench.taken)} reads, "
+        f"{bench.wr_resets} write and {bench.rd_resets} read resets"
+    )
+    assert resets > 2500 and len(bench.taken) > 5 * resets, (
+        f"{resets} resets and {len(bench.taken)} reads"
+    )
+
+
+@cocotb.test(timeout_time=3000, timeout_unit="us")
+async def test_cdc_flops_reset_stress(dut):
+    """16 x 32 asynchronous FIFO through random resets of either or both sides at the chip's ratio and 2:1."""
+    await run_cdc_stress(dut, "cdc_small", width=32, capacity=16, seed=71, episodes=500)
+
+
+@cocotb.test(timeout_time=3000, timeout_unit="us")
+async def test_cdc_ram_reset_stress(dut):
+    """256 x 40 asynchronous FIFO in register-file tiles through random resets at the chip's ratio and 2:1."""
+    await run_cdc_stress(dut, "cdc_ram", width=40, capacity=257, seed=72, episodes=500)
 
 
 # Counterexample of the crossing FIFO proof
@@ -1170,7 +1368,6 @@ CDC_RELEASE_STEPS = (
     "101111 011101 101111 010111 101111 011111 101111 011011 101111 011111 "
     "111101"
 )
-CDC_RESTART_EDGES = 32
 
 
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
