@@ -851,24 +851,17 @@ have been written while the write side was out of reset, in order, and never
 twice. A word may be missing only if a reset of either side was on at some
 time from its write to the read of a later word, or had ended less than 32
 cycles of the slower clock before its write, because the other side can
-learn of a reset that late. Every 25 episodes the FIFO is drained with no
-reset, and every word that this rule keeps must come out. The write side must
+learn of a reset that late. Every 25 episodes, and at the end of each clock
+pair, traffic runs for 104 cycles of the slower clock with no reset and the
+FIFO is then drained. A word must have been written after the restart bound,
+and every word that the loss rule keeps must come out. The write side must
 also show ready before each clock has had 32 edges after the last reset. The
 flush checks of the seventeen-ratio tests run as well. With ``SEED=1`` each
-test gives about 3,250 resets and 27,000 words read.
+test gives about 3,250 resets and 33,000 words read.
 
-.. list-table:: Stress test run times, ``make test BENCH=wrappers`` with the two tests as the filter
-   :header-rows: 1
-
-   * - Test
-     - Verilator
-     - Simulator
-   * - ``test_cdc_flops_reset_stress``
-     - 30 s
-     - 51 s
-   * - ``test_cdc_ram_reset_stress``
-     - 39 s
-     - 45 s
+``make test BENCH=wrappers JOBS=1`` with the two tests as the filter took 65 s
+of CPU time on Verilator and 120 s in the simulator, the two tests together,
+with the Verilator model already built and the simulator's compile included.
 
 On the crossing FIFO before its restart was redesigned, both tests passed with
 ``SEED`` 1 to 3 (up to 4,600 resets each at 700 episodes a pair), so they

@@ -1184,10 +1184,17 @@ class CdcStressBench(CdcResetBench):
         )
 
     async def drain_check(self, label):
-        """With no reset, every word that the loss rule keeps comes out."""
-        self.p_valid, self.p_ready = 0.0, 1.0
+        """Traffic past the restart bound, then a drain. With no reset, every
+        word that the loss rule keeps comes out."""
         while self.in_reset:
             await self.slow_cycles(1)
+        self.p_valid, self.p_ready = 0.7, 0.6
+        await self.slow_cycles(2 * CDC_RESTART_EDGES + 40)
+        assert self.accepted_at.get(self.last_written, -1) >= self.loss_until, (
+            f"{label}: no word written once the restart bound had passed"
+        )
+
+        self.p_valid, self.p_ready = 0.0, 1.0
         idle = 0
         for _ in range(self.capacity + 2 * CDC_RESTART_EDGES + 40):
             idle = 0 if self.rd_valid else idle + 1
@@ -1241,11 +1248,11 @@ async def run_cdc_stress(dut, unit, width, capacity, seed, episodes):
         for number in range(episodes):
             kind, first, second, gap = stress_episode(rng)
             bench.label = f"{name}, episode {number}, {kind} {first} {second} gap {gap}"
+            if number % 25 == 24:
+                await bench.drain_check(bench.label)
             bench.p_valid, bench.p_ready = rng.choice((0.3, 0.7, 1.0)), rng.choice((0.2, 0.6, 1.0))
             await bench.slow_cycles(rng.choice((0, rng.randint(1, 8), rng.randint(9, 48), rng.randint(49, 150))))
             await episode(bench, kind, first, second, gap)
-            if number % 25 == 24:
-                await bench.drain_check(bench.label)
         await bench.drain_check(f"{name}, end")
 
     resets = bench.wr_resets + bench.rd_resets
