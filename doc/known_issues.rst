@@ -120,10 +120,10 @@ Tests and checks
   (1.92 ticks). Once the lane gained its cycle and the transmit valid was
   registered, the closest pair straddled the edge by 1.79 ticks, more than
   the one core cycle that the test allowed before.
-* ``test_link_tx_reset`` checks the exact ``CNT_TX_DROP`` of one reset
-  placement, drawn from its fixed seed. The chain's ``test_middle_tx_reset``
-  resets the middle chip at a random row, so it still checks the counter only
-  between 1 and the number of frames not sent.
+* The specification fixes ``CNT_TX_DROP`` around a transmit reset only when
+  no frame starts or ends leaving the aligner near a reset edge.
+  ``test_link_tx_reset`` and the chain's ``test_middle_tx_reset`` each check
+  the exact count of one such placement, drawn from their fixed seeds.
 * ``test_wrong_position`` compares ``CNT_RX_CRC`` with the lane-level
   receiver model's count of a frame period before the read, because the
   design's verdict crosses into the core after the model has seen the

@@ -794,7 +794,11 @@ cycle watchdog.
      - a reset of one domain of the middle chip under traffic: each tail
        frame is the full sum or the sum without what the reset cut, only
        near the reset, and the chain recovers by itself (after a core reset,
-       by the configuration and timebase load the specification asks for)
+       by the configuration and timebase load the specification asks for).
+       The transmit reset runs from row 16 to 30 of a frame at the middle's
+       aligner output to row 4 to 27 three or four frames later, and the
+       middle's ``CNT_TX_DROP`` must equal the count of the specification's
+       rule
      - Verilator
    * - ``test_skew_window_edge``
      - the middle-to-tail link delayed a little more on each frame, down to

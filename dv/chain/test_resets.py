@@ -5,7 +5,7 @@ from types import SimpleNamespace
 
 from chain_env import (CHIPS, SLACK, ChipRun, chain_test, chip_settings, first_stamp, match_options,
                        send_traffic)
-from ngp_env import REGS, random_bank, random_samples, read_counters, stream
+from ngp_env import REGS, aligner_out_lag, random_bank, random_samples, read_counters, stream, tx_reset_drops
 
 MODE = 1
 FRAMES = 64
@@ -18,6 +18,18 @@ async def pulse(clock, reset, cycles):
     for _ in range(cycles):
         await FallingEdge(clock)
     reset.value = 1
+
+
+async def hold_reset(bench, clock, reset, low_tb, high_tb, marks):
+    """Drives reset low at the first falling edge of clock from TB low_tb, and
+    high again at the first from TB high_tb."""
+    from cocotb.triggers import FallingEdge
+    for target, level, name in ((low_tb, 0, "low_tb"), (high_tb, 1, "high_tb")):
+        await bench.until_tb(target - 4)
+        while bench.tb < target:
+            await FallingEdge(clock)
+        reset.value = level
+        marks[name] = bench.tb
 
 
 async def traffic(bench):
@@ -99,17 +111,28 @@ async def test_middle_tx_reset(bench):
     rng = bench.rng
     middle = bench.middle
     runs, _, t_start, last = await traffic(bench)
-    reset_tick = t_start + 64 * 20 + int(rng.integers(0, 64))
-    await bench.until_tb(reset_tick)
+
+    # The reset starts at a row of the middle's frame cut and ends at a row of a
+    # frame three or four later, each far enough from a frame edge that the
+    # specification's rule gives one CNT_TX_DROP
+    first_row_lag = 256 * bench.positions[1] + aligner_out_lag()
+    cut = t_start + 64 * 20
+    spans = int(rng.integers(3, 5))
     checker = bench.checkers[1]
     errors = len(checker.errors)
-    task = cocotb.start_soon(pulse(middle.dut.tx_clk, middle.dut.tx_rst_n, 250))
+    marks = {}
+    task = cocotb.start_soon(hold_reset(
+        bench, middle.dut.tx_clk, middle.dut.tx_rst_n, cut + first_row_lag + int(rng.integers(16, 31)),
+        cut + 64 * spans + first_row_lag + int(rng.integers(4, 28)), marks))
+    while "low_tb" not in marks:
+        await bench.cycles(4)
+    reset_tick = marks["low_tb"]
     await bench.cycles(60)
     status = await middle.read(REGS.STATUS)
     if not status & REGS.STATUS_TX_IN_RESET:
         bench.finding(f"middle STATUS {status:#x} without TX_IN_RESET during a transmit reset")
     await task
-    release_tick = bench.tb
+    release_tick = marks["high_tb"]
 
     # The lanes are quiet in reset, so the column rules start again at the release. The frame on the
     # wire is cut and the sequence numbers restart from 0.
@@ -138,10 +161,15 @@ async def test_middle_tx_reset(bench):
     bench.log.info("middle frames sent around the reset %s, committed by the tail's receiver model %s",
                    sorted(t for t in sent if window[0] - 256 <= t <= window[1] + 256),
                    sorted(t for t in bench.links[1].committed if window[0] - 256 <= t <= window[1] + 256))
+    counted, undecided = tx_reset_drops(range(t_start, last + 1, 64), first_row_lag, reset_tick, release_tick)
+    assert not undecided, f"stimulus: frames {undecided} start or end within the restart bound of a reset edge"
     if not lost:
-        bench.finding("a transmit reset of 250 link cycles cost the tail no upstream frame")
-    if not 1 <= drops <= len(unsent):
-        bench.finding(f"middle CNT_TX_DROP {drops}, {len(unsent)} frames of the reset window not sent")
+        bench.finding("a transmit reset of three or four frames cost the tail no upstream frame")
+    sent_counted = sorted(set(counted) & sent)
+    if sent_counted:
+        bench.finding(f"middle sent frames {sent_counted}, which the transmit reset drops")
+    if drops != len(counted):
+        bench.finding(f"middle CNT_TX_DROP {drops}, expected {len(counted)} for frames {counted}")
 
 
 @chain_test(cycles=20000)

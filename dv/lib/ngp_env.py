@@ -191,6 +191,40 @@ def model_lags():
             "tail_lag": to_aligner + get("ALIGN_LAT", 0) + 1}
 
 
+def aligner_out_lag():
+    """TB offset of the cycle in which row 0 of a frame leaves the aligner, with no hold."""
+    return model_lags()["tail_lag"] - 1
+
+
+# Restart bound of the link crossing FIFOs in cycles of each clock, and the core
+# cycles after its last row within which a frame is whole in the transmit
+# crossing FIFO. The core clock is the slower, so the bound is also in core cycles.
+TX_RESTART_CYCLES = 32
+TX_WHOLE_CYCLES = 16
+
+
+def tx_reset_drops(ticks, first_row_lag, low_tb, high_tb):
+    """Frames that a transmit reset drops and counts in CNT_TX_DROP, by the rule
+    of the specification (Resets of one domain).
+
+    Row 0 of frame f leaves the aligner at TB f + first_row_lag and the other 63
+    rows follow one a cycle. low_tb and high_tb are the first and last edges of
+    the reset. A frame is counted when it is not whole as the reset starts and
+    its first row leaves the aligner before the reset ends. Returns the counted
+    frames and the frames that the restart bound or the time to be whole leaves
+    undecided."""
+    counted, undecided = [], []
+    for tick in ticks:
+        first = tick + first_row_lag
+        last = first + 63
+        if (low_tb - TX_WHOLE_CYCLES <= last < low_tb + TX_RESTART_CYCLES
+                or high_tb <= first < high_tb + TX_RESTART_CYCLES):
+            undecided.append(tick)
+        elif last >= low_tb and first < high_tb:
+            counted.append(tick)
+    return counted, undecided
+
+
 def out_latency():
     """OUT_LATENCY of the specification, as the model holds it, never the design's own constant."""
     return OUT_LATENCY

@@ -4,8 +4,8 @@ import cocotb
 import numpy as np
 
 from ngp_cover import ResetEdge
-from ngp_env import (ANTENNAS, REGS, Config, check_stream, model_lags, random_bank, random_coefs,
-                     random_samples, random_scales, run_model, sparse_flags, stream)
+from ngp_env import (ANTENNAS, REGS, TX_RESTART_CYCLES, Config, aligner_out_lag, check_stream, model_lags, random_bank,
+                     random_coefs, random_samples, random_scales, run_model, sparse_flags, stream, tx_reset_drops)
 from ngp_lanes import (LANES, ColumnChecker, FrameSource, LaneChannel, LaneDriver, LaneMonitor, LaneReceiver,
                        classify, with_crc)
 from ngp_model import link
@@ -18,14 +18,7 @@ UP_COUNTERS = ["CNT_UP_MISSING", "CNT_UP_STALE", "CNT_UP_FULL", "CNT_UP_MODE", "
 READOUT_LAG = model_lags()["readout_lag"]
 
 # Row 0 of frame f leaves the aligner in the cycle of TB f + ALIGNER_OUT_LAG
-ALIGNER_OUT_LAG = model_lags()["tail_lag"] - 1
-
-# Restart bound of the transmit crossing FIFO, in cycles of each clock. The
-# core clock is the slower, so it is also the bound in core cycles.
-TX_RESTART_CYCLES = 32
-
-# Core cycles after its last row within which a frame is whole in the crossing FIFO
-TX_WHOLE_CYCLES = 16
+ALIGNER_OUT_LAG = aligner_out_lag()
 
 # A chip upstream sends a frame about one frame of rows after its readout starts,
 # because its transmitter waits for the whole frame. We send each frame that long
@@ -742,26 +735,6 @@ def check_after_tx_reset(cycles):
         f"columns after the transmit reset: {kinds}, expected IDLE from the first cycle and ALIGN within five"
 
 
-def tx_reset_drops(ticks, low_tb, high_tb):
-    """Frames of mode 0 that a transmit reset drops and counts, by the rule of
-    the specification (Resets of one domain).
-
-    low_tb and high_tb are the first and last edges of the reset. A frame is
-    counted when it is not whole as the reset starts and its first row leaves
-    the aligner before the reset ends. Returns the counted frames and the
-    frames that the restart bound or the time to be whole leaves undecided."""
-    counted, undecided = [], []
-    for tick in ticks:
-        first = tick + ALIGNER_OUT_LAG
-        last = first + 63
-        if (low_tb - TX_WHOLE_CYCLES <= last < low_tb + TX_RESTART_CYCLES
-                or high_tb <= first < high_tb + TX_RESTART_CYCLES):
-            undecided.append(tick)
-        elif last >= low_tb and first < high_tb:
-            counted.append(tick)
-    return counted, undecided
-
-
 @bench_test(cycles=20000)
 async def test_link_tx_reset(bench):
     rng = bench.rng
@@ -804,7 +777,7 @@ async def test_link_tx_reset(bench):
     await stop_in_readout(bench, run, last)
 
     wanted = list(range(run.t_start, last, 64))
-    counted, undecided = tx_reset_drops(wanted, marks["low_tb"], marks["high_tb"])
+    counted, undecided = tx_reset_drops(wanted, ALIGNER_OUT_LAG, marks["low_tb"], marks["high_tb"])
     assert not undecided, f"stimulus: frames {undecided} start or end within the restart bound of a reset edge"
     assert len(counted) == spans + 1, f"stimulus: frames {counted} counted"
     model = link_model(run, bench, last + 64, side)
