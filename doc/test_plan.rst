@@ -433,6 +433,17 @@ over a whole upstream frame, which goes out local-only, and
 ``test_link_tx_reset_pulses`` checks ``o_tx_valid`` in every link cycle
 around transmit resets of 1, 2 and 7 link cycles.
 
+``test_link_tx_reset`` starts the transmit reset 16 to 30 rows into a frame's
+readout at the aligner and ends it 4 to 27 rows into the readout two or three
+frames later, drawn from the test's seed. No frame's last row then leaves the
+aligner from 16 core cycles before to 32 after the first edge, and no frame's
+first row within 32 core cycles after the last edge, so the rule of the
+specification (Resets of one domain) gives one value of ``CNT_TX_DROP``. The test computes it from the reset's two edges in TB
+cycles, each row's TB taken from the model's latency to the aligner output,
+and checks the counter for exactly that value. Every counted frame must be
+missing from the lanes, every frame that leaves the aligner after the
+restart bound must be sent, and the frames not sent must be one run.
+
 The table below gives the tests of each reset input of the top. The AXI4-Lite
 and table slaves have no reset of their own and go with the core reset, and
 one receive reset serves all four lanes.
@@ -457,7 +468,9 @@ one receive reset serves all four lanes.
      - ``test_link_rx_reset_spans_frame`` (the lanes have no ready)
      - ``test_link_rx_reset``, ``test_link_rx_reset_spans_frame``
    * - ``i_tx_rst_n``
-     - ``test_link_tx_reset``, ``test_link_tx_reset_pulses``
+     - ``test_link_tx_reset`` (from row 16 to 30 of a frame to row 4 to 27
+       two or three frames later, ``CNT_TX_DROP`` exact),
+       ``test_link_tx_reset_pulses``
      - ``test_link_tx_reset_pulses`` and the twin ``a_no_valid_in_reset``
      - both, IDLE from the first cycle and ALIGN with sequence number 0
        within five
@@ -837,7 +850,11 @@ cycle watchdog.
      - a reset of one domain of the middle chip under traffic: each tail
        frame is the full sum or the sum without what the reset cut, only
        near the reset, and the chain recovers by itself (after a core reset,
-       by the configuration and timebase load the specification asks for)
+       by the configuration and timebase load the specification asks for).
+       The transmit reset runs from row 16 to 30 of a frame at the middle's
+       aligner output to row 4 to 27 three or four frames later, and the
+       middle's ``CNT_TX_DROP`` must equal the count of the specification's
+       rule
      - Verilator
    * - ``test_skew_window_edge``
      - the middle-to-tail link delayed a little more on each frame, down to
@@ -882,6 +899,38 @@ also sends frames whose run flag rises, falls, or drops and returns partway,
 in every role, and checks that only whole frames leave
 (``test_partial_run_frames``), and a partial frame right after a matched one
 (``test_partial_frame_after_match``).
+
+The crossing FIFO's stress tests (``test_cdc_flops_reset_stress`` and
+``test_cdc_ram_reset_stress``) run 500 random reset episodes at each of four
+clock pairs, the link and core clocks both ways and 2:1 both ways, with the
+synchronizer jitter on. An episode is a reset of one side, of both sides in
+the same cycle or a few cycles apart, a reset of one side in the other's
+restart, a second reset of the same side back to back or in its own restart,
+or a chain of three to six resets of one to three cycles. About half the resets last
+one cycle, and the next episode may start in the same cycle. Each word
+carries its sequence number and a check pattern made from it. A word read must
+have been written while the write side was out of reset, in order, and never
+twice. A word may be missing only if a reset of either side was on at some
+time from its write to the read of a later word, or had ended less than 32
+cycles of the slower clock before its write, because the other side can
+learn of a reset that late. Every 25 episodes, and at the end of each clock
+pair, traffic runs for 104 cycles of the slower clock with no reset and the
+FIFO is then drained. A word must have been written after the restart bound,
+and every word that the loss rule keeps must come out. The write side must
+also show ready before each clock has had 32 edges after the last reset. The
+flush checks of the seventeen-ratio tests run as well. With ``SEED=1`` each
+test gives about 3,250 resets and 33,000 words read.
+
+``make test BENCH=wrappers JOBS=1`` with the two tests as the filter took 65 s
+of CPU time on Verilator and 120 s in the simulator, the two tests together,
+with the Verilator model already built and the simulator's compile included.
+
+On the crossing FIFO before its restart was redesigned, both tests passed with
+``SEED`` 1 to 3 (up to 4,600 resets each at 700 episodes a pair), so they
+did not reach the case that ``test_cdc_late_stop_after_stale_acknowledge``
+replays. On faulted copies of that FIFO they failed with mutants cdc2 and
+cdc5, which the restart check and the twin ``a_both_sides_restart`` both
+caught. cdc5 had been caught before only by the replay of the miter's trace.
 
 The aligner bench's reference is the model's upstream buffer. Each upstream
 frame takes its slot at its first column and holds it until its verdict, also
