@@ -141,6 +141,8 @@ ngp_link_rx.gate_test := test_link_rx.test_clean_link
 ngp_link_tx.gate_bench := link_tx
 ngp_link_tx.gate_instance := dut
 ngp_link_tx.gate_test := test_link_tx.test_head_frames_every_mode
+ngp_sk.gate_bench := sk
+ngp_sk.gate_test := test_sk.test_bound_edges
 
 SIMS := verilator $(SIMULATOR)
 SIM ?= $(SIMS)
@@ -272,7 +274,7 @@ $(BUILD)/model/%.ok: $(MODEL_DIR)/%.m
 
 # Mutants: deliberate test bugs from dv/mutants/table.csv, each run on a copy.
 # MUTANT_UNITS lists the units whose own tests pass, which CI runs.
-MUTANT_UNITS := wrappers phasor model_engine branch_filter ingest beam_lane aligner tail ctrl link_tx link_rx
+MUTANT_UNITS := wrappers phasor model_engine branch_filter ingest beam_lane aligner tail ctrl link_tx link_rx sk
 UNITS ?=
 
 mutants:
