@@ -1675,7 +1675,7 @@ In a bench with a known failure, that test does not stop it, and an
 assertion message can't be told apart from the known failure's, so such a
 mutant stops at the first other test that fails.
 
-The table holds 55 rows.
+The table holds 63 rows.
 
 * Rows 1 to 30 were drawn over the whole RTL before any run. Row 4 left when
   each coarse delay sample was given its own RAM entry, which removed its line
@@ -1696,6 +1696,15 @@ The table holds 55 rows.
   4-bit mode. Five of these rows are in control logic and five in the
   datapath, over the ingest, branch filter, beam lane, model engine, tail and
   control units.
+* Rows 51 to 58 were drawn on the lines that spectral-kurtosis flagging
+  added, with ``dv/mutants/draw.py --add --count 10 --units sk ingest ctrl
+  --seed nagpur-bf-sk --since 9e75622``, the revision before the SK unit's
+  RTL. Only three datapath lines could be drawn, so the draw gave eight
+  rows, five in control logic and three in the datapath, four on the SK unit
+  and four on the control unit's SK registers. None fell on the few lines
+  that the flagging added to the coarse delay. The draw script stops on the
+  ids of the cdc rows, so it ran on a copy of the table without them, and its
+  rows were appended to this one.
 * Rows cdc1 to cdc7 are faults of the crossing FIFO's reset handshake,
   written by hand. They were a table of their own, run by hand, and are now
   rows of this one.
@@ -1737,6 +1746,16 @@ lines.
      - 1
      - 2
      - 0
+   * - 51 to 58
+     - 8
+     - 0
+     - 0
+     - 0
+
+Rows 51 to 58 have not yet run in ``make mutants-ci``. Their results above
+are from the same runner on those rows alone, after each bench passed on the
+product (``python3 dv/mutants/run.py --jobs 2 --ids 51 52 53 54 55 56 57
+58``).
 
 Rows 42 and 43 run a loop one pass past the end of an array. The extra pass
 only writes an element that does not exist, and ``formal:rtl_equiv`` proves
@@ -1781,7 +1800,9 @@ the netlist started from random values. The phasor's test takes the side
 channel's width from the port, and the beam lane's bench holds lane 0 alone
 when ``NGP_GATE_FIRST_LANE`` is defined. The model engine's gate test is
 ``test_context0_table``, which writes the context-0 pairs and the gains only,
-because writing a whole table took minutes on the netlist.
+because writing a whole table took minutes on the netlist. The SK unit's
+gate test is ``test_bound_edges``, whose blocks sit exactly on and next to
+each bound and the floor.
 ``make pnr-gate-synth`` makes the same runs on the synthesized netlist,
 without a layout. A bench whose checks look inside the design leaves them
 out when ``NGP_GATE_UNIT`` names its unit, and keeps every check at the
