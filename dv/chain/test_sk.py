@@ -20,6 +20,8 @@ async def chain_flags(bench, width):
     The tail's packets must equal the sum of each chip's model run alone.
     """
     rng = bench.rng
+    # Reads aimed at one cycle need an idle register bus, so this test arms no delay probe
+    bench.probing = False
     m, mode = 8, 1
     coefs = quiet_coefs(rng) if width == 4 else None
     configs = [chip_settings(bench, index, mode, rng, width=width, coefs=coefs) for index in range(CHIPS)]

@@ -288,7 +288,7 @@ class Handshakes:
         dut = self.bench.dut
         tb = self.bench.tb_of(cycle)
         if _both(dut.s_axil_arvalid, dut.s_axil_arready):
-            self.reads.append(tb)
+            self.reads.append((tb, int(dut.s_axil_araddr.value)))
         if _both(dut.s_axil_awvalid, dut.s_axil_awready):
             self.address.append(tb)
         if _both(dut.s_axil_wvalid, dut.s_axil_wready):
@@ -296,6 +296,12 @@ class Handshakes:
 
     def remove(self):
         self.bench.watch.remove(self)
+
+    def read_since(self, count, address):
+        """TB of the one read handshake of address after the first count, which other reads may share."""
+        found = [tb for tb, seen in self.reads[count:] if seen == address]
+        assert len(found) == 1, f"stimulus: {len(found)} ar handshakes of {REGS.name_of(address)} for one read"
+        return found[0]
 
     def last_write(self):
         """TB of the later of the aw and w handshakes of the last write."""
@@ -314,8 +320,9 @@ async def calibrate(bench, handshakes):
     """
     await bench.until_tb(bench.tb + 4)
     start = bench.tb
+    count = len(handshakes.reads)
     await bench.read(REGS.SK_CTRL)
-    read_lead = handshakes.reads[-1] - start
+    read_lead = handshakes.read_since(count, REGS.SK_CTRL) - start
     value = await bench.read(REGS.SK_FLOOR)
     await bench.until_tb(bench.tb + 4)
     start = bench.tb
@@ -365,8 +372,7 @@ class ReadLog:
     async def read(self, address):
         count = len(self.handshakes.reads)
         value = await self.bench.read(address)
-        assert len(self.handshakes.reads) == count + 1, "stimulus: no single ar handshake seen for a read"
-        tb = self.handshakes.reads[-1]
+        tb = self.handshakes.read_since(count, address)
         self.entries.append((tb, address, value))
         return value
 

@@ -34,14 +34,17 @@ def sk_config(rng, width, mode, coarse_limit=48):
                   scales=random_scales(rng))
 
 
-async def sk_bring_up(bench, config, plan, load=None):
-    """SK registers first, while the timebase is stopped so that SK_CTRL is in force at once, then the chip."""
+async def sk_bring_up(bench, config, plan, load=None, beams=None):
+    """SK registers first, while the timebase is stopped so that SK_CTRL is in force at once, then the chip.
+
+    A run that changes to a mode with more beams must write the table pairs and scales of all of them.
+    """
     rng = bench.rng
     await bench.write_many([(REGS.SK_CTRL, plan.ctrl), (REGS.SK_R_LOW, plan.r_low), (REGS.SK_R_HIGH, plan.r_high),
                             (REGS.SK_FLOOR, plan.floor)])
     await bench.expect(REGS.SK_CTRL_ACTIVE, plan.ctrl)
     load = int(rng.integers(1 << 32, 1 << 40)) if load is None else load
-    base = await bring_up(bench, config, random_bank(rng, width=config.width), load)
+    base = await bring_up(bench, config, random_bank(rng, width=config.width), load, beams=beams)
     run = SkRun(base.config, base.load, base.t_start, base.switches, base.epochs, plan)
     handshakes = Handshakes(bench)
     return run, handshakes
@@ -464,7 +467,7 @@ async def epochs_stop_start(bench, width):
     antennas = config.antennas
     r_low, r_high = sk.gaussian_bounds(m, 6.0)
     plan = SkPlan(sk.sk_ctrl(True, m), r_low, r_high, 1)
-    run, handshakes = await sk_bring_up(bench, config, plan)
+    run, handshakes = await sk_bring_up(bench, config, plan, beams=32)
     log = sk.ReadLog(bench, handshakes)
     read_lead, _ = await sk.calibrate(bench, handshakes)
     stuck = int(rng.integers(0, antennas))
