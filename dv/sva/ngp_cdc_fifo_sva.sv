@@ -29,7 +29,7 @@ module ngp_cdc_fifo_sva #(
   } entry_t;
 
   // Write record
-  entry_t written[$];
+  entry_t written             [$];
   longint pushes = 0;
   longint wr_reset_place = 0;
   bit     wr_checks_on = 1'b0;
@@ -147,6 +147,13 @@ module ngp_cdc_fifo_sva #(
   a_shown_none_lost :
   assert property (@(posedge i_rd_clk) disable iff (checks_off)
                    o_rd_valid && !gap_allowed |-> shown_next);
+
+  // From the first edge that samples its reset, a side takes nothing
+  a_none_taken_in_reset_wr :
+  assert property (@(posedge i_wr_clk) disable iff (!wr_checks_on) !i_wr_rst_n |=> !o_wr_ready);
+
+  a_none_taken_in_reset_rd :
+  assert property (@(posedge i_rd_clk) disable iff (!rd_checks_on) !i_rd_rst_n |=> !o_rd_valid);
 
   // Both sides run again within RESTART_CYCLES cycles of each clock after the last reset
   a_both_sides_restart :

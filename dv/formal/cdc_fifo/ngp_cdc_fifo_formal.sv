@@ -8,7 +8,10 @@ module ngp_cdc_fifo_formal #(
     parameter int LEVEL_STEPS_MAX = 2,
     parameter int RESTART_EDGES = 32,
     parameter bit CHECK_ORDER = 1,
-    parameter bit CHECK_RESTART = 1
+    parameter bit CHECK_RESTART = 1,
+    parameter bit CLOCK_TICKS = 0,
+    parameter int WR_TICK_STEPS = 0,
+    parameter int RD_TICK_STEPS = 0
 ) (
     input logic i_wr_clk,
     input logic i_wr_rst_n,
@@ -49,6 +52,9 @@ module ngp_cdc_fifo_formal #(
   // The proof script turns every flop on global_clk into a flop on the
   // solver's own step. Each clock level lasts one to LEVEL_STEPS_MAX steps,
   // so the two clocks keep running at any ratio and phase within that range.
+  // With CLOCK_TICKS the proof script makes every step with a clock high an
+  // edge of that clock, and each clock has an edge at least every other
+  // step, so the ratio runs from 1:2 to 2:1 in half as many steps.
   logic       global_clk;
   logic [1:0] wr_level_steps_r = '0;
   logic [1:0] rd_level_steps_r = '0;
@@ -61,8 +67,8 @@ module ngp_cdc_fifo_formal #(
 
   assign wr_level_steps = i_wr_clk == wr_clk_past_r ? wr_level_steps_r + 1'b1 : '0;
   assign rd_level_steps = i_rd_clk == rd_clk_past_r ? rd_level_steps_r + 1'b1 : '0;
-  assign wr_edge = i_wr_clk && !wr_clk_past_r;
-  assign rd_edge = i_rd_clk && !rd_clk_past_r;
+  assign wr_edge = i_wr_clk && (CLOCK_TICKS || !wr_clk_past_r);
+  assign rd_edge = i_rd_clk && (CLOCK_TICKS || !rd_clk_past_r);
 
   always_ff @(posedge global_clk) begin
     wr_clk_past_r    <= i_wr_clk;
@@ -72,8 +78,23 @@ module ngp_cdc_fifo_formal #(
   end
 
   always_comb begin
-    assume (32'(wr_level_steps) < LEVEL_STEPS_MAX);
-    assume (32'(rd_level_steps) < LEVEL_STEPS_MAX);
+    if (CLOCK_TICKS) begin
+      assume (i_wr_clk || wr_clk_past_r);
+      assume (i_rd_clk || rd_clk_past_r);
+      if (WR_TICK_STEPS == 1) begin
+        assume (i_wr_clk);
+      end else if (WR_TICK_STEPS == 2) begin
+        assume (i_wr_clk != wr_clk_past_r);
+      end
+      if (RD_TICK_STEPS == 1) begin
+        assume (i_rd_clk);
+      end else if (RD_TICK_STEPS == 2) begin
+        assume (i_rd_clk != rd_clk_past_r);
+      end
+    end else begin
+      assume (32'(wr_level_steps) < LEVEL_STEPS_MAX);
+      assume (32'(rd_level_steps) < LEVEL_STEPS_MAX);
+    end
   end
 
   // Power-up
@@ -107,6 +128,13 @@ module ngp_cdc_fifo_formal #(
   tag_t wr_reset_tag_r = '0;
 
   assign push = i_wr_rst_n && i_wr_valid && wr_ready;
+
+  // The writer stops at the top of the tag range, so tags never wrap
+  always_comb begin
+    if (pushes_r == '1) begin
+      assume (!i_wr_valid);
+    end
+  end
 
   always_ff @(posedge i_wr_clk) begin
     if (push) begin
@@ -180,8 +208,26 @@ module ngp_cdc_fifo_formal #(
     end
   end
 
+  // Reset record
+  // A side's reset takes effect at the first edge that samples it, and from
+  // there the side must take nothing.
+  logic wr_reset_taken_r = 1'b1;
+  logic rd_reset_taken_r = 1'b1;
+
+  always_ff @(posedge i_wr_clk) begin
+    wr_reset_taken_r <= !i_wr_rst_n;
+  end
+
+  always_ff @(posedge i_rd_clk) begin
+    rd_reset_taken_r <= !i_rd_rst_n;
+  end
+
   // Properties
   always_comb begin
+    if (CHECK_ORDER && started) begin
+      p_none_taken_in_reset :
+      assert (!(wr_reset_taken_r && wr_ready) && !(rd_reset_taken_r && rd_valid));
+    end
     if (CHECK_ORDER && started && i_rd_rst_n && rd_valid) begin
       p_only_written_words : assert (rd_data < pushes_r);
       p_none_from_before_flush : assert (rd_data >= floor_r);

@@ -1,10 +1,15 @@
 // The crossing FIFO's proof harness on synchronizers whose first stage may
-// resolve a bit that has just changed to its old value
+// take a bit that has changed a cycle late, with every clock high a clock edge
 
 module ngp_cdc_fifo_metastable #(
-    parameter int DEPTH_LOG2 = 2,
-    parameter int TAG_WIDTH = 5,
-    parameter int POWER_UP_EDGES = 3
+    parameter int DEPTH_LOG2 = 1,
+    parameter int TAG_WIDTH = 6,
+    parameter int RESTART_EDGES = 32,
+    parameter int POWER_UP_EDGES = 3,
+    parameter bit CHECK_ORDER = 1,
+    parameter bit CHECK_RESTART = 0,
+    parameter int WR_TICK_STEPS = 0,
+    parameter int RD_TICK_STEPS = 0
 ) (
     input logic i_wr_clk,
     input logic i_wr_rst_n,
@@ -17,8 +22,12 @@ module ngp_cdc_fifo_metastable #(
   ngp_cdc_fifo_formal #(
       .DEPTH_LOG2   (DEPTH_LOG2),
       .TAG_WIDTH    (TAG_WIDTH),
-      .CHECK_ORDER  (1'b1),
-      .CHECK_RESTART(1'b0)
+      .RESTART_EDGES(RESTART_EDGES),
+      .CHECK_ORDER  (CHECK_ORDER),
+      .CHECK_RESTART(CHECK_RESTART),
+      .CLOCK_TICKS  (1'b1),
+      .WR_TICK_STEPS(WR_TICK_STEPS),
+      .RD_TICK_STEPS(RD_TICK_STEPS)
   ) u_harness (
       .i_wr_clk  (i_wr_clk),
       .i_wr_rst_n(i_wr_rst_n),

@@ -1,5 +1,5 @@
-// Proof model of ngp_sync in which the first stage may resolve each bit that
-// changed in the solver step before its edge to the old value
+// Proof model of ngp_sync in which the first stage may take each bit that
+// changed since its last edge at the value it had there, one cycle late
 
 module ngp_sync #(
     parameter int WIDTH = 1,
@@ -12,22 +12,38 @@ module ngp_sync #(
     output logic [WIDTH-1:0] o_sync
 );
 
-  // The proof script turns flops on global_clk into flops on the solver step.
-  // A flop on i_clk takes its input from the step before its edge, so a bit
-  // that changed in that step is the one still settling. Each such bit is
-  // taken old or new on its own, and a pointer that jumps to zero can be
-  // taken as a mix that it never held.
-  logic             global_clk;
-  logic [WIDTH-1:0] async_step_r = RESET_VALUE;
-  (* anyseq *) logic [WIDTH-1:0] take_old;
-  logic [WIDTH-1:0] capture;
-  logic [WIDTH-1:0] sync_r[STAGES];
+  // The proof script makes every step with i_clk high an edge, and a flop on
+  // i_clk takes its input from the step before. The harness gives each clock
+  // an edge at least every other step. The first stage takes the input as it
+  // stood at a free step since the step its last edge took, and each bit
+  // that changed in the step before that one may still be old. A single bit
+  // can so come a whole cycle late, and a word that jumps at a reset can be
+  // taken as a mix. Bits of a word that changed at different steps keep
+  // their order in time: we take a bit late only with every bit that changed
+  // after it, because a bit that settled well before the edge is not
+  // metastable. The history is packed, because the proof script turns flops
+  // on global_clk into flops on the solver step, and not memories.
+  logic                        global_clk;
+  logic [      1:0][WIDTH-1:0] history_r = {2{RESET_VALUE}};
+  logic [      2:0][WIDTH-1:0] history;
+  logic                        since_edge;
+  logic                        pick_step;
+  logic                        back;
+  logic [WIDTH-1:0]            take_old;
+  logic [WIDTH-1:0]            capture;
+  logic [WIDTH-1:0]            sync_r                       [STAGES];
 
+  // Input history
   always_ff @(posedge global_clk) begin
-    async_step_r <= i_async;
+    history_r <= {history_r[0], i_async};
   end
 
-  assign capture = (i_async & ~take_old) | (async_step_r & take_old);
+  assign history = {history_r, i_async};
+  assign since_edge = !i_clk;
+
+  // The value taken
+  assign back = pick_step && since_edge;
+  assign capture = (history[back] & ~take_old) | (history[32'(back)+1] & take_old);
 
   // Flop chain
   always_ff @(posedge i_clk) begin

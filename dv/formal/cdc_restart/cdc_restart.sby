@@ -1,27 +1,36 @@
 [options]
-# 72 steps hold 32 edges of each clock only when both clocks run near the
-# harness's fastest rate, so this checks the bound at ratios near 1:1 and
-# after a short history. PDR runs of up to 15 minutes did not finish.
+# Every step may be an edge of either clock, and each clock has an edge at
+# least every other step, so 56 steps hold 32 edges of each clock only after
+# a last reset up to step 24 at 1:1. The fixed ratios have proofs of their
+# own that reach further.
 mode bmc
-depth 72
+depth 56
 multiclock on
 
 [engines]
 abc bmc3
 
 [script]
-read_slang -D SYNTHESIS -G CHECK_ORDER=0 -G RESTART_EDGES=32 --top ngp_cdc_fifo_formal ngp_regfile_pkg.sv ngp_sync.sv ngp_cdc_fifo.sv ngp_cdc_fifo_formal.sv
-hierarchy -top ngp_cdc_fifo_formal
+read_slang -D SYNTHESIS -G CHECK_ORDER=0 -G CHECK_RESTART=1 -G RESTART_EDGES=32 --top ngp_cdc_fifo_metastable ngp_regfile_pkg.sv ngp_sync_metastable.sv ngp_cdc_fifo.sv ngp_cdc_fifo_formal.sv ngp_cdc_fifo_metastable.sv
+hierarchy -top ngp_cdc_fifo_metastable
 proc
-formalff -clk2ff ngp_cdc_fifo_formal/w:global_clk %co:+[CLK]
+# Each synchronizer's choice of step and of old bits is free in every step
+setundef -anyseq w:*take_old %ci1
+setundef -anyseq w:*pick_step %ci1
+formalff -clk2ff w:*global_clk %co:+[CLK]
 setattr -unset replaced_by_gclk w:*
-prep -top ngp_cdc_fifo_formal
-# Map the synchronizer arrays here, or the witness of a failure cannot be read back
 memory_map
+# Every step with a clock high is an edge of that clock, as in cdc_metastable
+clk2fflogic
+delete t:$ff n:*sample_control_edge* %i
+setattr -unset init w:*sample_control_edge*
+setundef -zero -undriven w:*sample_control_edge*
+prep -top ngp_cdc_fifo_metastable
 opt -fast
 
 [files]
 ../../../rtl/ngp_regfile_pkg.sv
-../../../rtl/ngp_sync.sv
 ../../../rtl/ngp_cdc_fifo.sv
 ../cdc_fifo/ngp_cdc_fifo_formal.sv
+../cdc_metastable/ngp_sync_metastable.sv
+../cdc_metastable/ngp_cdc_fifo_metastable.sv
