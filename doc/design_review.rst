@@ -227,7 +227,8 @@ These faults were found in the RTL by the benches, the models and the proofs.
        crossing FIFO proof found it in a trace of 30 steps.
      - high
      - The acknowledge synchronizers reset high, so a side just reset waits
-       until it has seen the other side's real acknowledge low.
+       until it has seen the other side's real acknowledge low. The tags of
+       V14 later replaced the acknowledge.
      - ``make formal`` (``cdc_fifo``). Unit ``wrappers``
        ``test_cdc_stale_acknowledge`` replays the trace step by step.
    * - V6
@@ -343,6 +344,33 @@ These faults were found in the RTL by the benches, the models and the proofs.
        run before have passed their stages.
      - Top-level ``test_timebase_load_stop_cycle``, and the control bench's
        reload check.
+   * - V14
+     - With synchronizers that take a changing bit a cycle late, a read side
+       just reset took an acknowledge left over from before its reset as the
+       answer to its request, ran for one read cycle and was reset again. The
+       write side took that short drop of the read stop flag a cycle late and
+       accepted a word while the read side was in reset. The read side then
+       took a second stale acknowledge while that word's pointer was still
+       crossing, saw the write pointer at zero and restarted, and after the
+       word it offered a slot that was never written. The proof
+       ``cdc_metastable`` found it at step 37.
+     - high
+     - The one-bit request and acknowledge gave way to tags. Each side shows
+       a stop flag, a 3-bit tag and its echo of the other side's tag, asks
+       after a reset or a stop for the code after the echo it sees, keeps its
+       flag up until that code is echoed, and runs only while both tags are
+       echoed and neither flag is up. A first form that echoed any tag seen
+       twice took a tag from a write restart cut short by a second write reset
+       as the echo of the new one, and the write side ran and flushed without
+       a read reset (``test_cdc_flops`` in the simulator). Echoes therefore
+       step only forward through a cycle of six gray codes, and zero, the
+       reset tag, is outside it.
+     - ``make formal`` (``cdc_metastable``, ``cdc_restart`` and their proofs
+       at the fixed ratios 1:1, 1:2 and 2:1, and ``cdc_fifo``). Unit
+       ``wrappers`` ``test_cdc_late_stop_after_stale_acknowledge`` replays the
+       trace with the simulator's jitter forced where the proof took bits
+       late, and ``test_cdc_flops`` and the random reset tests run with the
+       jitter.
 
 Review of the 4-bit input
 =========================

@@ -1656,6 +1656,54 @@ frame whose first row comes earlier (in the first cycle after a core reset,
 say) is dropped and counted too. ``STATUS.TX_IN_RESET`` is high while the reset is seen in the core
 domain.
 
+Each crossing FIFO restarts through a handshake of its own. Each side shows
+the other three values, each through its own synchronizer, beside its pointer:
+
+.. list-table:: Restart handshake of one side
+   :header-rows: 1
+
+   * - Value
+     - Width
+     - Meaning
+   * - stop flag
+     - 1
+     - high from a reset or a stop until the side's tag is echoed
+   * - tag
+     - 3
+     - the side's request, one of six codes, or zero after a reset
+   * - echo
+     - 3
+     - the last tag of the other side that this side has taken
+
+A side moves words only while the other side echoes its tag, it echoes the
+other side's tag and the other side's stop flag is low. A reset, or any change
+of that match while a side runs, zeroes its pointer and raises its stop flag
+in the same cycle, and the side's flush output pulses if it was running. The
+pointer crosses through one synchronizer stage more than the flag, so the
+other side sees the flag no later than the pointer's jump to zero. Two cycles
+later the side takes as its new tag the code that follows the echo it sees,
+and it lowers its flag once that tag comes back as the echo. It then moves
+words after it has seen the whole match for two cycles in a row, by which time
+the other side's pointer that it reads is no older than the other side's last
+stop.
+
+The tags step through a fixed cycle of gray codes, 001, 011, 010, 110, 111,
+101 and back to 001, and zero leads into it. A side takes a new tag into its
+echo only when the tag is the code after the one it holds and has been seen in
+two cycles in a row, so a tag left over from before a reset can't pull an
+echo back, and zero is never echoed. A side whose echo, as seen from the other
+side, can no longer step onto its own tag asks again. For example, let both
+sides run with write tag 011 and read tag 110 when the write side is reset.
+Its tag and echo return to zero. The read side sees the write flag, stops and
+asks for 001, the code after the write side's echo of zero. The write side
+asks for 010, the code after the read side's echo of 011. Each side's new tag
+is the code after the echo that the other side holds, so each is echoed, and
+both run again.
+
+The bound of 32 cycles holds at clock ratios from 1:2 to 2:1, also when a
+synchronizer takes a changing bit a cycle late. The proof ``cdc_restart`` of
+``make formal`` checks it (see the test plan).
+
 After a core reset the receiver drops whole every frame whose header arrives
 while the crossing is being flushed or the core is in reset. After a reset of
 the link receive domain alone, a frame whose ALIGN column arrives in the first

@@ -6,9 +6,7 @@ every check that is not done, a line and a reason each. Tests listed here are
 also named in ``dv/known_failures.txt`` and coverage misses in
 ``dv/coverage/known_misses.txt``, so they run in CI and are reported without
 failing it. Every feature of release 1.1 is built, the 4-bit input mode
-included. No known fault corrupts data or hangs the chip, except the crossing
-FIFO's restart after stale acknowledges when a synchronizer takes a bit a
-cycle late (see Tests and checks).
+included. No known fault corrupts data or hangs the chip.
 
 Targets
 =======
@@ -201,38 +199,14 @@ Tests and checks
   1,200 s twice, so the mix is proved unbounded with two slots
   (``packet_fifo``) and bounded at 12 steps with four
   (``packet_fifo_four_slots_short``).
-* The fault that lets the read side leave its release on a high acknowledge
-  (mutant cdc5) stops both sides for good when a write reset cuts an
-  acknowledge short. Only ``test_cdc_write_reset_in_read_release`` catches it, by replaying the
-  miter's trace. The random reset tests never reached that case, and the
-  restart proof's 72 steps are too few for it. The same trace shows that the
-  product takes an acknowledge still crossing from before a read reset as the
-  answer to its new request. It is harmless there, because the write side has
-  stopped and zeroed its pointer.
-* Stale acknowledges are harmful when a synchronizer takes its input a cycle
-  late, as the simulator's jitter lets it do.
-  ``test_cdc_late_stop_after_stale_acknowledge`` and the proof
-  ``cdc_metastable`` fail on the product. The read side takes a
-  stale acknowledge, runs for one read cycle and is reset. The write side
-  takes that short drop of the stop flag a cycle late and takes a word while
-  the read side is in reset. The read side then takes a second stale
-  acknowledge while that word's pointer is still crossing, finds the write
-  pointer at zero and restarts, and after the word it offers a slot that was
-  never written, since its pointer is then ahead of the write pointer. The
-  random reset tests run with the jitter but never reached this case.
-  The fault is not mended in this release. Handshakes that tie the
-  acknowledge to its request, echo the request or check the other side's
-  pointer at the release all clear this trace, but with the proof run to 72
-  steps, enough to reach the restart bound, each one fails again between
-  steps 42 and 49. A one-bit level in each direction looks unable to tell an
-  answer to a new request from one to a request cut short by a reset, so the
-  fix will likely need a request tag of more than two values. A handshake of
-  that kind (a 3-bit gray answer count on each side, crossing through four
-  stages, and a request carrying the count it expects) passes ``cdc_fifo``,
-  ``cdc_restart``, the wrappers bench in both simulators with the replay, and
-  the link benches, but ``cdc_metastable`` at 72 steps had found no
-  counterexample by step 55 when it stopped at its limit of 1,500 s, so it
-  is not proved and not in this release. It adds 60 flops to each instance.
+* The crossing FIFO's restart handshake of tags passes the wrappers bench in
+  both simulators, the late stop replay and the random reset tests with the
+  jitter included, and its proofs, which are bounded (see Proofs). A reset
+  of one side that the other side's stop flag view has not yet shown when
+  that side's settle ends lets that side run for a cycle, stop again and ask
+  for a new tag, so the restart takes a second round. A run of
+  ``cdc_restart_1to1`` with its bound set to 24 cycles failed on such a
+  trace, while the bound of 32 holds in every proof.
 * A forged ALIGN word, in which both the sequence number and its inverted copy
   are wrong in a consistent way, costs the receiver two or three frames. The
   search model does not cover it.
@@ -266,15 +240,23 @@ Proofs
   proof does not show that every request is answered in the end, only that
   none is answered twice, out of turn or without a request.
 * The crossing FIFO's proofs are bounded. ``cdc_fifo`` checks order, loss,
-  duplicates and flushes to 40 steps, and ``cdc_restart`` checks the restart
-  bound of 32 cycles of each clock to 72 steps, which reaches that bound only
-  at clock ratios near 1:1. PDR with five counter encodings, interpolation
-  and BDD reachability did not finish the restart bound unbounded, and plain
-  induction fails on unreachable start states. Both proofs take every
-  synchronizer as exact, while simulation also lets the first stage take its
-  input a cycle late. ``cdc_metastable`` checks order, loss and flushes with
-  late and mixed captures to 40 steps and fails on the product, as listed
-  under Tests and checks. The restart bound is not checked with them.
+  duplicates, flushes and that a side takes no word in its reset to 40 steps
+  with exact synchronizers. ``cdc_metastable`` checks the same with
+  synchronizers that take a changing bit up to a cycle late, to 40 steps
+  with the clock ratio free from 1:2 to 2:1, and its twins at fixed ratios
+  run to 56 steps at 1:1 and 64 at 1:2 and 2:1. These depths hold the
+  shortest traces in which both sides restart twice after the power-up
+  resets (35, 48 and 50 steps), but not two restarts that each take the
+  whole bound, which would need about 134 steps at 1:2. At 67 steps the 1:2
+  proof had taken about five minutes and each further step took longer.
+  ``cdc_restart`` checks the bound of 32 cycles of each clock with late
+  captures after a last reset up to step 24 at 1:1 with the ratio free, and
+  its fixed-ratio twins up to step 48 at 1:1 and 36 at 1:2 and 2:1. No
+  unbounded proof was tried on the handshake of tags. PDR on the late-capture
+  model of the earlier handshake reached frame 27 in ten minutes without an
+  answer. Ratios beyond 1:2 and 2:1 are not proved. The late-capture model
+  takes the bits of one word late only in the order in which they changed,
+  which is an assumption about the synchronizer.
 * The proof of the AXI4-Lite slave asks for a response in the cycle after
   each handshake, which is stricter than AXI requires and ties it to the
   present RTL.

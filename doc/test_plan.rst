@@ -815,8 +815,10 @@ reset, after which both sides must run again within 32 cycles of each clock.
 The third is a stop flag taken late after a stale acknowledge
 (``test_cdc_late_stop_after_stale_acknowledge``), with the simulator's
 synchronizer jitter forced at the nine edges where the proof
-``cdc_metastable`` took a bit late. It fails on the product. The wrappers
-bench also keeps
+``cdc_metastable`` took a bit late. It failed on the one-bit handshake and
+passes on the handshake of tags (the design review, V14), where the trace is
+no longer a failure but still a stress of resets. The wrappers bench also
+keeps
 the enables of four of its RAMs busy through short resets, in which no word
 may be written or read and the last word read must hold at the output. The
 aligner bench
@@ -1089,16 +1091,27 @@ Proofs
        until each side has taken a reset edge; the writer writes its count of
        accepted words
    * - ``cdc_restart``
-     - the ``cdc_fifo`` harness with the restart check alone
+     - the ``cdc_fifo`` harness with the restart check alone, on the model of
+       ``ngp_sync`` of ``cdc_metastable``, every step a possible clock edge
      - bounded, 72 steps
-     - as ``cdc_fifo``
+     - each clock has an edge at least every other step, so the ratio runs
+       from 1:2 to 2:1; both resets are held until each side has taken three
+       reset edges
+   * - ``cdc_restart_1to1``, ``cdc_restart_1to2``, ``cdc_restart_2to1``
+     - as ``cdc_restart``, at a fixed clock ratio
+     - bounded, 80, 100 and 100 steps
+     - as ``cdc_restart``, with each clock's edges at a fixed rate
    * - ``cdc_metastable``
-     - the ``cdc_fifo`` harness without the restart check, on a model of
-       ``ngp_sync`` whose first stage may take a bit that has just changed
-       at its old value
+     - the ``cdc_fifo`` harness with 2 words of 6 bits, without the restart
+       check, on a model of ``ngp_sync`` whose first stage may take a bit
+       that has changed a cycle late, every step a possible clock edge
      - bounded, 40 steps
-     - as ``cdc_fifo``, with both resets held until each side has taken
-       three reset edges
+     - as ``cdc_restart``; the writer writes at most 63 words
+   * - ``cdc_metastable_1to1``, ``cdc_metastable_1to2``,
+       ``cdc_metastable_2to1``
+     - as ``cdc_metastable``, at a fixed clock ratio
+     - bounded, 56, 64 and 64 steps
+     - as ``cdc_metastable``, with each clock's edges at a fixed rate
    * - ``table_axi``
      - ``ngp_table_axi``, as in the product
      - bounded, 14 cycles
@@ -1178,31 +1191,45 @@ the write order, and the FIFO never looks at its data. A word counts as
 written before a flush if it was accepted before a reset of the read side, or
 before the last write reset that the read side's flush answers.
 
-In ``cdc_restart`` both sides must run again once each clock has had 32
-edges since the last step with either reset low. 72 steps hold that many
-edges only when both clocks run close to the fastest rate of the harness and
-the last reset comes early, so the proof covers ratios near 1:1, as between
-the link and core clocks, and not the whole range. The twin
-``a_both_sides_restart`` checks the same bound in every bench. Both proofs
-take every synchronizer as exact.
+``cdc_metastable`` runs the checks of ``cdc_fifo`` on a model of the
+synchronizer that stands in for ``ngp_sync`` in the proofs named after it and
+after ``cdc_restart``. At each edge the model's first stage takes its input as
+it stood at a free step since the step its last edge took, and each bit that
+changed in the step before that one may still be old. A flag can so arrive a
+whole cycle late, as a bit can in silicon when its first flop resolves to the
+old value, and a tag or pointer that jumps at a reset can be taken as a mix of
+old and new bits. Within one word a bit is taken late only together with
+every bit that changed after it, because a bit that settled well before the
+edge is not metastable. Without that rule a gray pointer that a faster writer
+steps twice in one read cycle could be taken as a value it never held. The
+simulator's jitter takes a whole word a cycle late, which the model includes.
+Both resets are held until each side has taken three reset edges, so no
+failure rests on state from before a side's first reset, and the writer
+writes at most 63 words, so its tags never wrap.
 
-``cdc_metastable`` runs the order, loss and flush checks of ``cdc_fifo`` on a
-model of the synchronizer that stands in for ``ngp_sync`` in that proof
-alone. A bit whose input changed in the solver step before an edge of the
-synchronizer's clock may be taken old or new, each bit on its own, so a flag
-can arrive a cycle late and a pointer that jumps to zero at a reset can be
-taken as a mix of old and new bits. A flag taken late is the same as the
-simulator's jitter, where the first stage takes the input as it took it at
-the edge before. The product fails this proof at step 37, so it is listed as
-a known failure. In the trace the read side takes a stale acknowledge, runs
-for one read cycle and is reset again. The write side takes that short drop
-of the read stop flag a cycle late and takes one word while the read side is
-in reset. The read side then takes a second stale acknowledge while the
-pointer of that word is still crossing, sees the write pointer at zero and
-restarts. It offers that word, and then a slot that was never written,
-because its own pointer is now ahead of the write pointer. The three
-power-up edges keep the failure from resting on state left from before a
-side's first reset.
+These proofs treat every step in which a clock is high as an edge of that
+clock, and each clock has an edge in every step or every other step. The
+ratio is then free from 1:2 to 2:1 and may drift within that range, in half
+the steps that clock levels take. ``cdc_metastable`` runs 40 steps with the
+ratio free. The proofs at a fixed ratio run further, 56 steps at 1:1 and 64
+at 1:2 and 2:1. The shortest traces in which both sides restart twice after
+the power-up resets take 35, 48 and 50 steps there, found with a cover of two
+restarts. Two restarts that each took the whole bound of 32 cycles of the
+slower clock would need about 134 steps at 1:2, which these proofs do not
+reach (see the known issues).
+
+In ``cdc_restart`` both sides must run again once each clock has had 32
+edges since the last step with either reset low, with late captures. With the
+ratio free, 56 steps hold 32 edges of each clock only after a last reset up to
+step 24 at 1:1. ``cdc_restart_1to1`` reaches a last reset at step 48, and
+``cdc_restart_1to2`` and ``cdc_restart_2to1`` at step 36. The twin
+``a_both_sides_restart`` checks the same bound in every bench, and so does the
+assertion ``a_restart_bound`` at the end of ``ngp_cdc_fifo``.
+
+Before the restart handshake of tags (the design review, V14) the product
+failed ``cdc_metastable`` at step 37, on a model that took bits late only from
+the step before an edge. On the present model the one-bit handshake fails
+at step 21, where the read side offers a word it has already passed.
 
 The table slave's master is free, so bursts of any length, size and type
 come at any time with any write strobes, and the slave counts the beats of a
@@ -1377,24 +1404,28 @@ Properties
      - ``a_idle_after_reset``
    * - the read side offers only words that were written
      - ``ngp_cdc_fifo``
-     - ``cdc_fifo``
+     - ``cdc_fifo``, ``cdc_metastable`` and its fixed-ratio proofs
      - ``a_shown_written_in_order``
    * - no word written before a flush is offered after it
      - ``ngp_cdc_fifo``
-     - ``cdc_fifo``
+     - ``cdc_fifo``, ``cdc_metastable`` and its fixed-ratio proofs
      - ``a_shown_written_in_order``
    * - words leave in write order and none twice
      - ``ngp_cdc_fifo``
-     - ``cdc_fifo``
+     - ``cdc_fifo``, ``cdc_metastable`` and its fixed-ratio proofs
      - ``a_shown_written_in_order``
    * - with no flush or read reset between two reads, none is skipped
      - ``ngp_cdc_fifo``
-     - ``cdc_fifo``
+     - ``cdc_fifo``, ``cdc_metastable`` and its fixed-ratio proofs
      - ``a_shown_none_lost``
+   * - from the first edge that samples its reset, a side takes no word
+     - ``ngp_cdc_fifo``
+     - ``cdc_fifo``, ``cdc_metastable`` and its fixed-ratio proofs
+     - ``a_none_taken_in_reset_wr``, ``a_none_taken_in_reset_rd``
    * - both sides run again within 32 cycles of each clock after the last
        reset of either side
      - ``ngp_cdc_fifo``
-     - ``cdc_restart``
+     - ``cdc_restart`` and its fixed-ratio proofs
      - ``a_both_sides_restart``
    * - each write burst gets one response, only after all its beats, with its
        own id, in order of the address handshake
