@@ -76,6 +76,25 @@ Tests and checks
   do not reach the stop at a timebase load or the staged-tick guard, which
   the fixes of this release added. On the routed netlists those are covered
   by the equivalence proofs only.
+* The SK tests check each edge of a report on a different decision: a read
+  one cycle before the report of one block and a read in the report cycle of
+  another. The register slave cannot take a read in the cycle after the
+  one before, so the two edges of one decision are never read together.
+* The SK bounds written one cycle before and at the copy are ``SK_R_LOW`` and
+  ``SK_FLOOR``. ``SK_R_HIGH`` is written only before a start, and an
+  ``SK_CAP_ARM`` in the cycle a capture is reported is not tested.
+* The false-flag rate is measured at ``m = 8`` in mode 0 only. Larger ``m``
+  run only in the full-scale tests (``m = 16``) and the epoch tests
+  (``m = 9``), and the capture test runs with 8-bit input only.
+* An SK decision lands on a tick ``128`` after a block end, and block ends
+  are multiples of 256, so no decision can land on an epoch tick. The
+  specification's outcome for an SK decision and a clearing epoch on the same
+  read tick is therefore never reached, and no test covers it.
+* The cover point ``ngp.sk`` is taken from the model's decisions of a run
+  whose packets and SK reads all matched the model, not from signals of the
+  design, because a cut block leaves nothing at the ports to sample.
+* The chain's SK tests arm no delay probe, because their reads aimed at one
+  cycle need an idle register bus.
 
 * From a start until the run's first row reaches the aligner, about 30
   cycles after the timebase passes ``T_START``, the upstream buffer still

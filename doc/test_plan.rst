@@ -245,6 +245,15 @@ says ``make test``.
        ``BENCH`` set to the eleven units, on 2 cores)
      - 686 s and 635 s
      - 348 s and 322 s
+   * - Top level, Verilator build with coverage and the 27 SK tests of CI
+       in one run (``make test BENCH=top SIM=verilator`` with a filter for
+       them), beside other work at a load average near 20
+     - 901 s
+     - 1,560 s on one core
+   * - Chain, ``test_sk_chain_flags`` and ``test_sk_width4_chain_flags`` on
+       Verilator, on the chain's model built before
+     - 72 s
+     - 172 s on one core
 
 The C++ compiler takes most of a large Verilator build, and the model's
 per-cycle code (Verilator's fast files) takes most of the compiler's time. At
@@ -703,6 +712,153 @@ exactly 64 steps, the lane map, halves with their own delays, the tail's
 25-bit sums, the window entry and packets of both widths, and a scalar
 restatement of the 4-bit lanes against the vector model.
 
+Spectral-kurtosis flagging
+--------------------------
+
+``dv/top/test_sk.py`` runs the chip with ``SK_CTRL.ENABLE`` set. The input of
+each antenna is built by read tick from a few kinds of signal in
+``dv/lib/ngp_sk.py``: rounded Gaussian noise of a given level, a tone, quiet
+noise with loud bursts, a stuck value and zeros. Stamp ``s`` of antenna ``a``
+is read at tick ``s + N*d_a``, so a fault placed from a block's first tick
+reaches that block whatever the antenna's coarse delay. Expected packets,
+``SK_FLAGGED``, ``SK_CNT``, ``IRQ_STATUS.SK_FLAG``, ``SK_CTRL_ACTIVE`` and the
+capture registers come from the chip model with its SK unit.
+
+The bench records the TB of every register handshake. Each SK read is
+compared with what the model says a read sees when its ``ar`` handshake comes
+in that cycle, and every write of the bounds, the floor or ``SK_CAP_ARM``
+reaches the model at the TB of its own handshake. A read or write meant for
+one exact cycle is started a measured number of cycles ahead, and the test
+fails as a stimulus error if its handshake misses that cycle. One read cannot
+follow another in the next cycle, so a test that checks both edges of a
+report reads one cycle before the report of one decision and in the report
+cycle of another. Beside the model, the tests of chosen faults check what the
+stimulus alone decides: a tone and a stuck value are low, bursts are high,
+zeros fall below the floor, and each flag shows from exactly ``TB = B +
+SK_DECISION_LAT + SK_REPORT_LAG``.
+
+Most tests use ``m = 8``, so that a block takes 256 samples and a test sees
+ten or more decisions in a few thousand cycles. The false-flag rate of
+Gaussian noise is measured at ``m = 8`` in mode 0 over the 74 blocks whose
+decisions land before the stop, with bounds two standard deviations either
+side. The 8-bit antennas run at 4, 10 and 24 steps RMS, where bounds from
+Gaussian theory hold as they are. The 4-bit antennas run at 2.5 steps RMS,
+where rounding and clipping move the expected ``R`` to 1.9587, so the bounds
+are centred on the ``R`` of the quantized input as the specification asks.
+The expected rate comes from a float64 Monte Carlo of 40,000 blocks of the
+same rounded and clipped noise for each level, tested from ``R = M*S2/S1^2``
+without the design's integer compares. The count of out-of-band antenna
+blocks that the chip reports in ``SK_CNT`` must lie within five standard
+deviations of the expected count, taking the binomial spread and the Monte
+Carlo error together. A correct design leaves that band with a probability of
+about one in a million, and the seed is fixed. ``make test BENCH=top
+SIM=verilator`` with a filter for the two tests gave:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Input
+     - Antenna blocks tested
+     - Out of band
+     - Expected
+     - Band
+   * - 8-bit, 4, 10 and 24 steps RMS
+     - 1,184
+     - 88
+     - 100.3
+     - 51 to 149
+   * - 4-bit, 2.5 steps RMS
+     - 2,368
+     - 93
+     - 92.6
+     - 42 to 143
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it shows
+     - In CI
+   * - ``test_sk_registers``
+     - ``SK_CTRL`` with every ``m`` from 0 to 31, refused outside 8 to 16,
+       in force at once while the timebase is stopped, a shadow write while
+       running, a write refused while an epoch is pending, the new value in
+       force after it, and the capture arm
+     - Verilator
+   * - ``test_sk_noise_rate``, ``test_sk_noise_rate_width4``
+     - the false-flag rate above, with every packet, the SK reads and the
+       input counters equal to the model's. The 4-bit test is also the
+       smallest ``m`` at full rate with 64 APs
+     - Verilator
+   * - ``test_sk_faults``, ``test_sk_width4_faults``
+     - a tone, bursts, a stuck value and zeros on four antennas from blocks
+       2, 3, 4 and 5 in mode 1, the tone ending after block 7: each antenna
+       low, high, low and below the floor in the model, its decision landing
+       at ``B + 128``, ``SK_FLAGGED`` clear one cycle before the report of
+       blocks 2 and 4 and set in the report cycle of blocks 3 and 5, and the
+       tone's flag cleared by the first clean block
+     - Verilator
+   * - ``test_sk_width4_halves_at_coarse_delays``
+     - antenna ``a`` clean at coarse delay 3 beside a stuck ``a + 16`` at
+       211, and bursts on ``b`` at 187 beside a clean ``b + 16`` at 0: only
+       the bad half is flagged
+     - Verilator
+   * - ``test_sk_full_scale_m16``
+     - an antenna stuck at (-128, -128) for a block of 65,536 samples:
+       ``SK_CAP_S1`` is ``2^31`` and ``SK_CAP_S2`` is ``2^46``, tested and
+       low
+     - Verilator
+   * - ``test_sk_largest_m_mode3``
+     - the same with 4-bit input at (-8, -8), ``m = 16`` in mode 3, a block
+       of 524,288 ticks
+     - none (``make regress``)
+   * - ``test_sk_untested_blocks``, ``test_sk_width4_untested_blocks``
+     - a flagged sample of a stuck antenna and of a clean one, and a missing
+       beat, each inside a block: that block is not tested, the flags are
+       held, and the first tested clean block clears the stuck antenna
+     - Verilator
+   * - ``test_sk_bounds_written_at_copy``,
+       ``test_sk_width4_bounds_written_at_copy``
+     - ``SK_R_LOW`` and ``SK_FLOOR`` written while running with the
+       handshake at ``TB = B + SK_COPY_LAG - 1`` (used by the block ending
+       at ``B``) and at ``B + SK_COPY_LAG`` (used by the next), on a stuck
+       antenna (``R`` of exactly 1) and a zero one, with every block tested
+     - Verilator
+   * - ``test_sk_epochs_stop_and_start``,
+       ``test_sk_width4_epochs_stop_and_start``
+     - an epoch on a block end that changes ``m``: every flag clear at
+       ``E + SK_REPORT_LAG`` and the decision of the block ending on it
+       dropped. Then an epoch that changes the mode and keeps ``SK_CTRL``:
+       the stuck antenna stays flagged and out of the beams. Then a stop and
+       a start: the flag held while stopped and after the start until the
+       first tested block after it, with the packets after the start
+       against the restarted model
+     - Verilator
+   * - ``test_sk_capture``
+     - five captures of random APs from random ticks, 8-bit input, each
+       against the model and against numpy sums of the samples sent, and
+       zero sums for APs 32 to 63
+     - Verilator
+   * - ``test_sk_core_reset_mid_traffic``
+     - a core reset with an antenna flagged under traffic, an ``SK_FLAGGED``
+       read in the first cycle after it (zero), every SK register at its
+       reset value, and a new run flagging from a clear state
+     - Verilator
+   * - ``test_sk_full_rate_mode0`` to ``test_sk_full_rate_mode3``,
+       ``test_sk_width4_full_rate_mode0`` to ``test_sk_width4_full_rate_mode3``
+     - each mode and width at full rate over ten blocks of ``m = 8``, with
+       bounds 2.5 standard deviations out, twelve faults on random antennas
+       and blocks, and sparse input flags: every packet bit-exact and on
+       time, input ready never low, nothing dropped, and the SK reads equal
+       to the model's after the stop
+     - Verilator
+   * - ``test_sk_fractional_delay_accuracy``, ``test_sk_beam_snr`` and their
+       4-bit twins
+     - the accuracy targets with SK on and bounds and floor that flag
+       nothing, against the model without flagging and float64, with the
+       first block captured as tested and no flag or count
+     - Verilator
+
 Chain
 =====
 
@@ -795,6 +951,15 @@ cycle watchdog.
        links, the tail's counters, and tail packets bit-exact, with the
        head's part allowed to be missing only in the first two frames after
        the middle's start
+     - Verilator
+   * - ``test_sk_chain_flags``, ``test_sk_width4_chain_flags``
+     - SK on in every chip at ``m = 8`` in mode 1, each chip with two
+       antennas of its own stuck from blocks 2 and 3: on all three chips
+       ``SK_FLAGGED`` read in the same cycles shows its own antennas clear one
+       cycle before the report of block 2 and set in the report cycle of
+       block 3, and the other chips' antennas clear. The tail's packets and
+       the frames on both links equal the sum of each chip's model run alone,
+       and every SK read equals its chip's model
      - Verilator
 
 Units
@@ -977,6 +1142,15 @@ not hold exactly the bins of ``dv/lib/ngp_cover.py``.
      - 8-bit and 4-bit input of the chip that drops
      - a read of ``CNT_UP_MODE`` has stepped in the chain while the chip
        upstream was last set to the other input width
+   * - ``ngp.sk``
+     - low, high, floor, untested by flags and untested by a cut, crossed
+       with 8-bit and 4-bit input and modes 0 to 3
+     - a run of an SK test has ended with its packets and every SK read
+       equal to the model: each compare that found an AP of a tested antenna
+       out of band in a decision that landed, each antenna left untested by a
+       flagged or missing sample, and each block cut by an epoch or the stop,
+       with the block's width and mode, from the model's decisions of that
+       run
 
 The last four points are hit on Verilator in CI. The 4-bit bins of
 ``ngp.width_mode`` come from ``test_width4_full_rate_mode0`` to
@@ -986,6 +1160,9 @@ top level's full-rate tests. ``ngp.half`` comes from
 ``ngp.branch_saturation`` from ``test_width4_filter_saturation``, and
 ``ngp.width_mismatch`` from the chain's ``test_width4_upstream_of_other_width``
 (8-bit) and ``test_width4_middle_of_other_width`` (both bins).
+The bins of ``ngp.sk`` come from the SK tests of the top level and the chain,
+every mode of both widths from the full-rate SK tests, which flag by all three
+compares, take sparse input flags and end with a stop.
 
 Line and branch coverage
 ========================
