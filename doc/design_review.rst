@@ -425,3 +425,75 @@ mapping, the sum and count widths and the link load held.
      - low
      - The budget lists them.
      - ``make synth``, flops by unit (see the README).
+
+Review of spectral-kurtosis flagging
+====================================
+
+The plan of the SK flagging was reviewed before its design work by reviewers
+who had only the requirements and the plan. They worked quantized noise,
+bound changes, epochs on block ends, dead inputs and full-scale inputs
+through it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 6 30 30
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR13
+     - With 4-bit input at 2.5 steps RMS, rounding and clipping give
+       ``E[P^2] / E[P]^2 = 1.959``, so SK is about 0.959, five standard
+       deviations low at ``M = 65536``, and every block of every antenna fell
+       below a low bound from Gaussian theory.
+     - high
+     - Bounds are set around the ``R`` of the quantized input at its level,
+       from the capture or from the quantizer. The specification gives the
+       expected ``R`` by level and the range over which Gaussian bounds hold
+       (8-bit input at 1 to 32 steps RMS).
+     - Top-level ``test_sk_noise_rate`` and ``test_sk_noise_rate_width4``
+       (false-flag rate against the rate of the bounds, bounds of the 4-bit
+       runs set around the quantized ``R``). Model tests of the flag rate at
+       one and three standard deviations.
+   * - DR14
+     - Bounds staged at epochs cost every antenna the epoch's missing reads
+       for each tuning step, clearing flags at every epoch put a bad antenna
+       back in the beams, and a unit that measured its own flagged samples
+       stopped testing them.
+     - medium
+     - Bounds and floor are written while running and copied with each
+       block's sums. Only enable and ``m`` are staged, and only an epoch that
+       changes them clears the flags. An untested block keeps its flag, and
+       the unit measures the flags before its own OR.
+     - Top-level ``test_sk_bounds_written_at_copy`` and its 4-bit twin
+       (writes at ``B + SK_COPY_LAG - 1`` and ``B + SK_COPY_LAG``, every packet
+       bit-exact), ``test_sk_epochs_stop_and_start`` and its 4-bit twin (a
+       flagged antenna kept across a mode change and a stop and start).
+   * - DR15
+     - A block ending exactly on an epoch was compared after the switch, with
+       the new ``m`` and bounds, and its flag landed after the clear.
+     - medium
+     - ``m``, bounds and floor are copied into the holding stage with the
+       sums, and decisions that would land at or after an epoch changing
+       ``SK_CTRL`` are dropped.
+     - Top-level ``test_sk_epochs_stop_and_start`` (epoch on a block end from
+       ``m = 8`` to 9, the decision of that block dropped). Unit ``sk``
+       ``test_epochs``.
+   * - DR16
+     - An antenna sending only zeros has ``S1 = S2 = 0``, both sides of the
+       compare are zero, and it stayed in band and kept counting.
+     - medium
+     - A mean-power floor whose reset value flags an all-zero block.
+     - Top-level ``test_sk_faults`` and ``test_sk_width4_faults`` (zeros, a
+       stuck value, a tone and bursts, each flagged from its exact tick).
+       Unit ``sk`` ``test_floor_edge``.
+   * - DR17
+     - ``S1`` and ``S2`` were one bit short. An antenna stuck at
+       ``(-128, -128)`` at ``m = 16`` wrapped both sums to zero.
+     - medium
+     - ``S1`` of ``m + 16`` bits and ``S2`` of ``m + 31``, with a 64-bit square
+       and an 82-bit product in the comparator.
+     - Top-level ``test_sk_full_scale_m16``. Unit ``sk``
+       ``test_every_m_at_full_scale``.
