@@ -1144,6 +1144,13 @@ go by, so it matches the word shown against the record of words written, from
 the first one still allowed, and its first assertion covers three properties
 of the proof.
 
+The SK proof cuts the sums and the comparator, so it holds whatever they
+decide, and it holds the unit's framing and decision registers to a
+reference count of ticks since the last restart through helper invariants in
+the harness, which let it close by induction over 6 steps. A first landing
+comes about 640 cycles after a restart at ``m = 8``, out of reach of a
+bounded proof.
+
 A watched word (or beat) is any one write that the proof picks. The harness
 keeps its data and counts the words ahead of it, and checks that it leaves at
 exactly its place with that data. Because the write and its data are free,
@@ -1254,6 +1261,13 @@ Proofs
      - local ticks rise from one valid row to the next within a reset and
        never reach the top of the range; role and position change only
        while the datapath is stopped
+   * - ``sk_flags``
+     - ``ngp_sk`` with its sums and comparator cut to free values, at the
+       smallest block (``m = 8``), in every mode
+     - unbounded (induction, depth 6)
+     - tags are valid and advance one tick per cycle; restarts fall on
+       512-tick boundaries; the mode changes only at a restart; run stays set
+       from a restart until the datapath stops
 
 Buffers and bus slaves
 ----------------------
@@ -1637,6 +1651,13 @@ Properties
      - ``link_rx_relock``
      - none, as a clean link is a property of the stimulus; the receiver
        bench's relock test checks the 400 link cycles
+   * - an SK flag changes only on a read tick where a decision of a tested
+       block may land (``SK_DECISION_LAT`` ticks after a block end of the run
+       or of the run before an epoch), at a change of ``SK_CTRL`` in force, at a
+       width change or at a reset, seen at the read stage D
+     - ``ngp_sk``
+     - ``sk_flags``
+     - ``a_flag_changes_on_spec_ticks``, at every ``m``
 
 Mutants
 =======
