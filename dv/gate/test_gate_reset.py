@@ -23,6 +23,7 @@ DATA_OUTPUTS = {
     "ngp_top": {"o_out_tdata", "o_tx_data", "o_regs_rdata", "o_tbl_rdata"},
     "ngp_phasor": set(),
     "ngp_beam_lane": set(),
+    "ngp_sk": {"o_capture"},
 }
 
 CORE_PERIOD_PS = 2778
