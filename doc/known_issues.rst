@@ -189,6 +189,11 @@ Tests and checks
   after an edit a row can land on another line of the same text unnoticed, as
   rows 2, 3 and 5 once did. The beamformer and the top level have no unit in
   the mutant draw.
+* The draw script (``dv/mutants/draw.py``) stops on the ids of the cdc rows,
+  which are not numbers, so rows 51 to 58 were drawn on a copy of the table
+  without them and appended. None of those rows fell on the SK lines of the
+  coarse delay, where the ingest bench ties the SK flags to zero, so only the
+  top-level tests would catch a fault in the OR of the flags.
 * The proof ``packet_fifo_four_slots`` covers packets of one length. With
   packets of both widths mixed, PDR did not finish the four-slot FIFO in
   1,200 s twice, so the mix is proved unbounded with two slots
@@ -271,6 +276,11 @@ Proofs
 * The proof of the AXI4-Lite slave asks for a response in the cycle after
   each handshake, which is stricter than AXI requires and ties it to the
   present RTL.
+* The SK flag proof (``sk_flags``) runs at the smallest block (``m = 8``)
+  only, and it cuts the sums and the comparator, so it shows when a flag may
+  change and not what a decision holds. The unit bench checks the decisions
+  against the model. At larger blocks the property is checked by its twin in
+  simulation only.
 
 Layout
 ======
@@ -293,6 +303,9 @@ Layout
   values within the reset cycles, so it passes even with its reset cut. The
   control unit with its reset input cut failed the check on 27 of its 30
   control outputs, as it should.
+* The SK unit's reset check leaves out the capture's done bit, because it
+  travels in the capture port with the sums and the block tick, which are
+  not reset. The done bit's register is reset, and the unit bench checks it.
 * The timer warns that the fast-corner libraries of the platform have no
   timing group for the A-to-Y arcs of the XOR2 and XNOR2 cells, and skips
   those arcs at BC. Hold at BC on paths through them is not fully timed.
