@@ -192,8 +192,9 @@ Tests and checks
 * The draw script (``dv/mutants/draw.py``) stops on the ids of the cdc rows,
   which are not numbers, so rows 51 to 58 were drawn on a copy of the table
   without them and appended. None of those rows fell on the SK lines of the
-  coarse delay, where the ingest bench ties the SK flags to zero, so only the
-  top-level tests would catch a fault in the OR of the flags.
+  coarse delay. The ingest bench ties the SK flags to zero, so it does not
+  check that a set flag reaches the samples, which only the top-level SK
+  tests do.
 * The proof ``packet_fifo_four_slots`` covers packets of one length. With
   packets of both widths mixed, PDR did not finish the four-slot FIFO in
   1,200 s twice, so the mix is proved unbounded with two slots
