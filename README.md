@@ -145,7 +145,7 @@ CI changes (see Regression below).
 | SK flagging disabled (reset value of `SK_CTRL`), single role, both input widths | `test_full_rate_bitexact` and `test_width4_full_rate_mode0` pass with the SK unit in the chip | every latency and output as without the unit | `make test BENCH=top SIM=verilator COCOTB_TEST_FILTER='test_full_rate_bitexact\|test_width4_full_rate_mode0'` |
 | Link clocks at the slow corner, netlist before buffering | receive +769 ps, transmit +1,247 ps against 2,560 ps | met | `make synth` |
 | Cells, flops, area of the whole chip, with the 4-bit input | 3,593,725 cells, 680,088 flops, 676,686 um2 with 272 macros (before it 3,342,601, 661,968 and 624,052 with 208); the branch filters grew by 13.8% in area, the ingest's macros doubled (see the design review) | | `make synth` |
-| Layout by unit, with the 4-bit input | the branch filter, the beam lane, the ingest, the model engine, the tail, the control unit, the aligner and both link units route with no violation, have no negative slack at WC and BC, are proved equal to their RTL and pass gate level; the adder tree and the phasor, which the 4-bit input did not change, keep their runs on the RTL of release 1.0, which passed every step (see Layout) | every unit routed, no DRC, no negative slack at WC and BC | `make pnr` |
+| Layout by unit, with the 4-bit input | the branch filter, the beam lane, the ingest, the model engine, the tail, the control unit, the aligner, both link units and the SK unit route with no violation, have no negative slack at WC and BC, are proved equal to their RTL and pass gate level; the adder tree and the phasor, which the 4-bit input did not change, keep their runs on the RTL of release 1.0, which passed every step (see Layout) | every unit routed, no DRC, no negative slack at WC and BC | `make pnr` |
 | Gate level of the chip with the 64 lane pairs at RTL, with the 4-bit input, on the RTL before this release's stop and epoch fixes: netlist of 1,666,927 cells and 335,427 flops | reset check from X: all 23 control outputs known, 150 s, peak 12.8 GB; `test_full_rate_bitexact` stopped by its limit of 1,200 s at core cycle 500 of about 24,000 with no assertion failed, peak 17.5 GB | every control output known after reset from X, one bit-exact top-level test passes | `make pnr-gate-top PNR_TOP_GATE_SECONDS=1200` |
 | `make ci` on 8 cores | not measured for this release | about half an hour on 8 cores | `.ci/run` |
 | `make ci` on 2 cores, clean clone, empty home folder | exit 0 in 2,929 s (48.8 minutes) | 60 minutes | `.ci/run` under `taskset` on two cores |
@@ -206,6 +206,14 @@ equivalence and gate level. With the 4-bit input the beam lane (5,736 um2,
 setup +565 ps and +1,267 ps, hold +41 ps and +11 ps) was laid out again and
 passes every step too.
 
+The spectral-kurtosis unit (`ngp_sk`) was laid out on its final RTL with
+`make pnr UNIT=ngp_sk PNR_CORES=4 PNR_THREADS=4`, at the default utilization
+of the config, and passes every step. It holds no memory macro. Its gate-level
+test is `test_bound_edges`, whose blocks sit on and next to each bound and the
+floor. The flagging also changed the ingest, which now exports its raw read
+flags and ORs the SK flags into its read stage D (64 more flops), and its row
+below is from the RTL before that change.
+
 Setup at WC came out lower than before the fixes in the ingest (+267 ps
 against +364 ps) and the branch filter (+418 ps against +481 ps). Neither
 worst path passes through the new guard. The ingest's runs from the
@@ -242,6 +250,7 @@ and it passes in 529 s
 | ngp_aligner | 110,242 | 85,765 | 0.32 | +365 | +30 | +1,194 | +12 | 0 | 0 | proved | pass | 9, 768, 16, 110 |
 | ngp_link_tx | 28,027 | 7,759 | 0.54 | +1,355 | +13 | +1,554 | +10 | 0 | 0 | proved | pass | 4, 157, 16, 66 |
 | ngp_link_rx | 33,571 | 9,858 | 0.55 | +1,157 | +41 | +1,445 | +12 | 0 | 0 | proved | pass | 8, 283, 35, 34 |
+| ngp_sk | 72,047 | 9,911 | 0.53 | +539 | +35 | +1,019 | +6 | 0 | 0 | proved | pass | 23, 588, 202, 625 |
 
 The gate-level runs take each unit's own bench. The phasor's test reads the
 side channel's width from the port, the beam lane's bench holds lane 0 alone,
