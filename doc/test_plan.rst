@@ -795,8 +795,10 @@ SIM=verilator`` with a filter for the two tests gave:
        2, 3, 4 and 5 in mode 1, the tone ending after block 7: each antenna
        low, high, low and below the floor in the model, its decision landing
        at ``B + 128``, ``SK_FLAGGED`` clear one cycle before the report of
-       blocks 2 and 4 and set in the report cycle of blocks 3 and 5, and the
-       tone's flag cleared by the first clean block
+       blocks 2 and 4 and set in the report cycle of blocks 3 and 5,
+       ``SK_CNT`` of the stuck antenna 2 one cycle before the report of
+       block 6 and 4 in the report cycle of block 7, and the tone's flag
+       cleared by the first clean block
      - Verilator
    * - ``test_sk_width4_halves_at_coarse_delays``
      - antenna ``a`` clean at coarse delay 3 beside a stuck ``a + 16`` at

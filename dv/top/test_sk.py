@@ -242,8 +242,10 @@ async def faults(bench, width):
     # SK_FLAGGED one cycle before the report of blocks 2 and 4 and in the report cycle of blocks 3 and 5.
     # One read cannot follow another in the next cycle, so each decision gives one edge of the report.
     reads = {}
-    for k, offset in ((2, -1), (3, 0), (4, -1), (5, 0), (8, 0)):
-        value, tb = await log.read_at(REGS.SK_FLAGGED, blocks.report(k) + offset, read_lead)
+    for k, offset, address in ((2, -1, REGS.SK_FLAGGED), (3, 0, REGS.SK_FLAGGED), (4, -1, REGS.SK_FLAGGED),
+                               (5, 0, REGS.SK_FLAGGED), (6, -1, REGS.SK_CNT(stuck)), (7, 0, REGS.SK_CNT(stuck)),
+                               (8, 0, REGS.SK_FLAGGED)):
+        value, tb = await log.read_at(address, blocks.report(k) + offset, read_lead)
         assert tb == blocks.report(k) + offset, f"stimulus: read at TB {tb}, aimed at {blocks.report(k) + offset}"
         reads[k] = value
     model, view = await finish_and_check(bench, run, handshakes, log, last)
@@ -253,6 +255,11 @@ async def faults(bench, width):
             8: {tone: 0, stuck: 1, zero: 1}}
     wrong = [f"SK_FLAGGED {reads[k]:#010x} near the report of block {k}: antenna {a} expected {bit}"
              for k, bits in want.items() for a, bit in bits.items() if reads[k] >> a & 1 != bit]
+
+    # the stuck antenna counts blocks 4 and 5 before the report of block 6, and 4 to 7 from that of block 7
+    for k, count in ((6, 2), (7, 4)):
+        if reads[k] != count:
+            wrong.append(f"SK_CNT[{stuck}] {reads[k]} near the report of block {k}, expected {count}")
     for k, antenna, outcome in ((2, tone, "low"), (3, pulsed, "high"), (4, stuck, "low"), (5, zero, "floor")):
         decision = view.decision_of(blocks.start(k))
         if decision is None or decision.landing != blocks.decision(k):
