@@ -377,13 +377,20 @@ class ReadLog:
         return value
 
     async def read_at(self, address, tb, lead):
-        """Reads with the ar handshake aimed at TB tb, lead cycles after the call; returns the value and its TB."""
+        """Reads with the ar handshake aimed at TB tb, lead cycles after the call; returns the value and its TB.
+
+        A handshake in any other cycle fails the test as a stimulus error.
+        """
+        assert self.bench.tb <= tb - lead, f"stimulus: TB {self.bench.tb} is too late for a read at {tb}"
         await self.bench.until_tb(tb - lead)
         value = await self.read(address)
-        return value, self.entries[-1][0]
+        seen = self.entries[-1][0]
+        assert seen == tb, f"stimulus: read of {REGS.name_of(address)} at TB {seen}, aimed at {tb}"
+        return value, seen
 
     async def write_at(self, address, value, tb, lead):
         """Writes with the handshake aimed at TB tb; returns the TB of the handshake."""
+        assert self.bench.tb <= tb - lead, f"stimulus: TB {self.bench.tb} is too late for a write at {tb}"
         await self.bench.until_tb(tb - lead)
         await self.bench.write(address, value)
         return self.handshakes.last_write()

@@ -306,6 +306,7 @@ async def test_sk_width4_halves_at_coarse_delays(bench):
     await finish_and_check(bench, run, handshakes, log, last)
     want = {2: 1 << (pair_a + 16), 3: 1 << (pair_a + 16) | 1 << pair_b}
     for k, (value, tb) in values.items():
+        assert tb == blocks.report(k), f"stimulus: read at TB {tb}, aimed at {blocks.report(k)}"
         mask = 1 << pair_a | 1 << (pair_a + 16) | 1 << pair_b | 1 << (pair_b + 16)
         assert value & mask == want[k], f"SK_FLAGGED {value:#010x} at TB {tb}, report of block {k}: " \
                                         f"pairs {pair_a} and {pair_b} expected {want[k] & mask:#010x}"
