@@ -34,7 +34,7 @@ def sk_config(rng, width, mode, coarse_limit=48):
                   scales=random_scales(rng))
 
 
-async def sk_bring_up(bench, config, plan, load=None, beams=None):
+async def sk_bring_up(bench, config, plan, load=None, beams=None, bank=None):
     """SK registers first, while the timebase is stopped so that SK_CTRL is in force at once, then the chip.
 
     A run that changes to a mode with more beams must write the table pairs and scales of all of them.
@@ -44,7 +44,8 @@ async def sk_bring_up(bench, config, plan, load=None, beams=None):
                             (REGS.SK_FLOOR, plan.floor)])
     await bench.expect(REGS.SK_CTRL_ACTIVE, plan.ctrl)
     load = int(rng.integers(1 << 32, 1 << 40)) if load is None else load
-    base = await bring_up(bench, config, random_bank(rng, width=config.width), load, beams=beams)
+    bank = random_bank(rng, width=config.width) if bank is None else bank
+    base = await bring_up(bench, config, bank, load, beams=beams)
     run = SkRun(base.config, base.load, base.t_start, base.switches, base.epochs, plan)
     handshakes = Handshakes(bench)
     return run, handshakes
@@ -83,6 +84,7 @@ async def finish_and_check(bench, run, handshakes, log, last, stop=True):
     counters = await read_counters(bench, INPUT_COUNTERS)
     packets = bench.take_packets()
     model = run.model(bench, last + 64)
+    assert model.counters["CNT_CLAMP"] == 0, "stimulus: offsets beyond 15 samples"
     soft(bench, check_stream, packets, model, run.t_start, last)
     soft(bench, check_timing, packets, 0)
     soft(bench, check_counters, counters, model)
@@ -321,7 +323,9 @@ async def full_scale(bench, width, mode, m):
     antenna = int(rng.integers(0, config.antennas))
     r_low, r_high = sk.gaussian_bounds(m, 4.0)
     plan = SkPlan(sk.sk_ctrl(True, m), r_low, r_high, 1)
-    run, handshakes = await sk_bring_up(bench, config, plan)
+    # delays that do not drift, so that no offset leaves the window over the long block
+    bank = random_bank(rng, c1_limit=0, c2_limit=0, width=width)
+    run, handshakes = await sk_bring_up(bench, config, plan, bank=bank)
     log = sk.ReadLog(bench, handshakes)
     blocks = Blocks(run.t_start, m, config.n)
     ap = 2 * antenna + int(rng.integers(0, 2))
