@@ -61,6 +61,7 @@ $(call bench, link_rx, ngp_tb_link_rx, dv/tb/ngp_tb_link_rx.sv, dv/unit/link_rx,
 link_rx.dut := ngp_link_rx
 $(call bench, ctrl, ngp_tb_ctrl, dv/tb/ngp_tb_ctrl.sv, dv/unit/ctrl, 600, --ports-only)
 ctrl.dut := ngp_ctrl
+$(call bench, sk, ngp_sk, , dv/unit/sk, 600, --ports-only)
 $(call bench, chain, ngp_tb_chain, dv/tb/ngp_tb_top.sv dv/tb/ngp_tb_chain.sv dv/tb/ngp_top_hier.vlt, dv/chain, 3600, \
   --ports-only --hierarchical)
 chain.dut := ngp_top
@@ -85,6 +86,7 @@ chain.no_coverage := yes
 # make regress runs every test of every bench in both simulators, and is due
 # before each release and after any change to the datapath. A test filter of
 # your own also runs each bench whole.
+sk.regress := test_random_long
 top.$(SIMULATOR).ci := test_table_end_decerr
 chain.$(SIMULATOR).ci := test_wrong_position
 chain.regress := test_full_rate_mode1 test_full_rate_mode2 test_width4_full_rate_mode1 test_width4_full_rate_mode2
@@ -140,12 +142,14 @@ ngp_link_rx.gate_test := test_link_rx.test_clean_link
 ngp_link_tx.gate_bench := link_tx
 ngp_link_tx.gate_instance := dut
 ngp_link_tx.gate_test := test_link_tx.test_head_frames_every_mode
+ngp_sk.gate_bench := sk
+ngp_sk.gate_test := test_sk.test_bound_edges
 
 SIMS := verilator $(SIMULATOR)
 SIM ?= $(SIMS)
 # Benches start slowest first, by their CPU time in make test, so that the
 # short runs fill both cores at the end
-SLOWEST_FIRST := chain top ingest wrappers aligner link_rx model_engine link_tx beam_lane ctrl \
+SLOWEST_FIRST := chain top ingest wrappers aligner link_rx model_engine sk link_tx beam_lane ctrl \
   branch_filter tail phasor
 BENCH ?= $(filter $(BENCHES),$(SLOWEST_FIRST)) $(filter-out $(SLOWEST_FIRST),$(BENCHES))
 # A test filter of your own runs each bench whole
@@ -271,7 +275,7 @@ $(BUILD)/model/%.ok: $(MODEL_DIR)/%.m
 
 # Mutants: deliberate test bugs from dv/mutants/table.csv, each run on a copy.
 # MUTANT_UNITS lists the units whose own tests pass, which CI runs.
-MUTANT_UNITS := wrappers phasor model_engine branch_filter ingest beam_lane aligner tail ctrl link_tx link_rx
+MUTANT_UNITS := wrappers phasor model_engine branch_filter ingest beam_lane aligner tail ctrl link_tx link_rx sk
 UNITS ?=
 
 mutants:

@@ -110,6 +110,14 @@ says ``make test``.
    * - Control bench, Verilator build and run, without and with coverage (``make test``)
      - 49 s and 56 s
      - 54 s and 64 s on one core
+   * - SK bench, Verilator run on a built model with coverage, and the
+       simulator (``make test BENCH=sk JOBS=2``)
+     - 73 s and 113 s
+     - 136 s and 177 s on 2 cores
+   * - SK bench, ``test_random_long`` on Verilator and in the simulator
+       (``make test BENCH=sk JOBS=2 COCOTB_TEST_FILTER=test_random_long``)
+     - 63 s and 110 s
+     - 131 s and 179 s on 2 cores
    * - Chain, Verilator build, hierarchical, without coverage, empty cache (``make ci``)
      - 1,807 s
      - 1,972 s on 2 cores
@@ -712,6 +720,23 @@ exactly 64 steps, the lane map, halves with their own delays, the tail's
 25-bit sums, the window entry and packets of both widths, and a scalar
 restatement of the 4-bit lanes against the vector model.
 
+The model's SK unit is checked against float64 statistics taken straight
+from the samples with numpy. At every ``m`` from 8 to 16 its ``S1`` and ``S2``
+must equal the float sums, and its compares must agree with ``R = M S2 / S1^2``
+in float64 wherever ``R`` is more than ``1e-6`` (relative) from a bound. Further
+cases are the flag rate of Gaussian noise at bounds of one and three standard
+deviations, a tone and a stuck input (low), pulsed noise (high), zeros (floor
+only), full scale at ``m = 16`` (``S1 = 2^31``, ``S2 = 2^46``), the compare
+edges one LSB either side of the exact ratio, and the example bounds of the
+specification. Through the chip model, an SK flag must give the same frames
+as an input flag on the same samples, with both widths, and SK disabled or
+bounds that are never crossed must leave every frame and counter as they
+were. Epochs on a block end with and without a change of ``SK_CTRL``, a block
+cut by an epoch and by a stop, a restart that keeps the flags and one with a
+new width that clears them are checked too. The SK cases take about 10 s
+(``python3 -m pytest dv/model/test_model.py -k sk``). ``make ci`` does not run
+the model's tests.
+
 Spectral-kurtosis flagging
 --------------------------
 
@@ -969,7 +994,7 @@ Units
 
 The units with their own benches are the wrappers, the ingest, the branch
 filters, the beam lanes with the adder tree, the model engine, the phasor, the
-aligner, the tail, the control unit and the two link units. Each bench checks
+aligner, the tail, the control unit, the SK unit and the two link units. Each bench checks
 its unit against the model's functions for that step and carries the unit's
 directed cases: the buffer limits and epochs of the ingest, mu wrapping and
 rate reversal in the lanes, bursts, errors and switch edges of the table
@@ -1023,6 +1048,59 @@ every 4-bit beam, and the FIFO is filled with packets of both widths.
 The link benches drive their unit through the lane channel model of
 ``dv/lib/ngp_lanes.py`` and check every CRC against ``zlib.crc32``.
 
+The SK bench (``dv/unit/sk``) drives ``ngp_sk`` at its ports as the control
+unit and the ingest do: a read tag every cycle, the ingest's output for it
+``INGEST_LAT`` cycles later with the flags as they are before the SK flag,
+the active and shadow ``SK_CTRL``, the bounds a cycle after each register
+write, the capture arm, ``i_running`` and the width. Its reference is the
+model's SK unit, fed the very samples and flags the bench drove. The bench
+compares ``o_flag`` in every cycle, and every report and capture strobe with
+its cycle and fields, against the model. The flag for read tick ``t`` is
+expected in the cycle ``TB = t + INGEST_READ_LAG + INGEST_LAT - 1``, a report
+in ``TB = B + SK_DECISION_LAT + SK_REPORT_LAG - 1``, and the clear by a width
+change three cycles after ``i_width`` changes. Bound values for the edge cases
+are taken from the exact sums of the samples the bench is about to send.
+
+.. list-table:: SK unit tests
+   :header-rows: 1
+
+   * - Test
+     - Cases
+   * - ``test_random_noise``
+     - Gaussian noise in modes 0 to 3 with both widths, at ``m`` 8 and 9, with
+       stuck, loud, flagged and missing antennas, and bounds written one cycle
+       before the copy and in its cycle
+   * - ``test_bound_edges``
+     - per block, ``R`` exactly on both bounds (1.75 and 1 from built sample
+       sets), one LSB inside and one LSB outside both, and the floor at
+       ``S1 = SK_FLOOR * 2^m`` and one step above, with both widths
+   * - ``test_every_m_at_full_scale``
+     - one block at every ``m`` from 8 to 16, with an antenna at (-128, -128)
+       or (-8, -8) captured, so ``S1 = 2^31`` and ``S2 = 2^46`` at ``m = 16``
+   * - ``test_floor_edge``
+     - ``S1 = SK_FLOOR * 2^m``, 7 less, and a block of zeros that passes both
+       bounds
+   * - ``test_untested_blocks``
+     - one flagged and one missing sample in a block, a block cut by an epoch
+       and one cut by a stop
+   * - ``test_epochs``
+     - an epoch on a block end that keeps ``SK_CTRL``, one that changes ``m``
+       (flags cleared, decision dropped), one that changes the mode and cuts a
+       block, and a new shadow written right after an epoch ends
+   * - ``test_stop_start_and_width``
+     - a stop with a decision in flight, a start that keeps the flags and a
+       width change that clears them
+   * - ``test_capture_timing``
+     - arm strobes in ``TB = B + SK_COPY_LAG`` (block ``B`` taken) and a cycle
+       later (the next block), an arm that cancels a pending one and one with
+       a capture's done strobe (the capture completes first), the tick, an
+       8-bit AP of 32 or more (zero sums, untested), and ``ENABLE`` at 0
+   * - ``test_reset_clears``
+     - a core reset with a flag set and decisions pending
+   * - ``test_random_long`` (``make regress`` only)
+     - 200,000 cycles of random epochs, stops, starts, width changes, bound
+       writes around the copy and capture arms
+
 * ``link_tx``: frames bit-exact in the head and middle roles in every mode,
   link clocks 390 ppm off, ALIGN spacing and IDLE fill, IDLE and ALIGN only in
   the other roles, 120 frames at full rate with no drop, resets of either
@@ -1058,9 +1136,13 @@ run under a build folder and prints the hits of every bin::
    python3 dv/lib/check_cover.py build
 
 ``make coverage`` runs the same check after the line and branch figures. The
-checker exits 1 when a bin has no hit, when a run of the top-level or chain bench
-has no file or one older than the run, or when a file cannot be read or does
-not hold exactly the bins of ``dv/lib/ngp_cover.py``.
+checker exits 1 when a bin has no hit, when a run of the top-level, chain or
+SK bench has no file or one older than the run, or when a file cannot be read
+or does not hold exactly the bins of ``dv/lib/ngp_cover.py``.
+
+The SK bench samples the three ``ngp.sk_unit`` points from the model's blocks,
+once the unit's flags, reports and captures have matched the model in that
+run.
 
 .. list-table:: Cover points
    :header-rows: 1
@@ -1153,6 +1235,17 @@ not hold exactly the bins of ``dv/lib/ngp_cover.py``.
        flagged or missing sample, and each block cut by an epoch or the stop,
        with the block's width and mode, from the model's decisions of that
        run
+   * - ``ngp.sk_unit.outcome``
+     - low, high, floor, untested by flags, untested by a cut
+     - a reported decision has a tested AP that is low, high or below the
+       floor, or an antenna left untested by a flagged or missing sample with
+       ``ENABLE`` set, or a block is cut short by an epoch or a stop
+   * - ``ngp.sk_unit.width_mode``
+     - 8-bit and 4-bit input crossed with modes 0 to 3
+     - a decision is reported with that width and mode
+   * - ``ngp.sk_unit.m``
+     - ``m`` from 8 to 16
+     - a decision is reported with that ``m``
 
 The last four points are hit on Verilator in CI. The 4-bit bins of
 ``ngp.width_mode`` come from ``test_width4_full_rate_mode0`` to
@@ -1229,6 +1322,13 @@ where the proofs use a watched word. The crossing FIFO's twin has no tags to
 go by, so it matches the word shown against the record of words written, from
 the first one still allowed, and its first assertion covers three properties
 of the proof.
+
+The SK proof cuts the sums and the comparator, so it holds whatever they
+decide, and it holds the unit's framing and decision registers to a
+reference count of ticks since the last restart through helper invariants in
+the harness, which let it close by induction over 6 steps. A first landing
+comes about 640 cycles after a restart at ``m = 8``, out of reach of a
+bounded proof.
 
 A watched word (or beat) is any one write that the proof picks. The harness
 keeps its data and counts the words ahead of it, and checks that it leaves at
@@ -1340,6 +1440,13 @@ Proofs
      - local ticks rise from one valid row to the next within a reset and
        never reach the top of the range; role and position change only
        while the datapath is stopped
+   * - ``sk_flags``
+     - ``ngp_sk`` with its sums and comparator cut to free values, at the
+       smallest block (``m = 8``), in every mode
+     - unbounded (induction, depth 6)
+     - tags are valid and advance one tick per cycle; restarts fall on
+       512-tick boundaries; the mode changes only at a restart; run stays set
+       from a restart until the datapath stops
 
 Buffers and bus slaves
 ----------------------
@@ -1723,6 +1830,13 @@ Properties
      - ``link_rx_relock``
      - none, as a clean link is a property of the stimulus; the receiver
        bench's relock test checks the 400 link cycles
+   * - an SK flag changes only on a read tick where a decision of a tested
+       block may land (``SK_DECISION_LAT`` ticks after a block end of the run
+       or of the run before an epoch), at a change of ``SK_CTRL`` in force, at a
+       width change or at a reset, seen at the read stage D
+     - ``ngp_sk``
+     - ``sk_flags``
+     - ``a_flag_changes_on_spec_ticks``, at every ``m``
 
 Mutants
 =======
@@ -1761,7 +1875,7 @@ In a bench with a known failure, that test does not stop it, and an
 assertion message can't be told apart from the known failure's, so such a
 mutant stops at the first other test that fails.
 
-The table holds 55 rows.
+The table holds 63 rows.
 
 * Rows 1 to 30 were drawn over the whole RTL before any run. Row 4 left when
   each coarse delay sample was given its own RAM entry, which removed its line
@@ -1782,6 +1896,15 @@ The table holds 55 rows.
   4-bit mode. Five of these rows are in control logic and five in the
   datapath, over the ingest, branch filter, beam lane, model engine, tail and
   control units.
+* Rows 51 to 58 were drawn on the lines that spectral-kurtosis flagging
+  added, with ``dv/mutants/draw.py --add --count 10 --units sk ingest ctrl
+  --seed nagpur-bf-sk --since 9e75622``, the revision before the SK unit's
+  RTL. Only three datapath lines could be drawn, so the draw gave eight
+  rows, five in control logic and three in the datapath, four on the SK unit
+  and four on the control unit's SK registers. None fell on the few lines
+  that the flagging added to the coarse delay. The draw script stops on the
+  ids of the cdc rows, so it ran on a copy of the table without them, and its
+  rows were appended to this one.
 * Rows cdc1 to cdc7 are faults of the crossing FIFO's reset handshake,
   written by hand. They were a table of their own, run by hand, and are now
   rows of this one.
@@ -1823,6 +1946,16 @@ lines.
      - 1
      - 2
      - 0
+   * - 51 to 58
+     - 8
+     - 0
+     - 0
+     - 0
+
+Rows 51 to 58 have not yet run in ``make mutants-ci``. Their results above
+are from the same runner on those rows alone, after each bench passed on the
+product (``python3 dv/mutants/run.py --jobs 2 --ids 51 52 53 54 55 56 57
+58``).
 
 Rows 42 and 43 run a loop one pass past the end of an array. The extra pass
 only writes an element that does not exist, and ``formal:rtl_equiv`` proves
@@ -1867,7 +2000,9 @@ the netlist started from random values. The phasor's test takes the side
 channel's width from the port, and the beam lane's bench holds lane 0 alone
 when ``NGP_GATE_FIRST_LANE`` is defined. The model engine's gate test is
 ``test_context0_table``, which writes the context-0 pairs and the gains only,
-because writing a whole table took minutes on the netlist.
+because writing a whole table took minutes on the netlist. The SK unit's
+gate test is ``test_bound_edges``, whose blocks sit exactly on and next to
+each bound and the floor.
 ``make pnr-gate-synth`` makes the same runs on the synthesized netlist,
 without a layout. A bench whose checks look inside the design leaves them
 out when ``NGP_GATE_UNIT`` names its unit, and keeps every check at the

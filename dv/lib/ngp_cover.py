@@ -1,4 +1,4 @@
-"""Functional cover points of the top-level and chain benches."""
+"""Functional cover points of the top-level, chain and SK unit benches."""
 
 import atexit
 import os
@@ -7,7 +7,7 @@ from pathlib import Path
 from cocotb_coverage.coverage import CoverCross, CoverPoint, coverage_db
 
 # Each run of these benches writes its database into its own run folder
-BENCHES = ("top", "chain")
+BENCHES = ("top", "chain", "sk")
 DATABASE = "cover_points.yml"
 
 ROLES = ("single", "head", "middle", "tail")
@@ -391,6 +391,25 @@ class ChipCover:
         if hit:
             reset(domain, "access in first cycle")
             self.alone[domain] = False
+
+
+# the SK unit bench
+
+@CoverPoint("ngp.sk_unit.outcome", bins=list(SK_OUTCOMES))
+def sk_unit_outcome(name):
+    pass
+
+
+@CoverPoint("ngp.sk_unit.width_mode.width", xf=lambda width, mode: width, bins=list(WIDTHS))
+@CoverPoint("ngp.sk_unit.width_mode.mode", xf=lambda width, mode: mode, bins=list(MODES))
+@CoverCross("ngp.sk_unit.width_mode.cross", items=["ngp.sk_unit.width_mode.width", "ngp.sk_unit.width_mode.mode"])
+def sk_unit_width_mode(width, mode):
+    pass
+
+
+@CoverPoint("ngp.sk_unit.m", bins=list(range(8, 17)))
+def sk_unit_m(value):
+    pass
 
 
 # points and bins
