@@ -15,7 +15,6 @@ FRACTION = REGS.SK_BOUND_FRAC
 BOUND_MAX = (1 << 18) - 1
 M_MIN, M_MAX = REGS.SK_M_MIN, REGS.SK_M_MAX
 LIMITS = {8: (-128, 127), 4: (-8, 7)}
-OUTCOMES = ("low", "high", "floor", "untested by flags", "untested by a cut")
 
 
 @dataclass
@@ -51,7 +50,7 @@ def r_register(r):
 
 
 def sk_deviation(m):
-    """Standard deviation of the estimator on Gaussian noise, 4 M^2 / ((M - 1)(M + 2)(M + 3)) squared-rooted."""
+    """Standard deviation of the estimator on Gaussian noise, the square root of 4 M^2 / ((M - 1)(M + 2)(M + 3))."""
     size = 1 << m
     return math.sqrt(4.0 * size * size / ((size - 1) * (size + 2) * (size + 3)))
 
@@ -130,8 +129,8 @@ def antenna_rate(ap_rate, ap_error):
 
 
 def rate_band(trials, rate, error, sigmas=5.0):
-    """Counts of out-of-band antenna blocks that a correct design gives but with probability under
-    about 1e-6: the binomial spread and the Monte Carlo error, five standard deviations each way."""
+    """Band of counts of out-of-band antenna blocks, five standard deviations of the binomial spread and
+    the Monte Carlo error either way. A correct design falls outside it with a probability of about 1e-6."""
     spread = sigmas * math.sqrt(trials * rate * (1 - rate) + (trials * error) ** 2)
     centre = trials * rate
     return max(0, math.floor(centre - spread)), math.ceil(centre + spread)
@@ -333,10 +332,6 @@ async def calibrate(bench, handshakes):
 
 # registers
 
-async def write_bounds(bench, r_low, r_high, floor):
-    await bench.write_many([(REGS.SK_R_LOW, r_low), (REGS.SK_R_HIGH, r_high), (REGS.SK_FLOOR, floor)])
-
-
 async def read_report(bench, antennas=32):
     """SK_FLAGGED, SK_CNT of every antenna and IRQ_STATUS."""
     flagged = await bench.read(REGS.SK_FLAGGED)
@@ -349,10 +344,6 @@ async def arm_capture(bench, ap, tick):
     await bench.write(REGS.SK_CAP_SEL, ap)
     await bench.write64(REGS.SK_CAP_TICK_LO, REGS.SK_CAP_TICK_HI, tick)
     return await bench.write(REGS.SK_CAP_ARM, REGS.ARM)
-
-
-def bits_of(mask):
-    return [a for a in range(32) if mask >> a & 1]
 
 
 def mask_of(antennas):
