@@ -255,13 +255,21 @@ says ``make test``.
      - 348 s and 322 s
    * - Top level, Verilator build with coverage and the 27 SK tests of CI
        in one run (``make test BENCH=top SIM=verilator`` with a filter for
-       them), beside other work at a load average near 20
-     - 901 s
-     - 1,560 s on one core
-   * - Chain, ``test_sk_chain_flags`` and ``test_sk_width4_chain_flags`` on
-       Verilator, on the chain's model built before
-     - 72 s
-     - 172 s on one core
+       them), beside other work at a load average of 25 to 38. The tests
+       alone took 378 s of the wall time, 67 s of it in
+       ``test_sk_full_scale_m16`` and 40 s in ``test_sk_noise_rate``
+     - 796 s
+     - 1,369 s on one core
+   * - Chain, Verilator build and ``test_sk_chain_flags`` and
+       ``test_sk_width4_chain_flags`` (``make test BENCH=chain SIM=verilator``
+       with a filter for them), at the same time. The two tests took 73 s and
+       36 s of the wall time
+     - 441 s
+     - 1,042 s on one core
+   * - Top level, ``test_sk_registers`` and ``test_sk_faults`` in the
+       simulator, compile included (``make test`` with a filter)
+     - 96 s
+     - 221 s on one core
 
 The C++ compiler takes most of a large Verilator build, and the model's
 per-cycle code (Verilator's fast files) takes most of the compiler's time. At
