@@ -80,9 +80,19 @@ Tests and checks
   one cycle before the report of one block and a read in the report cycle of
   another. The register slave cannot take a read in the cycle after the
   one before, so the two edges of one decision are never read together.
+* ``test_sk_capture_arm_at_report`` fails. An ``SK_CAP_ARM`` whose handshake
+  comes at ``TB = B + 137``, so that it takes effect in the cycle the capture
+  of the block ending at ``B`` is reported, leaves ``SK_CAP_STATE`` with both
+  ``armed`` and ``done`` set. The specification (Concurrent requests) and the
+  model complete the capture and then arm again, which clears ``done``. The
+  captured sums and block tick are right.
+* At an ``SK_CAP_ARM`` that takes effect one cycle before the report cycle
+  (handshake at ``B + 136``) the specification's rule that the capture takes
+  a block whose bounds are copied after the arm would leave the block out,
+  while the unit and the model capture it. The test compares that case with
+  the model alone.
 * The SK bounds written one cycle before and at the copy are ``SK_R_LOW`` and
-  ``SK_FLOOR``. ``SK_R_HIGH`` is written only before a start, and an
-  ``SK_CAP_ARM`` in the cycle a capture is reported is not tested.
+  ``SK_FLOOR``. ``SK_R_HIGH`` is written only before a start.
 * The false-flag rate is measured at ``m = 8`` in mode 0 only. Larger ``m``
   run only in the full-scale tests (``m = 16``) and the epoch tests
   (``m = 9``), and the capture test runs with 8-bit input only.
