@@ -34,7 +34,7 @@ def sk_config(rng, width, mode, coarse_limit=48):
                   scales=random_scales(rng))
 
 
-async def sk_bring_up(bench, config, plan, load=None, beams=None):
+async def sk_bring_up(bench, config, plan, load=None, beams=None, bank=None):
     """SK registers first, while the timebase is stopped so that SK_CTRL is in force at once, then the chip.
 
     A run that changes to a mode with more beams must write the table pairs and scales of all of them.
@@ -44,7 +44,8 @@ async def sk_bring_up(bench, config, plan, load=None, beams=None):
                             (REGS.SK_FLOOR, plan.floor)])
     await bench.expect(REGS.SK_CTRL_ACTIVE, plan.ctrl)
     load = int(rng.integers(1 << 32, 1 << 40)) if load is None else load
-    base = await bring_up(bench, config, random_bank(rng, width=config.width), load, beams=beams)
+    bank = random_bank(rng, width=config.width) if bank is None else bank
+    base = await bring_up(bench, config, bank, load, beams=beams)
     run = SkRun(base.config, base.load, base.t_start, base.switches, base.epochs, plan)
     handshakes = Handshakes(bench)
     return run, handshakes
@@ -83,6 +84,7 @@ async def finish_and_check(bench, run, handshakes, log, last, stop=True):
     counters = await read_counters(bench, INPUT_COUNTERS)
     packets = bench.take_packets()
     model = run.model(bench, last + 64)
+    assert model.counters["CNT_CLAMP"] == 0, "stimulus: offsets beyond 15 samples"
     soft(bench, check_stream, packets, model, run.t_start, last)
     soft(bench, check_timing, packets, 0)
     soft(bench, check_counters, counters, model)
@@ -242,8 +244,10 @@ async def faults(bench, width):
     # SK_FLAGGED one cycle before the report of blocks 2 and 4 and in the report cycle of blocks 3 and 5.
     # One read cannot follow another in the next cycle, so each decision gives one edge of the report.
     reads = {}
-    for k, offset in ((2, -1), (3, 0), (4, -1), (5, 0), (8, 0)):
-        value, tb = await log.read_at(REGS.SK_FLAGGED, blocks.report(k) + offset, read_lead)
+    for k, offset, address in ((2, -1, REGS.SK_FLAGGED), (3, 0, REGS.SK_FLAGGED), (4, -1, REGS.SK_FLAGGED),
+                               (5, 0, REGS.SK_FLAGGED), (6, -1, REGS.SK_CNT(stuck)), (7, 0, REGS.SK_CNT(stuck)),
+                               (8, 0, REGS.SK_FLAGGED)):
+        value, tb = await log.read_at(address, blocks.report(k) + offset, read_lead)
         assert tb == blocks.report(k) + offset, f"stimulus: read at TB {tb}, aimed at {blocks.report(k) + offset}"
         reads[k] = value
     model, view = await finish_and_check(bench, run, handshakes, log, last)
@@ -253,6 +257,11 @@ async def faults(bench, width):
             8: {tone: 0, stuck: 1, zero: 1}}
     wrong = [f"SK_FLAGGED {reads[k]:#010x} near the report of block {k}: antenna {a} expected {bit}"
              for k, bits in want.items() for a, bit in bits.items() if reads[k] >> a & 1 != bit]
+
+    # the stuck antenna counts blocks 4 and 5 before the report of block 6, and 4 to 7 from that of block 7
+    for k, count in ((6, 2), (7, 4)):
+        if reads[k] != count:
+            wrong.append(f"SK_CNT[{stuck}] {reads[k]} near the report of block {k}, expected {count}")
     for k, antenna, outcome in ((2, tone, "low"), (3, pulsed, "high"), (4, stuck, "low"), (5, zero, "floor")):
         decision = view.decision_of(blocks.start(k))
         if decision is None or decision.landing != blocks.decision(k):
@@ -299,6 +308,7 @@ async def test_sk_width4_halves_at_coarse_delays(bench):
     await finish_and_check(bench, run, handshakes, log, last)
     want = {2: 1 << (pair_a + 16), 3: 1 << (pair_a + 16) | 1 << pair_b}
     for k, (value, tb) in values.items():
+        assert tb == blocks.report(k), f"stimulus: read at TB {tb}, aimed at {blocks.report(k)}"
         mask = 1 << pair_a | 1 << (pair_a + 16) | 1 << pair_b | 1 << (pair_b + 16)
         assert value & mask == want[k], f"SK_FLAGGED {value:#010x} at TB {tb}, report of block {k}: " \
                                         f"pairs {pair_a} and {pair_b} expected {want[k] & mask:#010x}"
@@ -313,7 +323,9 @@ async def full_scale(bench, width, mode, m):
     antenna = int(rng.integers(0, config.antennas))
     r_low, r_high = sk.gaussian_bounds(m, 4.0)
     plan = SkPlan(sk.sk_ctrl(True, m), r_low, r_high, 1)
-    run, handshakes = await sk_bring_up(bench, config, plan)
+    # delays that do not drift, so that no offset leaves the window over the long block
+    bank = random_bank(rng, c1_limit=0, c2_limit=0, width=width)
+    run, handshakes = await sk_bring_up(bench, config, plan, bank=bank)
     log = sk.ReadLog(bench, handshakes)
     blocks = Blocks(run.t_start, m, config.n)
     ap = 2 * antenna + int(rng.integers(0, 2))
@@ -594,6 +606,52 @@ async def test_sk_capture(bench):
         assert (capture["s1"], capture["s2"]) == want, \
             f"capture of AP {ap} at block {capture['block']}: S1 {capture['s1']}, S2 {capture['s2']}, " \
             f"numpy sums of the samples sent {want}"
+
+
+@bench_test(cycles=20000)
+async def test_sk_capture_arm_at_report(bench):
+    """SK_CAP_ARM written again around the report of the block an earlier arm waits for.
+
+    With the handshake at TB = B + 137 the arm takes effect in the report cycle, so the capture
+    completes and is armed again. At B + 135 the arm comes first and the block, whose bounds were
+    copied before it, is not captured. At B + 136 the arm takes effect in the cycle before the
+    report, where the model follows the unit, and only the model is compared.
+    """
+    rng = bench.rng
+    m = 8
+    config = sk_config(rng, 8, 0)
+    r_low, r_high = sk.gaussian_bounds(m, 2.0)
+    plan = SkPlan(sk.sk_ctrl(True, m), r_low, r_high, 1)
+    run, handshakes = await sk_bring_up(bench, config, plan)
+    log = sk.ReadLog(bench, handshakes)
+    read_lead, write_lead = await sk.calibrate(bench, handshakes)
+    blocks = Blocks(run.t_start, m, 1)
+    ap = int(rng.integers(0, 32))
+    last = (blocks.report(9) // 64 + 1) * 64
+    send_layers(bench, run, 64, last + 64 + SLACK, [everyone(8, Noise(QUIET[8]))])
+
+    await sk.arm_capture(bench, ap, blocks.start(1))
+    run.plan.captures.append((handshakes.last_write(), ap, blocks.start(1)))
+    states = {}
+    for k, offset in ((1, 137), (3, 135), (6, 136)):
+        tb = await log.write_at(REGS.SK_CAP_ARM, REGS.ARM, blocks.end(k) + offset, write_lead)
+        assert tb == blocks.end(k) + offset, f"stimulus: SK_CAP_ARM handshake at TB {tb}, aimed at " \
+                                             f"{blocks.end(k) + offset}"
+        run.plan.captures.append((tb, ap, blocks.start(1)))
+        await bench.until_tb(blocks.report(k) + 10)
+        states[k] = await log.read_capture()
+    await finish_and_check(bench, run, handshakes, log, last)
+
+    # from the specification alone, for the two placements it decides
+    armed, done = REGS.SK_CAP_ARMED, REGS.SK_CAP_DONE
+    wrong = []
+    if states[1]["block"] != blocks.start(1) or states[1]["state"] & (armed | done) != armed:
+        wrong.append(f"arm in the report cycle of block 1: SK_CAP_STATE {states[1]['state']:#x}, block "
+                     f"{states[1]['block']}, expected block {blocks.start(1)} captured and armed again")
+    if states[3]["block"] == blocks.start(3) or states[3]["state"] & (armed | done) != armed:
+        wrong.append(f"arm two cycles before the report of block 3: SK_CAP_STATE {states[3]['state']:#x}, "
+                     f"block {states[3]['block']}, expected block {blocks.start(3)} not captured and still armed")
+    assert not wrong, "; ".join(wrong)
 
 
 # core reset
