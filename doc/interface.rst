@@ -1700,9 +1700,10 @@ asks for 010, the code after the read side's echo of 011. Each side's new tag
 is the code after the echo that the other side holds, so each is echoed, and
 both run again.
 
-The bound of 32 cycles holds at clock ratios from 1:2 to 2:1, also when a
-synchronizer takes a changing bit a cycle late. The proof ``cdc_restart`` of
-``make formal`` checks it (see the test plan).
+The bound of 32 cycles is checked by the proofs ``cdc_restart``,
+``cdc_restart_1to2`` and ``cdc_restart_2to1`` of ``make formal`` at the
+clock ratios 1:1, 1:2 and 2:1, with synchronizers that may take a changing
+bit a cycle late (see the test plan).
 
 After a core reset the receiver drops whole every frame whose header arrives
 while the crossing is being flushed or the core is in reset. After a reset of

@@ -205,8 +205,8 @@ Tests and checks
   of one side that the other side's stop flag view has not yet shown when
   that side's settle ends lets that side run for a cycle, stop again and ask
   for a new tag, so the restart takes a second round. A run of
-  ``cdc_restart_1to1`` with its bound set to 24 cycles failed on such a
-  trace, while the bound of 32 holds in every proof.
+  ``cdc_restart`` with its bound set to 24 cycles failed on such a trace,
+  while the bound of 32 holds in every proof.
 * A forged ALIGN word, in which both the sequence number and its inverted copy
   are wrong in a consistent way, costs the receiver two or three frames. The
   search model does not cover it.
@@ -249,9 +249,10 @@ Proofs
   resets (35, 48 and 50 steps), but not two restarts that each take the
   whole bound, which would need about 134 steps at 1:2. At 67 steps the 1:2
   proof had taken about five minutes and each further step took longer.
-  ``cdc_restart`` checks the bound of 32 cycles of each clock with late
-  captures after a last reset up to step 24 at 1:1 with the ratio free, and
-  its fixed-ratio twins up to step 48 at 1:1 and 36 at 1:2 and 2:1. No
+  ``cdc_restart`` and its twins check the bound of 32 cycles of each clock
+  with late captures after a last reset up to step 48 at 1:1 and 36 at 1:2
+  and 2:1. With the ratio free the bound is not proved, because BMC had
+  reached only step 40 of 56 after eight minutes. No
   unbounded proof was tried on the handshake of tags. PDR on the late-capture
   model of the earlier handshake reached frame 27 in ten minutes without an
   answer. Ratios beyond 1:2 and 2:1 are not proved. The late-capture model

@@ -1090,28 +1090,24 @@ Proofs
        ratio from 1:2 to 2:1 and any phase; both resets are held at power-up
        until each side has taken a reset edge; the writer writes its count of
        accepted words
-   * - ``cdc_restart``
-     - the ``cdc_fifo`` harness with the restart check alone, on the model of
-       ``ngp_sync`` of ``cdc_metastable``, every step a possible clock edge
-     - bounded, 72 steps
-     - each clock has an edge at least every other step, so the ratio runs
-       from 1:2 to 2:1; both resets are held until each side has taken three
-       reset edges
-   * - ``cdc_restart_1to1``, ``cdc_restart_1to2``, ``cdc_restart_2to1``
-     - as ``cdc_restart``, at a fixed clock ratio
-     - bounded, 80, 100 and 100 steps
-     - as ``cdc_restart``, with each clock's edges at a fixed rate
    * - ``cdc_metastable``
-     - the ``cdc_fifo`` harness with 2 words of 6 bits, without the restart
-       check, on a model of ``ngp_sync`` whose first stage may take a bit
-       that has changed a cycle late, every step a possible clock edge
+     - the ``cdc_fifo`` harness with 2 words of 6 bits, on a model of
+       ``ngp_sync`` whose first stage may take a bit that has changed a cycle
+       late, every step a possible clock edge
      - bounded, 40 steps
-     - as ``cdc_restart``; the writer writes at most 63 words
+     - each clock has an edge in every step or every other step, so the
+       ratio runs from 1:2 to 2:1; both resets are held until each side has
+       taken three reset edges; the writer writes at most 63 words
    * - ``cdc_metastable_1to1``, ``cdc_metastable_1to2``,
        ``cdc_metastable_2to1``
      - as ``cdc_metastable``, at a fixed clock ratio
      - bounded, 56, 64 and 64 steps
      - as ``cdc_metastable``, with each clock's edges at a fixed rate
+   * - ``cdc_restart``, ``cdc_restart_1to2``, ``cdc_restart_2to1``
+     - the ``cdc_metastable`` harness with the restart check alone, at the
+       fixed ratios 1:1, 1:2 and 2:1
+     - bounded, 80, 100 and 100 steps
+     - as ``cdc_metastable_1to1`` and its twins
    * - ``table_axi``
      - ``ngp_table_axi``, as in the product
      - bounded, 14 cycles
@@ -1193,7 +1189,7 @@ before the last write reset that the read side's flush answers.
 
 ``cdc_metastable`` runs the checks of ``cdc_fifo`` on a model of the
 synchronizer that stands in for ``ngp_sync`` in the proofs named after it and
-after ``cdc_restart``. At each edge the model's first stage takes its input as
+in ``cdc_restart`` and its twins. At each edge the model's first stage takes its input as
 it stood at a free step since the step its last edge took, and each bit that
 changed in the step before that one may still be old. A flag can so arrive a
 whole cycle late, as a bit can in silicon when its first flop resolves to the
@@ -1219,12 +1215,13 @@ slower clock would need about 134 steps at 1:2, which these proofs do not
 reach (see the known issues).
 
 In ``cdc_restart`` both sides must run again once each clock has had 32
-edges since the last step with either reset low, with late captures. With the
-ratio free, 56 steps hold 32 edges of each clock only after a last reset up to
-step 24 at 1:1. ``cdc_restart_1to1`` reaches a last reset at step 48, and
-``cdc_restart_1to2`` and ``cdc_restart_2to1`` at step 36. The twin
-``a_both_sides_restart`` checks the same bound in every bench, and so does the
-assertion ``a_restart_bound`` at the end of ``ngp_cdc_fifo``.
+edges since the last step with either reset low, with late captures. At 1:1
+its 80 steps hold 32 edges of each clock after a last reset up to step 48,
+and ``cdc_restart_1to2`` and ``cdc_restart_2to1`` reach a last reset at
+step 36 in 100 steps. With the ratio free, BMC had reached only step 40 of 56
+after eight minutes, so that form is not run. The twin
+``a_both_sides_restart`` checks the same bound in every bench, and so does
+the assertion ``a_restart_bound`` at the end of ``ngp_cdc_fifo``.
 
 Before the restart handshake of tags (the design review, V14) the product
 failed ``cdc_metastable`` at step 37, on a model that took bits late only from

@@ -629,6 +629,19 @@ module ngp_cdc_fifo #(
   assert property (@(posedge i_rd_clk) disable iff (!wr_checks_on_r || !rd_checks_on_r)
                    restart_wr_edges == RESTART_CYCLES && restart_rd_edges == RESTART_CYCLES &&
                    wr_resets == rd_seen_wr_resets |-> restart_wr_ran && restart_rd_ran);
+
+  // Tag cycle
+  // Every step from zero around the cycle changes one bit and never returns
+  // to zero, and six steps close the cycle.
+  initial begin
+    tag_t code;
+    code = tag_next('0);
+    for (int step = 0; step < 6; step++) begin
+      a_tag_step_one_bit : assert ($countones(code ^ tag_next(code)) == 1 && tag_next(code) != '0);
+      code = tag_next(code);
+    end
+    a_tag_cycle_closed : assert (code == tag_next('0));
+  end
 `endif
 
 endmodule
