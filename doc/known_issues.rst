@@ -176,19 +176,20 @@ Tests and checks
   readies pass the reset through logic to the port. The output valids of the
   tail and the link now come from registers.
 * Two rows of the mutant table survive and are waived on an argument, which
-  uses both of its waivers: cdc3 and cdc6, faults of the crossing FIFO that
-  change only when it may take words after a read reset (see the test plan,
-  Mutants). The specification gives no earliest restart and no cycle for
-  ``o_wr_ready``, so no test can tell them from the product. A later survivor
-  will need a test or a proof.
+  uses both of its waivers: cdc3 and cdc4, faults of the crossing FIFO (see
+  the test plan, Mutants). cdc3 shortens the read side's stop flag after a
+  reset, which matters only at clock ratios beyond 1:2 and 2:1, and cdc4
+  zeroes the write pointer a cycle late, which no port shows. The miter that
+  proved cdc4 equal on the one-bit handshake did not finish on the handshake
+  of tags. A later survivor will need a test or a proof.
 * The requirements ask that a surviving mutant be proved equivalent by eqy or
   mcy. eqy was run on row 42's faulted module. With its partitions of one
   signal each (9,636 in the ingest statistics) it proved 797 in six minutes,
   about an hour for the module, and with the whole module as one partition
   its SAT induction had not finished after twelve minutes. Rows 42 and 43 are
   therefore proved with Yosys's equivalence passes on the whole module
-  (``formal:rtl_equiv``), and cdc4 with a miter in SymbiYosys
-  (``formal:cdc_miter``). mcy was not tried.
+  (``formal:rtl_equiv``). The miter in SymbiYosys (``formal:cdc_miter``)
+  proved cdc4 equal on the one-bit handshake only. mcy was not tried.
 * The runner finds a mutant's line by its number and checks its text alone.
   Twelve rows have text that stands on more than one line of their file, so
   after an edit a row can land on another line of the same text unnoticed, as

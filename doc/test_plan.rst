@@ -1605,7 +1605,7 @@ In a bench with a known failure, that test does not stop it, and an
 assertion message can't be told apart from the known failure's, so such a
 mutant stops at the first other test that fails.
 
-The table holds 55 rows.
+The table holds 58 rows.
 
 * Rows 1 to 30 were drawn over the whole RTL before any run. Row 4 left when
   each coarse delay sample was given its own RAM entry, which removed its line
@@ -1628,7 +1628,17 @@ The table holds 55 rows.
   control units.
 * Rows cdc1 to cdc7 are faults of the crossing FIFO's reset handshake,
   written by hand. They were a table of their own, run by hand, and are now
-  rows of this one.
+  rows of this one. When the handshake of tags replaced the one-bit request
+  and acknowledge, row 12 and rows cdc2 and cdc5 left, because their lines
+  are gone. cdc3 is the same fault on the new stop flag, which now falls when
+  the read side asks for its tag rather than when the tag is echoed. The
+  other rows of the crossing FIFO keep their faults on their moved lines.
+* Rows 51 to 56 were drawn on the lines that the handshake of tags added,
+  with ``dv/mutants/draw.py --add --count 6 --units wrappers --seed
+  nagpur-bf-cdc-tags --since 0b7e646``, in the place of row 12. The draw ran
+  on a copy of the table without the cdc rows, because the script reads
+  numeric ids only, and its rows were then added to the table. Three are in
+  control logic and three in the tag cycle.
 
 No fault was rewritten to lose a survivor. Rows 6 and 8 were rewritten once,
 when the control unit's time logic became a module of its own: the same
@@ -1638,7 +1648,9 @@ which had survived at the top level with a waiver, is killed and lost its
 waiver. cdc4 moved from the wrappers bench, which it survives, to
 ``formal:cdc_miter``, and rows 42 and 43 from their benches, which they
 survive, to ``formal:rtl_equiv``. Their waivers were dropped, because each is
-proved equal. After two RTL edits, rows 2, 3 and 5 stood for a while on
+proved equal. On the handshake of tags cdc4 moved back with a waiver, because
+the miter no longer finishes, and rows 51 and 53 moved from the wrappers
+bench, which they survive, to ``formal:cdc_restart``, which kills them. After two RTL edits, rows 2, 3 and 5 stood for a while on
 another line of the same text in their files, and they were put back on their
 own statements. No run was recorded in that time. The beamformer and the
 top level have no unit in ``dv/mutants/units.txt``, so no row falls on their
@@ -1652,8 +1664,8 @@ lines.
      - Proved equal
      - Waived
      - Surviving
-   * - 1 to 40 (38 rows)
-     - 38
+   * - 1 to 40 (37 rows)
+     - 37
      - 0
      - 0
      - 0
@@ -1662,30 +1674,51 @@ lines.
      - 2
      - 0
      - 0
-   * - cdc1 to cdc7
-     - 4
-     - 1
+   * - 51 to 56
+     - 6
+     - 0
+     - 0
+     - 0
+   * - cdc1, cdc3, cdc4, cdc6 and cdc7
+     - 3
+     - 0
      - 2
      - 0
 
+The rows of ``ngp_cdc_fifo.sv`` (26, 28, 51 to 56 and the cdc rows) were run
+on the handshake of tags with ``python3 dv/mutants/run.py --ids ROWS
+wrappers``. The other rows come from the last run of ``make mutants-ci``, and
+their lines have not changed since.
+
 Rows 42 and 43 run a loop one pass past the end of an array. The extra pass
 only writes an element that does not exist, and ``formal:rtl_equiv`` proves
-both modules equal to the product. cdc4 zeroes the write pointer a write cycle
-after the stop flag rises, which the miter proves equal at every port,
-because the pointer's synchronizer has a stage more than the flag's.
+both modules equal to the product.
 
-The two waived rows are faults of the crossing FIFO that change only when it
-may take words, which the specification does not fix. cdc3 lowers the read
-side's stop flag when it enters its release rather than when it runs, so
-after a read reset the write side takes words a few cycles sooner. cdc6 gives
-the write side's view of the read pointer two stages instead of three, so
-``o_wr_ready`` can rise a write cycle sooner, and after a read reset whose
-stop flag is taken a cycle late it can take a word into a slot that the reset
-has emptied, which the write flush drops a cycle later like any word taken
-before the flag. With either fault no word is lost, repeated or reordered,
-and both sides restart within the bound. The wrappers bench, ``cdc_fifo``
-and ``cdc_restart`` pass on both faulted copies, and ``cdc_metastable``
-fails on them exactly as on the product.
+Rows 51 and 53 count down instead of up while a side sees the match before
+it runs, so that side waits eight cycles instead of two. The wrappers bench
+passes on them, and ``formal:cdc_restart`` kills them, because the longest
+restart then passes the bound of 32 cycles. Rows 54 and 55 break the tag
+cycle, and the check of the tag cycle at time zero at the end of
+``ngp_cdc_fifo`` kills them in every bench. cdc6 gives the write side's view
+of the read pointer two stages, as many as the stop flag's, so after a read
+reset whose flag is taken a cycle late the write side can see the pointer's
+jump while it still runs. The assertion ``a_wr_rd_gray_forward``, which
+requires the read pointer seen by a running write side to move only forward,
+kills it.
+
+The two waived rows change only what the specification leaves open. cdc3
+lowers the read side's stop flag when it asks for its tag rather than when
+the tag is echoed. Between the clock ratios 1:2 and 2:1 the write side still
+takes the shorter flag, and the hold until the echo is a margin for ratios
+beyond them, which no bench or proof reaches. cdc4 zeroes the write pointer a
+write cycle after the stop flag rises. The read side takes the flag through
+fewer stages and so stops before any part of the late jump arrives, and the
+ports stay those of the product. The miter ``formal:cdc_miter`` proved cdc4
+equal on the one-bit handshake, but on the handshake of tags PDR did not
+finish it (frame 12 after 17 minutes), nor the product against an unchanged
+copy (frame 14 after five minutes), so cdc4 is back on the wrappers bench
+with a waiver. Each waiver in the table lists the proofs that pass on its
+copy.
 
 Murphi models
 =============

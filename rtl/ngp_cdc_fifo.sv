@@ -557,6 +557,41 @@ module ngp_cdc_fifo #(
     end
   end
 
+  function automatic ptr_t gray_to_bin(ptr_t gray);
+    ptr_t bin;
+    bin = gray;
+    for (int shift = 1; shift < PTR_WIDTH; shift++) begin
+      bin = bin ^ (gray >> shift);
+    end
+    return bin;
+  endfunction
+
+  // The other side's pointer only moves forward, by at most the depth, while
+  // a side runs, because its stop flag comes no later than a jump to zero
+  ptr_t wr_rd_gray_past_r;
+  ptr_t rd_wr_gray_past_r;
+  ptr_t wr_rd_gray_step;
+  ptr_t rd_wr_gray_step;
+
+  always @(posedge i_wr_clk) begin
+    wr_rd_gray_past_r <= wr_rd_gray;
+  end
+
+  always @(posedge i_rd_clk) begin
+    rd_wr_gray_past_r <= rd_wr_gray;
+  end
+
+  assign wr_rd_gray_step = gray_to_bin(wr_rd_gray) - gray_to_bin(wr_rd_gray_past_r);
+  assign rd_wr_gray_step = gray_to_bin(rd_wr_gray) - gray_to_bin(rd_wr_gray_past_r);
+
+  a_wr_rd_gray_forward :
+  assert property (@(posedge i_wr_clk) disable iff (wr_checks_off)
+                   wr_run && wr_run_r |-> 32'(wr_rd_gray_step) <= DEPTH);
+
+  a_rd_wr_gray_forward :
+  assert property (@(posedge i_rd_clk) disable iff (rd_checks_off)
+                   rd_run && rd_run_r |-> 32'(rd_wr_gray_step) <= DEPTH);
+
   a_wr_no_overflow :
   assert property (@(posedge i_wr_clk) disable iff (wr_checks_off)
                    i_wr_valid && o_wr_ready |-> (wr_gray_r ^ wr_rd_gray) != GRAY_FULL);
