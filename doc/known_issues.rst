@@ -245,11 +245,12 @@ Proofs
   with exact synchronizers. ``cdc_metastable`` checks the same with
   synchronizers that take a changing bit up to a cycle late, to 40 steps
   with the clock ratio free from 1:2 to 2:1, and its twins at fixed ratios
-  run to 56 steps at 1:1 and 64 at 1:2 and 2:1. These depths hold the
+  run to 56 steps at 1:1, 64 at 1:2 and 88 at 2:1. These depths hold the
   shortest traces in which both sides restart twice after the power-up
   resets (35, 48 and 50 steps), but not two restarts that each take the
-  whole bound, which would need about 134 steps at 1:2. At 67 steps the 1:2
-  proof had taken about five minutes and each further step took longer.
+  whole bound, which would need about 134 steps at 1:2. A run of the 1:2
+  proof to 96 steps had reached step 67 after five and a half minutes on a
+  loaded machine, and each further step took longer.
   ``cdc_restart`` and its twins check the bound of 32 cycles of each clock
   with late captures after a last reset up to step 48 at 1:1 and 36 at 1:2
   and 2:1. With the ratio free the bound is not proved, because BMC had

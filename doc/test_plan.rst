@@ -1101,7 +1101,7 @@ Proofs
    * - ``cdc_metastable_1to1``, ``cdc_metastable_1to2``,
        ``cdc_metastable_2to1``
      - as ``cdc_metastable``, at a fixed clock ratio
-     - bounded, 56, 64 and 64 steps
+     - bounded, 56, 64 and 88 steps
      - as ``cdc_metastable``, with each clock's edges at a fixed rate
    * - ``cdc_restart``, ``cdc_restart_1to2``, ``cdc_restart_2to1``
      - the ``cdc_metastable`` harness with the restart check alone, at the
@@ -1207,10 +1207,10 @@ These proofs treat every step in which a clock is high as an edge of that
 clock, and each clock has an edge in every step or every other step. The
 ratio is then free from 1:2 to 2:1 and may drift within that range, in half
 the steps that clock levels take. ``cdc_metastable`` runs 40 steps with the
-ratio free. The proofs at a fixed ratio run further, 56 steps at 1:1 and 64
-at 1:2 and 2:1. The shortest traces in which both sides restart twice after
-the power-up resets take 35, 48 and 50 steps there, found with a cover of two
-restarts. Two restarts that each took the whole bound of 32 cycles of the
+ratio free. The proofs at a fixed ratio run further, 56 steps at 1:1, 64 at
+1:2 and 88 at 2:1. The shortest traces in which both sides restart twice
+after the power-up resets take 35, 48 and 50 steps there, which a cover
+statement of two restarts found in a copy of the harness. Two restarts that each took the whole bound of 32 cycles of the
 slower clock would need about 134 steps at 1:2, which these proofs do not
 reach (see the known issues).
 

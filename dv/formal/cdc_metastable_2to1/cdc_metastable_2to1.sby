@@ -3,7 +3,7 @@
 # other step. The shortest trace in which both sides restart twice after
 # the power-up resets takes 50 steps.
 mode bmc
-depth 64
+depth 88
 multiclock on
 
 [engines]
