@@ -365,9 +365,10 @@ These faults were found in the RTL by the benches, the models and the proofs.
        a read reset (``test_cdc_flops`` in the simulator). Echoes therefore
        step only forward through a cycle of six gray codes, and zero, the
        reset tag, is outside it.
-     - ``make formal`` (``cdc_metastable``, ``cdc_restart`` and their proofs
-       at the fixed ratios 1:1, 1:2 and 2:1, and ``cdc_fifo``). Unit
-       ``wrappers`` ``test_cdc_late_stop_after_stale_acknowledge`` replays the
+     - ``make formal`` (``cdc_metastable`` with the ratio free and its twins
+       at 1:1, 1:2 and 2:1, ``cdc_restart`` at 1:1 and its twins at 1:2 and
+       2:1, and ``cdc_fifo``). Unit ``wrappers``
+       ``test_cdc_late_stop_after_stale_acknowledge`` replays the
        trace with the simulator's jitter forced where the proof took bits
        late, and ``test_cdc_flops`` and the random reset tests run with the
        jitter.
