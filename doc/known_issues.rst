@@ -200,14 +200,13 @@ Tests and checks
   1,200 s twice, so the mix is proved unbounded with two slots
   (``packet_fifo``) and bounded at 12 steps with four
   (``packet_fifo_four_slots_short``).
-* The crossing FIFO's restart handshake of tags passes the wrappers bench in
-  both simulators, the late stop replay and the random reset tests with the
-  jitter included, and its proofs, which are bounded (see Proofs). A reset
-  of one side that the other side's stop flag view has not yet shown when
-  that side's settle ends lets that side run for a cycle, stop again and ask
-  for a new tag, so the restart takes a second round. A run of
+* The crossing FIFO's restart can take two rounds of its handshake. When one
+  side is reset just before the other side ends its two cycles of settling,
+  the other side starts to run before the reset's stop flag reaches it, sees
+  the flag a cycle or two later, stops and asks for a new tag. A run of
   ``cdc_restart`` with its bound set to 24 cycles failed on such a trace,
-  while the bound of 32 holds in every proof.
+  while the bound of 32 holds in every proof. The proofs are bounded (see
+  Proofs).
 * A forged ALIGN word, in which both the sequence number and its inverted copy
   are wrong in a consistent way, costs the receiver two or three frames. The
   search model does not cover it.
