@@ -193,19 +193,20 @@ Tests and checks
   readies pass the reset through logic to the port. The output valids of the
   tail and the link now come from registers.
 * Two rows of the mutant table survive and are waived on an argument, which
-  uses both of its waivers: cdc3 and cdc6, faults of the crossing FIFO that
-  change only when it may take words after a read reset (see the test plan,
-  Mutants). The specification gives no earliest restart and no cycle for
-  ``o_wr_ready``, so no test can tell them from the product. A later survivor
-  will need a test or a proof.
+  uses both of its waivers: cdc3 and cdc4, faults of the crossing FIFO (see
+  the test plan, Mutants). cdc3 shortens the read side's stop flag after a
+  reset, which matters only at clock ratios beyond 1:2 and 2:1, and cdc4
+  zeroes the write pointer a cycle late, which no port shows. The miter that
+  proved cdc4 equal on the one-bit handshake did not finish on the handshake
+  of tags. A later survivor will need a test or a proof.
 * The requirements ask that a surviving mutant be proved equivalent by eqy or
   mcy. eqy was run on row 42's faulted module. With its partitions of one
   signal each (9,636 in the ingest statistics) it proved 797 in six minutes,
   about an hour for the module, and with the whole module as one partition
   its SAT induction had not finished after twelve minutes. Rows 42 and 43 are
   therefore proved with Yosys's equivalence passes on the whole module
-  (``formal:rtl_equiv``), and cdc4 with a miter in SymbiYosys
-  (``formal:cdc_miter``). mcy was not tried.
+  (``formal:rtl_equiv``). The miter in SymbiYosys (``formal:cdc_miter``)
+  proved cdc4 equal on the one-bit handshake only. mcy was not tried.
 * The runner finds a mutant's line by its number and checks its text alone.
   Twelve rows have text that stands on more than one line of their file, so
   after an edit a row can land on another line of the same text unnoticed, as
@@ -222,14 +223,13 @@ Tests and checks
   1,200 s twice, so the mix is proved unbounded with two slots
   (``packet_fifo``) and bounded at 12 steps with four
   (``packet_fifo_four_slots_short``).
-* The crossing FIFO's restart handshake of tags passes the wrappers bench in
-  both simulators, the late stop replay and the random reset tests with the
-  jitter included, and its proofs, which are bounded (see Proofs). A reset
-  of one side that the other side's stop flag view has not yet shown when
-  that side's settle ends lets that side run for a cycle, stop again and ask
-  for a new tag, so the restart takes a second round. A run of
-  ``cdc_restart_1to1`` with its bound set to 24 cycles failed on such a
-  trace, while the bound of 32 holds in every proof.
+* The crossing FIFO's restart can take two rounds of its handshake. When one
+  side is reset just before the other side ends its two cycles of settling,
+  the other side starts to run before the reset's stop flag reaches it, sees
+  the flag a cycle or two later, stops and asks for a new tag. A run of
+  ``cdc_restart`` with its bound set to 24 cycles failed on such a trace,
+  while the bound of 32 holds in every proof. The proofs are bounded (see
+  Proofs).
 * A forged ALIGN word, in which both the sequence number and its inverted copy
   are wrong in a consistent way, costs the receiver two or three frames. The
   search model does not cover it.
@@ -267,14 +267,16 @@ Proofs
   with exact synchronizers. ``cdc_metastable`` checks the same with
   synchronizers that take a changing bit up to a cycle late, to 40 steps
   with the clock ratio free from 1:2 to 2:1, and its twins at fixed ratios
-  run to 56 steps at 1:1 and 64 at 1:2 and 2:1. These depths hold the
+  run to 56 steps at 1:1, 64 at 1:2 and 88 at 2:1. These depths hold the
   shortest traces in which both sides restart twice after the power-up
   resets (35, 48 and 50 steps), but not two restarts that each take the
-  whole bound, which would need about 134 steps at 1:2. At 67 steps the 1:2
-  proof had taken about five minutes and each further step took longer.
-  ``cdc_restart`` checks the bound of 32 cycles of each clock with late
-  captures after a last reset up to step 24 at 1:1 with the ratio free, and
-  its fixed-ratio twins up to step 48 at 1:1 and 36 at 1:2 and 2:1. No
+  whole bound, which would need about 134 steps at 1:2. A run of the 1:2
+  proof to 96 steps had reached step 67 after five and a half minutes on a
+  loaded machine, and each further step took longer.
+  ``cdc_restart`` and its twins check the bound of 32 cycles of each clock
+  with late captures after a last reset up to step 48 at 1:1 and 36 at 1:2
+  and 2:1. With the ratio free the bound is not proved, because BMC had
+  reached only step 40 of 56 after eight minutes. No
   unbounded proof was tried on the handshake of tags. PDR on the late-capture
   model of the earlier handshake reached frame 27 in ten minutes without an
   answer. Ratios beyond 1:2 and 2:1 are not proved. The late-capture model

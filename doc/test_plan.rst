@@ -1454,28 +1454,24 @@ Proofs
        ratio from 1:2 to 2:1 and any phase; both resets are held at power-up
        until each side has taken a reset edge; the writer writes its count of
        accepted words
-   * - ``cdc_restart``
-     - the ``cdc_fifo`` harness with the restart check alone, on the model of
-       ``ngp_sync`` of ``cdc_metastable``, every step a possible clock edge
-     - bounded, 72 steps
-     - each clock has an edge at least every other step, so the ratio runs
-       from 1:2 to 2:1; both resets are held until each side has taken three
-       reset edges
-   * - ``cdc_restart_1to1``, ``cdc_restart_1to2``, ``cdc_restart_2to1``
-     - as ``cdc_restart``, at a fixed clock ratio
-     - bounded, 80, 100 and 100 steps
-     - as ``cdc_restart``, with each clock's edges at a fixed rate
    * - ``cdc_metastable``
-     - the ``cdc_fifo`` harness with 2 words of 6 bits, without the restart
-       check, on a model of ``ngp_sync`` whose first stage may take a bit
-       that has changed a cycle late, every step a possible clock edge
+     - the ``cdc_fifo`` harness with 2 words of 6 bits, on a model of
+       ``ngp_sync`` whose first stage may take a bit that has changed a cycle
+       late, every step a possible clock edge
      - bounded, 40 steps
-     - as ``cdc_restart``; the writer writes at most 63 words
+     - each clock has an edge in every step or every other step, so the
+       ratio runs from 1:2 to 2:1; both resets are held until each side has
+       taken three reset edges; the writer writes at most 63 words
    * - ``cdc_metastable_1to1``, ``cdc_metastable_1to2``,
        ``cdc_metastable_2to1``
      - as ``cdc_metastable``, at a fixed clock ratio
-     - bounded, 56, 64 and 64 steps
+     - bounded, 56, 64 and 88 steps
      - as ``cdc_metastable``, with each clock's edges at a fixed rate
+   * - ``cdc_restart``, ``cdc_restart_1to2``, ``cdc_restart_2to1``
+     - the ``cdc_metastable`` harness with the restart check alone, at the
+       fixed ratios 1:1, 1:2 and 2:1
+     - bounded, 80, 100 and 100 steps
+     - as ``cdc_metastable_1to1`` and its twins
    * - ``table_axi``
      - ``ngp_table_axi``, as in the product
      - bounded, 14 cycles
@@ -1564,7 +1560,7 @@ before the last write reset that the read side's flush answers.
 
 ``cdc_metastable`` runs the checks of ``cdc_fifo`` on a model of the
 synchronizer that stands in for ``ngp_sync`` in the proofs named after it and
-after ``cdc_restart``. At each edge the model's first stage takes its input as
+in ``cdc_restart`` and its twins. At each edge the model's first stage takes its input as
 it stood at a free step since the step its last edge took, and each bit that
 changed in the step before that one may still be old. A flag can so arrive a
 whole cycle late, as a bit can in silicon when its first flop resolves to the
@@ -1582,20 +1578,21 @@ These proofs treat every step in which a clock is high as an edge of that
 clock, and each clock has an edge in every step or every other step. The
 ratio is then free from 1:2 to 2:1 and may drift within that range, in half
 the steps that clock levels take. ``cdc_metastable`` runs 40 steps with the
-ratio free. The proofs at a fixed ratio run further, 56 steps at 1:1 and 64
-at 1:2 and 2:1. The shortest traces in which both sides restart twice after
-the power-up resets take 35, 48 and 50 steps there, found with a cover of two
-restarts. Two restarts that each took the whole bound of 32 cycles of the
+ratio free. The proofs at a fixed ratio run further, 56 steps at 1:1, 64 at
+1:2 and 88 at 2:1. The shortest traces in which both sides restart twice
+after the power-up resets take 35, 48 and 50 steps there, which a cover
+statement of two restarts found in a copy of the harness. Two restarts that each took the whole bound of 32 cycles of the
 slower clock would need about 134 steps at 1:2, which these proofs do not
 reach (see the known issues).
 
 In ``cdc_restart`` both sides must run again once each clock has had 32
-edges since the last step with either reset low, with late captures. With the
-ratio free, 56 steps hold 32 edges of each clock only after a last reset up to
-step 24 at 1:1. ``cdc_restart_1to1`` reaches a last reset at step 48, and
-``cdc_restart_1to2`` and ``cdc_restart_2to1`` at step 36. The twin
-``a_both_sides_restart`` checks the same bound in every bench, and so does the
-assertion ``a_restart_bound`` at the end of ``ngp_cdc_fifo``.
+edges since the last step with either reset low, with late captures. At 1:1
+its 80 steps hold 32 edges of each clock after a last reset up to step 48,
+and ``cdc_restart_1to2`` and ``cdc_restart_2to1`` reach a last reset at
+step 36 in 100 steps. With the ratio free, BMC had reached only step 40 of 56
+after eight minutes, so that form is not run. The twin
+``a_both_sides_restart`` checks the same bound in every bench, and so does
+the assertion ``a_restart_bound`` at the end of ``ngp_cdc_fifo``.
 
 Before the restart handshake of tags (the design review, V14) the product
 failed ``cdc_metastable`` at step 37, on a model that took bits late only from
@@ -1986,7 +1983,7 @@ In a bench with a known failure, that test does not stop it, and an
 assertion message can't be told apart from the known failure's, so such a
 mutant stops at the first other test that fails.
 
-The table holds 63 rows.
+The table holds 66 rows.
 
 * Rows 1 to 30 were drawn over the whole RTL before any run. Row 4 left when
   each coarse delay sample was given its own RAM entry, which removed its line
@@ -2018,7 +2015,18 @@ The table holds 63 rows.
   rows were appended to this one.
 * Rows cdc1 to cdc7 are faults of the crossing FIFO's reset handshake,
   written by hand. They were a table of their own, run by hand, and are now
-  rows of this one.
+  rows of this one. When the handshake of tags replaced the one-bit request
+  and acknowledge, row 12 and rows cdc2 and cdc5 left, because their lines
+  are gone. cdc3 is the same fault on the new stop flag, which now falls when
+  the read side asks for its tag rather than when the tag is echoed. The
+  other rows of the crossing FIFO keep their faults on their moved lines.
+* Rows 59 to 64 were drawn on the lines that the handshake of tags added,
+  with ``dv/mutants/draw.py --add --count 6 --units wrappers --seed
+  nagpur-bf-cdc-tags --since 0b7e646``, in the place of row 12. The draw ran
+  on a copy of the table without the cdc rows, because the script reads
+  numeric ids only, and its rows were then added to the table. Three are in
+  control logic and three in the tag cycle. They were drawn as rows 51 to 56
+  beside the SK draw and took the next free ids when the two were joined.
 
 No fault was rewritten to lose a survivor. Rows 6 and 8 were rewritten once,
 when the control unit's time logic became a module of its own: the same
@@ -2028,7 +2036,9 @@ which had survived at the top level with a waiver, is killed and lost its
 waiver. cdc4 moved from the wrappers bench, which it survives, to
 ``formal:cdc_miter``, and rows 42 and 43 from their benches, which they
 survive, to ``formal:rtl_equiv``. Their waivers were dropped, because each is
-proved equal. After two RTL edits, rows 2, 3 and 5 stood for a while on
+proved equal. On the handshake of tags cdc4 moved back with a waiver, because
+the miter no longer finishes, and rows 51 and 53 moved from the wrappers
+bench, which they survive, to ``formal:cdc_restart``, which kills them. After two RTL edits, rows 2, 3 and 5 stood for a while on
 another line of the same text in their files, and they were put back on their
 own statements. No run was recorded in that time. The beamformer and the
 top level have no unit in ``dv/mutants/units.txt``, so no row falls on their
@@ -2042,8 +2052,8 @@ lines.
      - Proved equal
      - Waived
      - Surviving
-   * - 1 to 40 (38 rows)
-     - 38
+   * - 1 to 40 (37 rows)
+     - 37
      - 0
      - 0
      - 0
@@ -2052,9 +2062,14 @@ lines.
      - 2
      - 0
      - 0
-   * - cdc1 to cdc7
-     - 4
-     - 1
+   * - 59 to 64
+     - 6
+     - 0
+     - 0
+     - 0
+   * - cdc1, cdc3, cdc4, cdc6 and cdc7
+     - 3
+     - 0
      - 2
      - 0
    * - 51 to 58
@@ -2068,24 +2083,40 @@ are from the same runner on those rows alone, after each bench passed on the
 product (``python3 dv/mutants/run.py --jobs 2 --ids 51 52 53 54 55 56 57
 58``).
 
+The rows of ``ngp_cdc_fifo.sv`` (26, 28, 59 to 64 and the cdc rows) were run
+on the handshake of tags with ``python3 dv/mutants/run.py --ids ROWS
+wrappers``. The other rows come from the last run of ``make mutants-ci``, and
+their lines have not changed since.
+
 Rows 42 and 43 run a loop one pass past the end of an array. The extra pass
 only writes an element that does not exist, and ``formal:rtl_equiv`` proves
-both modules equal to the product. cdc4 zeroes the write pointer a write cycle
-after the stop flag rises, which the miter proves equal at every port,
-because the pointer's synchronizer has a stage more than the flag's.
+both modules equal to the product.
 
-The two waived rows are faults of the crossing FIFO that change only when it
-may take words, which the specification does not fix. cdc3 lowers the read
-side's stop flag when it enters its release rather than when it runs, so
-after a read reset the write side takes words a few cycles sooner. cdc6 gives
-the write side's view of the read pointer two stages instead of three, so
-``o_wr_ready`` can rise a write cycle sooner, and after a read reset whose
-stop flag is taken a cycle late it can take a word into a slot that the reset
-has emptied, which the write flush drops a cycle later like any word taken
-before the flag. With either fault no word is lost, repeated or reordered,
-and both sides restart within the bound. The wrappers bench, ``cdc_fifo``
-and ``cdc_restart`` pass on both faulted copies, and ``cdc_metastable``
-fails on them exactly as on the product.
+Rows 59 and 61 count down instead of up while a side sees the match before
+it runs, so that side waits eight cycles instead of two. The wrappers bench
+passes on them, and ``formal:cdc_restart`` kills them, because the longest
+restart then passes the bound of 32 cycles. Rows 62 and 63 break the tag
+cycle, and the check of the tag cycle at time zero at the end of
+``ngp_cdc_fifo`` kills them in every bench. cdc6 gives the write side's view
+of the read pointer two stages, as many as the stop flag's, so after a read
+reset whose flag is taken a cycle late the write side can see the pointer's
+jump while it still runs. The assertion ``a_wr_rd_gray_forward``, which
+requires the read pointer seen by a running write side to move only forward,
+kills it.
+
+The two waived rows change only what the specification leaves open. cdc3
+lowers the read side's stop flag when it asks for its tag rather than when
+the tag is echoed. Between the clock ratios 1:2 and 2:1 the write side still
+takes the shorter flag, and the hold until the echo is a margin for ratios
+beyond them, which no bench or proof reaches. cdc4 zeroes the write pointer a
+write cycle after the stop flag rises. The read side takes the flag through
+fewer stages and so stops before any part of the late jump arrives, and the
+ports stay those of the product. The miter ``formal:cdc_miter`` proved cdc4
+equal on the one-bit handshake, but on the handshake of tags PDR did not
+finish it (frame 12 after 17 minutes), nor the product against an unchanged
+copy (frame 14 after five minutes), so cdc4 is back on the wrappers bench
+with a waiver. Each waiver in the table lists the proofs that pass on its
+copy.
 
 Murphi models
 =============
