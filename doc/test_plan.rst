@@ -845,9 +845,11 @@ in every role, and checks that only whole frames leave
 (``test_partial_frame_after_match``).
 
 The crossing FIFO's stress tests (``test_cdc_flops_reset_stress`` and
-``test_cdc_ram_reset_stress``) run 500 random reset episodes at each of four
+``test_cdc_ram_reset_stress``) run random reset episodes at each of four
 clock pairs, the link and core clocks both ways and 2:1 both ways, with the
-synchronizer jitter on. An episode is a reset of one side, of both sides in
+synchronizer jitter on. Verilator runs 500 episodes at each pair and the
+simulator 200, because the simulator's run of the whole wrappers bench with
+500 took 558 s of its 600 s time limit on a loaded machine. An episode is a reset of one side, of both sides in
 the same cycle or a few cycles apart, a reset of one side in the other's
 restart, a second reset of the same side back to back or in its own restart,
 or a chain of three to six resets of one to three cycles. About half the resets last
@@ -863,10 +865,11 @@ FIFO is then drained. A word must have been written after the restart bound,
 and every word that the loss rule keeps must come out. The write side must
 also show ready before each clock has had 32 edges after the last reset. The
 flush checks of the seventeen-ratio tests run as well. With ``SEED=1`` each
-test gives about 3,250 resets and 33,000 words read.
+test gives about 3,250 resets and 33,000 words read on Verilator, and about
+1,300 resets and 13,000 words read in the simulator.
 
 ``make test BENCH=wrappers JOBS=1`` with the two tests as the filter took 65 s
-of CPU time on Verilator and 120 s in the simulator, the two tests together,
+of CPU time on Verilator and 51 s in the simulator, the two tests together,
 with the Verilator model already built and the simulator's compile included.
 
 On the crossing FIFO before its restart was redesigned, both tests passed with
