@@ -848,25 +848,26 @@ The crossing FIFO's stress tests (``test_cdc_flops_reset_stress`` and
 ``test_cdc_ram_reset_stress``) run random reset episodes at each of four clock
 pairs, the link and core clocks both ways and 2:1 both ways, with the
 synchronizer jitter on. Verilator runs 500 episodes at each pair and the
-simulator 200, because the simulator's run of the whole wrappers bench with
-500 took 558 s of its 600 s time limit on a loaded machine. An episode is a
-reset of one side, of both sides in the same cycle or a few cycles apart, a
-reset of one side in the other's restart, a second reset of the same side back
-to back or in its own restart, or a chain of three to six resets of one to
-three cycles. About half the resets last one cycle, and the next episode may
-start in the same cycle. Each word carries its sequence number and a check
-pattern made from it. A word read must have been written while the write side
-was out of reset, in order, and never twice. A word may be missing only if a
-reset of either side was on at some time from its write to the read of a later
-word, or had ended less than 32 cycles of the slower clock before its write,
-because the other side can learn of a reset that late. Every 25 episodes, and
-at the end of each clock pair, traffic runs for 104 cycles of the slower clock
-with no reset and the FIFO is then drained. A word must have been written
-after the restart bound, and every word that the loss rule keeps must come
-out. The write side must also show ready before each clock has had 32 edges
-after the last reset. The flush checks of the seventeen-ratio tests run as
-well. With ``SEED=1`` each test gives about 3,250 resets and 33,000 words read
-on Verilator, and about 1,300 resets and 13,000 words read in the simulator.
+simulator 200, because with 500 the simulator's run of the whole bench
+(``make test BENCH=wrappers``) took 558 s of its 600 s time limit on a loaded
+machine. An episode is a reset of one side, of both sides in the same cycle or
+a few cycles apart, a reset of one side in the other's restart, a second reset
+of the same side back to back or in its own restart, or a chain of three to
+six resets of one to three cycles. About half the resets last one cycle, and
+the next episode may start in the same cycle. Each word carries its sequence
+number and a check pattern made from it. A word read must have been written
+while the write side was out of reset, in order, and never twice. A word may
+be missing only if a reset of either side was on at some time from its write
+to the read of a later word, or had ended less than 32 cycles of the slower
+clock before its write, because the other side can learn of a reset that late.
+Every 25 episodes, and at the end of each clock pair, traffic runs for 104
+cycles of the slower clock with no reset and the FIFO is then drained. A word
+must have been written after the restart bound, and every word that the loss
+rule keeps must come out. The write side must also show ready before each
+clock has had 32 edges after the last reset. The flush checks of the
+seventeen-ratio tests run as well. With ``SEED=1`` each test gives about 3,250
+resets and 33,000 words read on Verilator, and about 1,300 resets and 13,000
+words read in the simulator.
 
 ``make test BENCH=wrappers JOBS=1`` with the two tests as the filter took 65 s
 of CPU time on Verilator and 51 s in the simulator, the two tests together,
