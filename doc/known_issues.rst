@@ -208,6 +208,14 @@ Tests and checks
   for a new tag, so the restart takes a second round. A run of
   ``cdc_restart_1to1`` with its bound set to 24 cycles failed on such a
   trace, while the bound of 32 holds in every proof.
+* The crossing FIFO's random stress tests passed on the one-bit handshake with
+  three seeds and never reached the late-capture case that its replay test
+  found, so their passes on the handshake of tags show no such case only as
+  far as random resets reach. The proofs carry that claim.
+* The stress tests excuse the loss of a word written less than 32 cycles of
+  the slower clock after a reset ended, because the other side may learn of a
+  reset that late. A fault that lost such a word with both sides already
+  running again would pass them.
 * A forged ALIGN word, in which both the sequence number and its inverted copy
   are wrong in a consistent way, costs the receiver two or three frames. The
   search model does not cover it.
