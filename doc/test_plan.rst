@@ -1577,6 +1577,85 @@ In a bench with a known failure, that test does not stop it, and an
 assertion message can't be told apart from the known failure's, so such a
 mutant stops at the first other test that fails.
 
+Every row carries an anchor in its last column, which ties it to its own
+statement. The anchor has the form ``N:HASH``, where HASH is the first 12 hex
+digits of the SHA-256 of the row's line and the N lines either side, each
+stripped of its indent and joined by newlines. N is the least reach at which
+no other line of the same text in the file gives the same hash. Before it
+builds anything, the runner checks the old text and the anchor of every
+selected row at its line in the product, and checks them again on each copy
+before it applies the fault. A row that fails the check is not run and is not
+accepted, so the run fails. Its result names the line where the anchor now
+stands (``anchor at line 75``), or reads ``anchor gone`` or ``no anchor``.
+
+Twelve rows have old text that stands on more than one line of their file,
+and before the anchors only their line number kept them on their own
+statement. Each of them is anchored at a reach of one line.
+
+.. list-table:: Rows whose text repeats in their file
+   :header-rows: 1
+
+   * - Rows
+     - File
+     - Old text
+     - Lines with that text
+   * - 2
+     - ``rtl/ngp_tail.sv``
+     - ``if (!i_rst_n) begin``
+     - 8
+   * - 3
+     - ``rtl/ngp_model_engine.sv``
+     - ``if (!i_rst_n) begin``
+     - 7
+   * - 5
+     - ``rtl/ngp_ingest_stats.sv``
+     - ``if (!i_rst_n) begin``
+     - 3
+   * - 11
+     - ``rtl/ngp_branch_filter.sv``
+     - ``if (!i_rst_n) begin``
+     - 4
+   * - 15
+     - ``rtl/ngp_upstream_buffer.sv``
+     - ``if (allocate) begin``
+     - 2
+   * - 41, 42
+     - ``rtl/ngp_ingest_stats.sv``
+     - ``for (int u = 0; u < NUM_UPPER; u++) begin``
+     - 3
+   * - 43
+     - ``rtl/ngp_branch_filter.sv``
+     - ``for (int n = 0; n < NUM_NIBBLE; n++) begin``
+     - 3
+   * - cdc2
+     - ``rtl/ngp_cdc_fifo.sv``
+     - ``if (!wr_rd_ack) begin``
+     - 2
+   * - cdc5
+     - ``rtl/ngp_cdc_fifo.sv``
+     - ``if (!rd_wr_ack) begin``
+     - 2
+   * - cdc6, cdc7
+     - ``rtl/ngp_cdc_fifo.sv``
+     - ``.STAGES(PTR_STAGES)``
+     - 2
+
+``dv/mutants/draw.py --check`` checks every anchor at its row's line, then
+sets each row in turn on every other line of its text and on the lines just
+above and below its own, where the anchor must refuse it. On the RTL that
+the anchors were written from, all 55 hold, and all 139 moved placements are
+refused, 29 of them on a twin line of one of the twelve rows. The script
+exits 1 on any anchor that does not hold or any placement it accepts.
+
+An edit of an anchored line or of a line next to it fails the row. The row's
+line is then set right by hand, with the help of the line that the runner
+names, and ``dv/mutants/draw.py --anchor --ids ID`` writes its anchor afresh.
+``draw.py --add`` writes the anchor of each row it draws. A row written by
+hand, or merged from a table without the anchor column, leaves the anchor
+empty, and ``draw.py --anchor`` fills every empty anchor once it has found
+the row's old text on its line. It names, and leaves as it was, any row whose
+anchor no longer holds, and then exits 1.
+
 The table holds 55 rows.
 
 * Rows 1 to 30 were drawn over the whole RTL before any run. Row 4 left when
@@ -1612,7 +1691,8 @@ waiver. cdc4 moved from the wrappers bench, which it survives, to
 survive, to ``formal:rtl_equiv``. Their waivers were dropped, because each is
 proved equal. After two RTL edits, rows 2, 3 and 5 stood for a while on
 another line of the same text in their files, and they were put back on their
-own statements. No run was recorded in that time. The beamformer and the
+own statements. No run was recorded in that time. Their anchors now refuse
+such a move. The beamformer and the
 top level have no unit in ``dv/mutants/units.txt``, so no row falls on their
 lines.
 

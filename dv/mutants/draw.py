@@ -13,7 +13,8 @@ from pathlib import Path
 ROOT = Path(__file__).resolve().parents[2]
 HERE = Path(__file__).resolve().parent
 TITLE = "# Deliberate test bugs. Each row is applied to a copy of rtl/ and never to the product."
-FIELDS = ["id", "unit", "file", "line", "kind", "bench", "old", "new", "waiver"]
+FIELDS = ["id", "unit", "file", "line", "kind", "bench", "old", "new", "waiver", "anchor"]
+MAX_REACH = 20
 
 KEYWORDS = r"(?!(return|else|assign|if|for|case|unique|priority|begin|end|default)\b)"
 DECLARATION = re.compile(
@@ -25,6 +26,44 @@ ONE_BIT = re.compile(r"^((input|output|inout)\s+)?(logic|bit|wire|reg)\s+(signed
 CONTROL_NAME = re.compile(r"(^|_)(state|valid|ready|ptr|pointer|count|cnt|flag|en|enable|pending)(_|$)")
 CONDITION = re.compile(r"^(end\s+)?(else\s+)?if\s*\(")
 GENERATE = re.compile(r"\bbegin\s*:\s*g_\w+$")
+
+
+# Row anchors
+#
+# A row's anchor is N:HASH, where HASH is the first 12 hex digits of the
+# SHA-256 of its line and the N lines either side, each stripped and joined by
+# newlines. N is the least reach at which no other line of the same text in
+# the file has the same hash, so a row whose text repeats can't slip onto a
+# twin after an edit above it.
+
+def window_hash(lines, index, reach):
+    window = [lines[n].strip() if 0 <= n < len(lines) else "" for n in range(index - reach, index + reach + 1)]
+    return hashlib.sha256("\n".join(window).encode()).hexdigest()[:12]
+
+
+def make_anchor(lines, index):
+    """The anchor of line index (from 0), or None where no reach up to MAX_REACH pins it."""
+    twins = [n for n, line in enumerate(lines) if n != index and line.strip() == lines[index].strip()]
+    for reach in range(1, MAX_REACH + 1):
+        own = window_hash(lines, index, reach)
+        if all(window_hash(lines, twin, reach) != own for twin in twins):
+            return f"{reach}:{own}"
+    return None
+
+
+def check_anchor(row, lines):
+    """None when the row's old text and anchor hold at its line, else why not.
+    Where the anchor is found on another line, that line is named."""
+    index = int(row["line"]) - 1
+    anchor = (row.get("anchor") or "").strip()
+    if not re.fullmatch(r"\d+:[0-9a-f]{12}", anchor):
+        return "no anchor"
+    reach, own = anchor.split(":")
+    if index < len(lines) and lines[index].strip() == row["old"] and window_hash(lines, index, int(reach)) == own:
+        return None
+    found = [n + 1 for n, line in enumerate(lines) if line.strip() == row["old"]
+             and window_hash(lines, n, int(reach)) == own]
+    return f"anchor at line {found[0]}" if found else "anchor gone"
 
 
 def masked(code):
@@ -231,6 +270,67 @@ def shuffled(keys, seed):
     return result.stdout.split()
 
 
+def fill_anchors(table, rows, ids):
+    """Write the anchor of every row that has none, or of the rows named, and
+    name the rows whose anchor no longer holds. The table is written whole."""
+    unknown = set(ids) - {row["id"] for row in rows}
+    if unknown:
+        return f"no such row: {' '.join(sorted(unknown))}"
+    problems, filled = [], []
+    for row in rows:
+        lines = (ROOT / row["file"]).read_text().splitlines() if (ROOT / row["file"]).exists() else []
+        index = int(row["line"]) - 1
+        if row["id"] in ids or not (row.get("anchor") or "").strip():
+            if index >= len(lines) or lines[index].strip() != row["old"]:
+                problems.append(f"row {row['id']}: {row['file']}:{row['line']} does not hold its old text")
+                continue
+            row["anchor"] = make_anchor(lines, index)
+            if row["anchor"] is None:
+                problems.append(f"row {row['id']}: no anchor pins {row['file']}:{row['line']} among its twins")
+                row["anchor"] = ""
+                continue
+            filled.append(row["id"])
+        else:
+            reason = check_anchor(row, lines)
+            if reason:
+                problems.append(f"row {row['id']}: {reason}, {row['file']}:{row['line']} left as it was")
+
+    with table.open("w", newline="") as handle:
+        handle.write(TITLE + "\n")
+        writer = csv.DictWriter(handle, FIELDS, lineterminator="\n")
+        writer.writeheader()
+        writer.writerows({key: row.get(key) or "" for key in FIELDS} for row in rows)
+    print(f"anchored {len(filled)} rows" + (f": {' '.join(filled)}" if filled else ""))
+    return "\n".join(problems) or None
+
+
+def check_table(rows):
+    """Check every row's anchor at its line, then set the row on each other line
+    of its text and on the lines either side of its own, where it must be refused."""
+    problems, twinned, placements, on_twins = [], [], 0, 0
+    for row in rows:
+        path = ROOT / row["file"]
+        lines = path.read_text().splitlines() if path.exists() else []
+        reason = check_anchor(row, lines)
+        if reason:
+            problems.append(f"row {row['id']}: {reason}")
+            continue
+        own = int(row["line"])
+        twins = [n + 1 for n, line in enumerate(lines) if line.strip() == row["old"] and n + 1 != own]
+        if twins:
+            twinned.append(f"{row['id']} ({len(twins) + 1} lines)")
+            on_twins += len(twins)
+        for number in [*twins, own - 1, own + 1]:
+            placements += 1
+            if check_anchor(dict(row, line=str(number)), lines) is None:
+                problems.append(f"row {row['id']}: accepted on line {number}")
+    print(f"{len(rows)} rows, {len(rows) - len({p.split(':')[0] for p in problems})} hold their anchor")
+    print(f"rows whose text repeats in their file: {len(twinned)}: {', '.join(twinned)}")
+    print(f"{placements} moved placements tried ({on_twins} on a twin line), "
+          f"{sum('accepted on' in p for p in problems)} accepted")
+    return "\n".join(problems) or None
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--table", type=Path, default=HERE / "table.csv")
@@ -240,19 +340,30 @@ def main():
     parser.add_argument("--units", nargs="+", help="draw from these units of units.txt only")
     parser.add_argument("--since", metavar="REVISION",
                         help="draw only from lines that git diff against this revision shows as added")
+    parser.add_argument("--anchor", action="store_true",
+                        help="draw nothing, fill the anchors of rows that have none (or of --ids) from the RTL")
+    parser.add_argument("--ids", nargs="+", default=[], help="with --anchor: anchor these rows afresh")
+    parser.add_argument("--check", action="store_true",
+                        help="draw nothing, check that every anchor holds and refuses the row's twins and neighbours")
     args = parser.parse_args()
 
     # Existing rows are kept as they are
     rows = []
     if args.table.exists():
         lines = args.table.read_text().splitlines()
-        if lines[:2] != [TITLE, ",".join(FIELDS)]:
+        if lines[:1] != [TITLE] or lines[1:2] not in ([",".join(FIELDS)], [",".join(FIELDS[:-1])]) \
+                or lines[1] != ",".join(FIELDS) and not args.anchor:
             sys.exit(f"{args.table}: title or header line is not the expected one")
         rows = list(csv.DictReader(lines[1:]))
+    if args.anchor:
+        sys.exit(fill_anchors(args.table, rows, args.ids))
+    if args.check:
+        sys.exit(check_table(rows))
     if rows and not args.add:
         sys.exit(f"{args.table} already has {len(rows)} rows, use --add to draw more")
     taken = {(row["file"], row["line"]) for row in rows}
-    next_id = max((int(row["id"]) for row in rows), default=0) + 1
+    # Rows written by hand have ids of their own, such as cdc1
+    next_id = max((int(row["id"]) for row in rows if row["id"].isdigit()), default=0) + 1
 
     # Candidate lines per kind
     pool = {"control": [], "datapath": []}
@@ -307,9 +418,13 @@ def main():
             mutated = OPERATORS[(identity + step) % len(OPERATORS)](text, one_bit)
             if mutated and mutated != text:
                 break
-        old = (ROOT / name).read_text().splitlines()[int(number) - 1].strip()
+        lines = (ROOT / name).read_text().splitlines()
+        old = lines[int(number) - 1].strip()
+        anchor = make_anchor(lines, int(number) - 1)
+        if anchor is None:
+            sys.exit(f"{name}:{number}: no anchor pins this line among its twins")
         new_rows.append(dict(id=identity, unit=unit, file=name, line=number, kind=kind, bench=bench,
-                             old=old, new=mutated + old[len(text):], waiver=""))
+                             old=old, new=mutated + old[len(text):], waiver="", anchor=anchor))
 
     fresh = not args.table.exists()
     args.table.parent.mkdir(parents=True, exist_ok=True)

@@ -13,6 +13,8 @@ import time
 from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
+from draw import check_anchor
+
 ROOT = Path(__file__).resolve().parents[2]
 BUILD = ROOT / "build" / "mutants"
 COPIED = ("Makefile", "rtl", "dv", "sw", "tools")
@@ -50,8 +52,17 @@ def known_benches():
     return set(result.stdout.split()) | proofs
 
 
+def placement(row, root):
+    """None when the row's old text and anchor hold at its line in root, else why not."""
+    target = root / row["file"]
+    if not target.exists():
+        return "file gone"
+    return check_anchor(row, target.read_text().splitlines())
+
+
 def prepare(row, work):
-    """Copy the repository into work and apply the row's fault, if any."""
+    """Copy the repository into work and apply the row's fault, if any.
+    Returns None, or why the fault could not be applied."""
     shutil.rmtree(work, ignore_errors=True)
     work.mkdir(parents=True)
     for name in COPIED:
@@ -60,20 +71,19 @@ def prepare(row, work):
         else:
             shutil.copy2(ROOT / name, work / name)
     if row is None:
-        return True
+        return None
 
-    # The old text must still be on its line
+    # The old text and its anchor must still be on the row's line
+    reason = placement(row, work)
+    if reason:
+        return reason
     target = work / row["file"]
-    if not target.exists():
-        return False
     lines = target.read_text().splitlines(keepends=True)
     index = int(row["line"]) - 1
-    if index >= len(lines) or lines[index].strip() != row["old"]:
-        return False
     indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"] + "\n"
     target.write_text("".join(lines))
-    return True
+    return None
 
 
 def classify(work, bench, log):
@@ -162,8 +172,9 @@ def run_proof(row, proof, work, timeout):
     miter is written for the row first, and passes when the faulted copy shows
     the same at every port as the product."""
     start = time.monotonic()
-    if not prepare(row, work):
-        return "line gone", 0
+    reason = prepare(row, work)
+    if reason:
+        return reason, 0
     sby = Path("dv/formal") / proof / f"{proof}.sby"
     outcomes = {"FAIL": "killed", "PASS": "survived"}
     if is_miter(f"formal:{proof}"):
@@ -213,8 +224,9 @@ def run_bench(row, bench, work, timeout):
     if bench.startswith("formal:"):
         return run_proof(row, bench.split(":", 1)[1], work, timeout)
     start = time.monotonic()
-    if not prepare(row, work):
-        return "line gone", 0
+    reason = prepare(row, work)
+    if reason:
+        return reason, 0
     known = known_failing(bench)
 
     command = ["make", "-C", str(work), "--no-print-directory", "test", f"BENCH={bench}", "SIM=verilator",
@@ -276,10 +288,17 @@ def main():
     if not rows:
         sys.exit("no mutant selected")
 
+    # A row off its anchor fails at once and is not run, and the rest still run
+    misplaced = {row["id"]: placement(row, ROOT) for row in rows}
+    misplaced = {key: reason for key, reason in misplaced.items() if reason}
+    for row in rows:
+        if row["id"] in misplaced:
+            print(f"row {row['id']} {row['file']}:{row['line']}: {misplaced[row['id']]}, not run")
+
     # Every bench must pass on the product first, or its kills mean nothing
     BUILD.mkdir(parents=True, exist_ok=True)
     known = known_benches()
-    needed = sorted({row["bench"] for row in rows if not is_miter(row["bench"])} & known)
+    needed = sorted({row["bench"] for row in rows if not is_miter(row["bench"]) and row["id"] not in misplaced} & known)
     reused = {bench for bench in needed if args.passed_in and product_passed(bench, args.passed_in)}
     good = set(reused)
     for bench in sorted(reused):
@@ -296,6 +315,7 @@ def main():
     results = {row["id"]: ("no bench", 0) for row in rows if row["bench"] not in known}
     good |= {row["bench"] for row in rows if is_miter(row["bench"])} & known
     results.update({row["id"]: ("bench fails", 0) for row in rows if row["bench"] in set(needed) - good})
+    results.update({key: (reason, 0) for key, reason in misplaced.items()})
     # The mutants of the slowest benches start first
     def seconds(row):
         exit_file = args.passed_in / "verilator" / row["bench"] / "exit" if args.passed_in else None
@@ -303,7 +323,8 @@ def main():
 
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
         jobs = {row["id"]: pool.submit(run_bench, row, row["bench"], BUILD / row["id"], args.timeout)
-                for row in sorted(rows, key=seconds, reverse=True) if row["bench"] in good}
+                for row in sorted(rows, key=seconds, reverse=True)
+                if row["bench"] in good and row["id"] not in misplaced}
         for row in rows:
             if row["id"] in jobs:
                 results[row["id"]] = jobs[row["id"]].result()
