@@ -2000,9 +2000,9 @@ before it applies the fault. A row that fails the check is not run and is not
 accepted, so the run fails. Its result names the line where the anchor now
 stands (``anchor at line 75``), or reads ``anchor gone`` or ``no anchor``.
 
-Twelve rows have old text that stands on more than one line of their file,
+Thirteen rows have old text that stands on more than one line of their file,
 and before the anchors only their line number kept them on their own
-statement. Each of them is anchored at a reach of one line.
+statement. Each of them is anchored at the least reach that sets it apart.
 
 .. list-table:: Rows whose text repeats in their file
    :header-rows: 1
@@ -2014,7 +2014,7 @@ statement. Each of them is anchored at a reach of one line.
    * - 2
      - ``rtl/ngp_tail.sv``
      - ``if (!i_rst_n) begin``
-     - 8
+     - 9
    * - 3
      - ``rtl/ngp_model_engine.sv``
      - ``if (!i_rst_n) begin``
@@ -2039,14 +2039,14 @@ statement. Each of them is anchored at a reach of one line.
      - ``rtl/ngp_branch_filter.sv``
      - ``for (int n = 0; n < NUM_NIBBLE; n++) begin``
      - 3
-   * - cdc2
-     - ``rtl/ngp_cdc_fifo.sv``
-     - ``if (!wr_rd_ack) begin``
+   * - 54
+     - ``rtl/ngp_sk_accumulate.sv``
+     - ``end else if (i_shift[0]) begin``
      - 2
-   * - cdc5
+   * - 59, 61
      - ``rtl/ngp_cdc_fifo.sv``
-     - ``if (!rd_wr_ack) begin``
-     - 2
+     - the two sides' count increments
+     - 2 each
    * - cdc6, cdc7
      - ``rtl/ngp_cdc_fifo.sv``
      - ``.STAGES(PTR_STAGES)``
@@ -2054,9 +2054,9 @@ statement. Each of them is anchored at a reach of one line.
 
 ``dv/mutants/draw.py --check`` checks every anchor at its row's line, then
 sets each row in turn on every other line of its text and on the lines just
-above and below its own, where the anchor must refuse it. On the RTL that
-the anchors were first written from, all 55 hold, and all 139 moved placements are
-refused, 29 of them on a twin line of one of the twelve rows. The script
+above and below its own, where the anchor must refuse it. On the RTL of this
+release all 66 anchors hold, and all 163 moved placements are refused, 31 of
+them on a twin line of one of the thirteen rows. The script
 exits 1 on any anchor that does not hold or any placement it accepts.
 
 An edit of an anchored line or of a line next to it fails the row. The row's
