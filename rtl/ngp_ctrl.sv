@@ -532,9 +532,9 @@ module ngp_ctrl
       sk_cap_arm_r <= write_sk_cap_arm && write_data[0];
       if (write_sk_cap_arm && write_data[0]) begin
         sk_cap_armed_r <= 1'b1;
-        if (!sk_cap_take) begin
-          sk_capture_r.done <= 1'b0;
-        end
+        // An arm in the cycle a capture is taken keeps the capture's sums
+        // and clears done, like any other arm
+        sk_capture_r.done <= 1'b0;
       end else if (sk_cap_take) begin
         sk_cap_armed_r <= 1'b0;
       end
