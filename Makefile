@@ -175,14 +175,14 @@ ifndef REGRESS
 $(filter-out $(SHARED_RUNS),$(RUNS)): | $(SHARED_BUILDS)
 endif
 
-.PHONY: ci lint elab test regress coverage coverage-code coverage-points model mutants mutants-ci formal synth pnr pnr-gate pnr-gate-top clean FORCE
+.PHONY: ci lint elab model-test test regress coverage coverage-code coverage-points model mutants mutants-ci formal synth pnr pnr-gate pnr-gate-top clean FORCE
 
 # The proofs run beside the other steps and fill the core that their
 # single-threaded parts and last runs leave idle. Their report comes last.
 ci:
 	@mkdir -p $(BUILD)
 	@$(MAKE) --no-print-directory formal > $(BUILD)/formal.out 2>&1 & proofs=$$!; \
-	$(MAKE) --no-print-directory lint elab test coverage mutants-ci && code=0 || code=$$?; \
+	$(MAKE) --no-print-directory lint elab model-test test coverage mutants-ci && code=0 || code=$$?; \
 	wait $$proofs && proved=0 || proved=$$?; \
 	cat $(BUILD)/formal.out; \
 	exit $$(( code ? code : proved ))
@@ -191,6 +191,11 @@ ci:
 lint:
 	verilator --lint-only -Wall --top-module $(TOP) rtl/lint/ngp_verilator.vlt -f $(TOP_FILES) -f $(MACRO_FILES)
 	slang --top $(TOP) -Wextra -Werror -f rtl/lint/ngp_slang.f -f $(TOP_FILES) -f $(MACRO_FILES)
+
+# The NumPy model's own tests, against float64 statistics and the
+# specification's worked cases
+model-test:
+	cd dv/model && $(PYTHON) -m pytest -q -p no:cacheprovider
 
 # Simulation
 #
