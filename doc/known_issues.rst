@@ -79,12 +79,6 @@ Tests and checks
   one cycle before the report of one block and a read in the report cycle of
   another. The register slave cannot take a read in the cycle after the
   one before, so the two edges of one decision are never read together.
-* ``test_sk_capture_arm_at_report`` fails. An ``SK_CAP_ARM`` whose handshake
-  comes at ``TB = B + 137``, so that it takes effect in the cycle the capture
-  of the block ending at ``B`` is reported, leaves ``SK_CAP_STATE`` with both
-  ``armed`` and ``done`` set. The specification (Concurrent requests) and the
-  model complete the capture and then arm again, which clears ``done``. The
-  captured sums and block tick are right.
 * At an ``SK_CAP_ARM`` that takes effect one cycle before the report cycle
   (handshake at ``B + 136``) the specification's rule that the capture takes
   a block whose bounds are copied after the arm would leave the block out,

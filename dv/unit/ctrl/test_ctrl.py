@@ -776,13 +776,13 @@ async def test_sk_registers(bench):
                 "sk_cap_s1": rng.randrange(1 << 32), "sk_cap_s2": rng.randrange(1 << SK_S2_W),
                 "sk_cap_block": rng.randrange(1 << 64)}
 
-    def state_of(values, armed):
+    def state_of(values, armed, done=True):
         return ((values["sk_cap_tested"] * regs.SK_CAP_TESTED) | (values["sk_cap_low"] * regs.SK_CAP_LOW) |
                 (values["sk_cap_high"] * regs.SK_CAP_HIGH) | (values["sk_cap_floor"] * regs.SK_CAP_FLOOR) |
-                regs.SK_CAP_DONE | (regs.SK_CAP_ARMED if armed else 0))
+                (regs.SK_CAP_DONE if done else 0) | (regs.SK_CAP_ARMED if armed else 0))
 
-    async def expect_capture(values, armed, what):
-        await bench.expect(regs.SK_CAP_STATE, state_of(values, armed), f"SK_CAP_STATE {what}")
+    async def expect_capture(values, armed, what, done=True):
+        await bench.expect(regs.SK_CAP_STATE, state_of(values, armed, done), f"SK_CAP_STATE {what}")
         await bench.expect(regs.SK_CAP_S1, values["sk_cap_s1"], f"SK_CAP_S1 {what}")
         await bench.expect(regs.SK_CAP_S2_LO, values["sk_cap_s2"] & MASK32, f"SK_CAP_S2_LO {what}")
         await bench.expect(regs.SK_CAP_S2_HI, values["sk_cap_s2"] >> 32, f"SK_CAP_S2_HI {what}")
@@ -798,7 +798,8 @@ async def test_sk_registers(bench):
     await bench.cycles(4)
     await expect_capture(first, False, "after a capture that was not armed")
 
-    # an arm clears done, and an arm in the cycle of a capture takes it and stays armed
+    # an arm clears done, and an arm in the cycle of a capture takes its values,
+    # clears done and stays armed
     await bench.write(regs.SK_CAP_ARM, regs.ARM)
     await bench.expect(regs.SK_CAP_STATE, state_of(first, True) & ~regs.SK_CAP_DONE, "SK_CAP_STATE after an arm")
     second = capture_values()
@@ -806,7 +807,7 @@ async def test_sk_registers(bench):
     await bench.write(regs.SK_CAP_ARM, regs.ARM)
     bench.on_write = None
     await bench.cycles(2)
-    await expect_capture(second, True, "after an arm in the cycle of a capture")
+    await expect_capture(second, True, "after an arm in the cycle of a capture", done=False)
     third = capture_values()
     bench.pulse(bench.cycle + 2, **third)
     await bench.cycles(4)
