@@ -138,13 +138,13 @@ CI changes (see Regression below).
 | Proofs | 18 of 19 proved, 13 unbounded and 5 bounded (12, 14, 25, 40 and 72 steps), 620 s of CPU; `cdc_metastable` (bounded, 40 steps) fails on the crossing FIFO's restart after stale acknowledges and is a known failure | every property of the test plan | `make formal` |
 | Deliberate test bugs (mutants), the whole table of 55 rows | 50 killed, 3 proved equal to the product (rows 42, 43 and cdc4), 2 surviving with waivers (cdc3 and cdc6) | every survivor killed by a test or proved equivalent, at most two waived, each with a reason | `make mutants-ci` |
 | Murphi states: aligner messages, aligner readout, receiver search | 1,877, 698,121 and 942,274, each under 130 s (last run before this release, the models are unchanged) | under five minutes | `make model` |
-| Core clock at the slow corner, layout estimate by unit, with the 4-bit input | meets 2,778 ps with 191 ps to spare in every unit, paths across unit borders not timed (147 ps for the whole chip before the 4-bit input) | met (routed slack by unit is the sign-off measure, see Layout) | `make synth` |
+| Core clock at the slow corner, layout estimate by unit, with the 4-bit input and the SK unit | meets 2,778 ps with 183 ps to spare in every unit (191 ps before the SK unit), paths across unit borders not timed (147 ps for the whole chip before the 4-bit input) | met (routed slack by unit is the sign-off measure, see Layout) | `make synth` |
 | Spectral-kurtosis unit alone at the slow corner | 64,284 cells, 12,981 flops, 9,371 um2, core clock met with 92 ps to spare on the netlist and 315 ps by the layout estimate | met | `make synth SYNTH_TOP=ngp_sk` |
 | SK flag timing, proof at the smallest block | proved by induction over 6 steps, 12 s of CPU | every property of the test plan | `make formal` (`sk_flags`) |
 | Mutant rows 51 to 58 on the SK unit and the control unit's SK registers | 8 of 8 killed | every survivor killed by a test or proved equivalent | `python3 dv/mutants/run.py --jobs 2 --ids 51 52 53 54 55 56 57 58` (the runner of `make mutants`) |
 | SK flagging disabled (reset value of `SK_CTRL`), single role, both input widths | `test_full_rate_bitexact` and `test_width4_full_rate_mode0` pass with the SK unit in the chip | every latency and output as without the unit | `make test BENCH=top SIM=verilator COCOTB_TEST_FILTER='test_full_rate_bitexact\|test_width4_full_rate_mode0'` |
 | Link clocks at the slow corner, netlist before buffering | receive +769 ps, transmit +1,247 ps against 2,560 ps | met | `make synth` |
-| Cells, flops, area of the whole chip, with the 4-bit input | 3,593,725 cells, 680,088 flops, 676,686 um2 with 272 macros (before it 3,342,601, 661,968 and 624,052 with 208); the branch filters grew by 13.8% in area, the ingest's macros doubled (see the design review) | | `make synth` |
+| Cells, flops, area of the whole chip, with the 4-bit input and the SK unit | 3,669,953 cells, 694,504 flops, 687,013 um2 with 272 macros, of which the SK unit has 64,876 cells, 12,981 flops and 9,439 um2 (before the SK unit 3,593,725, 680,088 and 676,686; before the 4-bit input 3,342,601, 661,968 and 624,052 with 208); the branch filters grew by 13.8% in area with the 4-bit input, the ingest's macros doubled (see the design review) | | `make synth` |
 | Layout by unit, with the 4-bit input | the branch filter, the beam lane, the ingest, the model engine, the tail, the control unit, the aligner, both link units and the SK unit route with no violation, have no negative slack at WC and BC, are proved equal to their RTL and pass gate level; the adder tree and the phasor, which the 4-bit input did not change, keep their runs on the RTL of release 1.0, which passed every step (see Layout) | every unit routed, no DRC, no negative slack at WC and BC | `make pnr` |
 | Gate level of the chip with the 64 lane pairs at RTL, with the 4-bit input, on the RTL before this release's stop and epoch fixes: netlist of 1,666,927 cells and 335,427 flops | reset check from X: all 23 control outputs known, 150 s, peak 12.8 GB; `test_full_rate_bitexact` stopped by its limit of 1,200 s at core cycle 500 of about 24,000 with no assertion failed, peak 17.5 GB | every control output known after reset from X, one bit-exact top-level test passes | `make pnr-gate-top PNR_TOP_GATE_SECONDS=1200` |
 | `make ci` on 8 cores | not measured for this release | about half an hour on 8 cores | `.ci/run` |
