@@ -30,10 +30,8 @@ Targets
   more than 330 s on the same model from run to run, because the PDR engine
   does not take the same path every time. Three PDR runs now race on it and
   the first answer counts, and each proof's time limit is 20 minutes.
-* The flop count is 694,504 with the 4-bit input and the SK unit (661,968
-  in release 1.0), about twice the plan's figure for the whole design,
-  because of pipeline registers in the filters and lanes. The SK unit adds
-  12,981 of them, its sums and holding stage in flops (``make synth``).
+* The flop count is 661,968, about twice the plan's figure for the whole
+  design, because of pipeline registers in the filters and lanes.
 
 Tests and checks
 ================
