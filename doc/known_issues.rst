@@ -86,11 +86,6 @@ Tests and checks
   ``armed`` and ``done`` set. The specification (Concurrent requests) and the
   model complete the capture and then arm again, which clears ``done``. The
   captured sums and block tick are right.
-* At an ``SK_CAP_ARM`` that takes effect one cycle before the report cycle
-  (handshake at ``B + 136``) the specification's rule that the capture takes
-  a block whose bounds are copied after the arm would leave the block out,
-  while the unit and the model capture it. The test compares that case with
-  the model alone.
 * The SK bounds written one cycle before and at the copy are ``SK_R_LOW`` and
   ``SK_FLOOR``. ``SK_R_HIGH`` is written only before a start.
 * The false-flag rate is measured at ``m = 8`` in mode 0 only. Larger ``m``

@@ -253,9 +253,10 @@ says ``make test``.
        ``BENCH`` set to the eleven units, on 2 cores)
      - 686 s and 635 s
      - 348 s and 322 s
-   * - Top level, Verilator build with coverage and the 27 SK tests of CI
-       in one run (``make test BENCH=top SIM=verilator`` with a filter for
-       them), beside other work at a load average of 25 to 38. The tests
+   * - Top level, Verilator build with coverage and the SK tests of CI but
+       ``test_sk_capture_arm_at_report``, 27 in one run (``make test
+       BENCH=top SIM=verilator`` with a filter for them), beside other work
+       at a load average of 25 to 38. The tests
        alone took 378 s of the wall time, 67 s of it in
        ``test_sk_full_scale_m16`` and 40 s in ``test_sk_noise_rate``
      - 796 s
@@ -270,6 +271,10 @@ says ``make test``.
        simulator, compile included (``make test`` with a filter)
      - 96 s
      - 221 s on one core
+   * - Top level, ``test_sk_largest_m_mode3`` of ``make regress`` on
+       Verilator, on the model of the row above
+     - 370 s
+     - 413 s on one core
 
 The C++ compiler takes most of a large Verilator build, and the model's
 per-cycle code (Verilator's fast files) takes most of the compiler's time. At
@@ -873,6 +878,13 @@ SIM=verilator`` with a filter for the two tests gave:
      - five captures of random APs from random ticks, 8-bit input, each
        against the model and against numpy sums of the samples sent, and
        zero sums for APs 32 to 63
+     - Verilator
+   * - ``test_sk_capture_arm_at_report``
+     - a capture pending for a block and ``SK_CAP_ARM`` written again with
+       its handshake at ``B + 137``, ``B + 136`` and ``B + 135``: an arm
+       that takes effect in the report cycle lets the capture complete and
+       arms it again with ``done`` clear, and an earlier one leaves the block
+       out. It fails (see the known issues)
      - Verilator
    * - ``test_sk_core_reset_mid_traffic``
      - a core reset with an antenna flagged under traffic, an ``SK_FLAGGED``

@@ -610,12 +610,11 @@ async def test_sk_capture(bench):
 
 @bench_test(cycles=20000)
 async def test_sk_capture_arm_at_report(bench):
-    """SK_CAP_ARM written again around the report of the block an earlier arm waits for.
+    """SK_CAP_ARM written again around the report of the block a pending arm waits for.
 
     With the handshake at TB = B + 137 the arm takes effect in the report cycle, so the capture
-    completes and is armed again. At B + 135 the arm comes first and the block, whose bounds were
-    copied before it, is not captured. At B + 136 the arm takes effect in the cycle before the
-    report, where the model follows the unit, and only the model is compared.
+    completes and is armed again. At B + 136 and B + 135 the arm comes first, and the block,
+    whose bounds were copied before it, is not captured.
     """
     rng = bench.rng
     m = 8
@@ -627,30 +626,38 @@ async def test_sk_capture_arm_at_report(bench):
     read_lead, write_lead = await sk.calibrate(bench, handshakes)
     blocks = Blocks(run.t_start, m, 1)
     ap = int(rng.integers(0, 32))
-    last = (blocks.report(9) // 64 + 1) * 64
+    last = (blocks.report(7) // 64 + 1) * 64
     send_layers(bench, run, 64, last + 64 + SLACK, [everyone(8, Noise(QUIET[8]))])
 
+    async def arm(tb):
+        seen = await log.write_at(REGS.SK_CAP_ARM, REGS.ARM, tb, write_lead)
+        assert seen == tb, f"stimulus: SK_CAP_ARM handshake at TB {seen}, aimed at {tb}"
+        run.plan.captures.append((seen, ap, blocks.start(1)))
+
+    # an arm pending for blocks 1, 3 and 5 in turn, and a second arm near each one's report
     await sk.arm_capture(bench, ap, blocks.start(1))
     run.plan.captures.append((handshakes.last_write(), ap, blocks.start(1)))
     states = {}
-    for k, offset in ((1, 137), (3, 135), (6, 136)):
-        tb = await log.write_at(REGS.SK_CAP_ARM, REGS.ARM, blocks.end(k) + offset, write_lead)
-        assert tb == blocks.end(k) + offset, f"stimulus: SK_CAP_ARM handshake at TB {tb}, aimed at " \
-                                             f"{blocks.end(k) + offset}"
-        run.plan.captures.append((tb, ap, blocks.start(1)))
+    for k, offset in ((1, 137), (3, 136), (5, 135)):
+        if k > 1:
+            await arm(blocks.report(k - 1) + 20)
+        await arm(blocks.end(k) + offset)
         await bench.until_tb(blocks.report(k) + 10)
         states[k] = await log.read_capture()
+        bench.log.info("SK_CAP_ARM at B + %d of block %d: SK_CAP_STATE %#x, block %+d from block %d's first tick",
+                       offset, k, states[k]["state"], states[k]["block"] - blocks.start(k), k)
     await finish_and_check(bench, run, handshakes, log, last)
 
-    # from the specification alone, for the two placements it decides
+    # from the specification alone
     armed, done = REGS.SK_CAP_ARMED, REGS.SK_CAP_DONE
     wrong = []
     if states[1]["block"] != blocks.start(1) or states[1]["state"] & (armed | done) != armed:
         wrong.append(f"arm in the report cycle of block 1: SK_CAP_STATE {states[1]['state']:#x}, block "
                      f"{states[1]['block']}, expected block {blocks.start(1)} captured and armed again")
-    if states[3]["block"] == blocks.start(3) or states[3]["state"] & (armed | done) != armed:
-        wrong.append(f"arm two cycles before the report of block 3: SK_CAP_STATE {states[3]['state']:#x}, "
-                     f"block {states[3]['block']}, expected block {blocks.start(3)} not captured and still armed")
+    for k in (3, 5):
+        if states[k]["block"] == blocks.start(k) or states[k]["state"] & (armed | done) != armed:
+            wrong.append(f"arm before the report cycle of block {k}: SK_CAP_STATE {states[k]['state']:#x}, "
+                         f"block {states[k]['block']}, expected block {blocks.start(k)} not captured and armed")
     assert not wrong, "; ".join(wrong)
 
 
