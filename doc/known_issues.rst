@@ -90,7 +90,7 @@ Tests and checks
   ``SK_FLOOR``. ``SK_R_HIGH`` is written only before a start.
 * The false-flag rate is measured at ``m = 8`` in mode 0 only. Larger ``m``
   run only in the full-scale tests (``m = 16``) and the epoch tests
-  (``m = 9``), and the capture test runs with 8-bit input only.
+  (``m = 9``).
 * An SK decision lands on a tick ``128`` after a block end, and block ends
   are multiples of 256, so no decision can land on an epoch tick. The
   specification's outcome for an SK decision and a clearing epoch on the same

@@ -874,10 +874,10 @@ SIM=verilator`` with a filter for the two tests gave:
        first tested block after it, with the packets after the start
        against the restarted model
      - Verilator
-   * - ``test_sk_capture``
-     - five captures of random APs from random ticks, 8-bit input, each
-       against the model and against numpy sums of the samples sent, and
-       zero sums for APs 32 to 63
+   * - ``test_sk_capture``, ``test_sk_width4_capture``
+     - five captures of random APs from random ticks, each against the model
+       and against numpy sums of the samples sent, and with 8-bit input zero
+       sums for APs 32 to 63
      - Verilator
    * - ``test_sk_capture_arm_at_report``
      - a capture pending for a block and ``SK_CAP_ARM`` written again with

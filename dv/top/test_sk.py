@@ -563,19 +563,22 @@ async def test_sk_width4_epochs_stop_and_start(bench):
 
 # capture
 
-@bench_test(cycles=30000)
-async def test_sk_capture(bench):
-    """Captures of random APs and ticks, both widths' worth of APs, against the model and numpy sums."""
+async def capture(bench, width):
+    """Captures of random APs of all 64 and random ticks, against the model and numpy sums of the samples sent.
+
+    With 8-bit input an AP of 32 or more captures zero sums.
+    """
     rng = bench.rng
     m, mode = 8, 0
-    config = sk_config(rng, 8, mode)
+    config = sk_config(rng, width, mode)
     r_low, r_high = sk.gaussian_bounds(m, 2.0)
     plan = SkPlan(sk.sk_ctrl(True, m), r_low, r_high, 1)
     run, handshakes = await sk_bring_up(bench, config, plan)
     log = sk.ReadLog(bench, handshakes)
     blocks = Blocks(run.t_start, m, 1)
     last = (blocks.report(14) // 64 + 1) * 64
-    layers = [{a: Noise(float(rng.uniform(2, 30))) for a in range(16)}]
+    levels = (0.5, 3.0) if width == 4 else (2.0, 30.0)
+    layers = [{a: Noise(float(rng.uniform(*levels))) for a in range(config.antennas)}]
     stamps, samples = send_layers(bench, run, 64, last + 64 + SLACK, layers)
 
     captures = []
@@ -592,20 +595,30 @@ async def test_sk_capture(bench):
         captures.append(await log.read_capture())
     await finish_and_check(bench, run, handshakes, log, last)
 
-    # the sums from the samples sent, for the blocks the model says were captured
-    for index, capture in enumerate(captures):
+    # the sums from the samples sent, for the blocks the chip says it captured
+    for index, taken in enumerate(captures):
         ap = run.plan.captures[index][1]
         antenna = ap // 2
-        if antenna >= 16:
-            assert capture["s1"] == 0 and capture["s2"] == 0, f"AP {ap} of 8-bit input captured nonzero sums"
+        if antenna >= config.antennas:
+            assert taken["s1"] == 0 and taken["s2"] == 0, f"AP {ap} of 8-bit input captured nonzero sums"
             continue
-        ticks = np.arange(capture["block"], capture["block"] + blocks.span)
+        ticks = np.arange(taken["block"], taken["block"] + blocks.span)
         rows = np.searchsorted(stamps, ticks - int(config.coarse[antenna]))
         power = (samples[rows, ap] ** 2).sum(axis=1)
         want = (int(power.sum()), int((power ** 2).sum()))
-        assert (capture["s1"], capture["s2"]) == want, \
-            f"capture of AP {ap} at block {capture['block']}: S1 {capture['s1']}, S2 {capture['s2']}, " \
+        assert (taken["s1"], taken["s2"]) == want, \
+            f"capture of AP {ap} at block {taken['block']}: S1 {taken['s1']}, S2 {taken['s2']}, " \
             f"numpy sums of the samples sent {want}"
+
+
+@bench_test(cycles=30000)
+async def test_sk_capture(bench):
+    await capture(bench, 8)
+
+
+@bench_test(cycles=30000)
+async def test_sk_width4_capture(bench):
+    await capture(bench, 4)
 
 
 @bench_test(cycles=20000)
