@@ -86,8 +86,6 @@ Tests and checks
   ``armed`` and ``done`` set. The specification (Concurrent requests) and the
   model complete the capture and then arm again, which clears ``done``. The
   captured sums and block tick are right.
-* The SK bounds written one cycle before and at the copy are ``SK_R_LOW`` and
-  ``SK_FLOOR``. ``SK_R_HIGH`` is written only before a start.
 * The false-flag rate is measured at ``m = 8`` in mode 0 only. Larger ``m``
   run only in the full-scale tests (``m = 16``) and the epoch tests
   (``m = 9``).

@@ -859,10 +859,12 @@ SIM=verilator`` with a filter for the two tests gave:
      - Verilator
    * - ``test_sk_bounds_written_at_copy``,
        ``test_sk_width4_bounds_written_at_copy``
-     - ``SK_R_LOW`` and ``SK_FLOOR`` written while running with the
-       handshake at ``TB = B + SK_COPY_LAG - 1`` (used by the block ending
-       at ``B``) and at ``B + SK_COPY_LAG`` (used by the next), on a stuck
-       antenna (``R`` of exactly 1) and a zero one, with every block tested
+     - ``SK_R_LOW``, ``SK_R_HIGH`` and ``SK_FLOOR`` written while running
+       with the handshake at ``TB = B + SK_COPY_LAG - 1`` (used by the block
+       ending at ``B``) and at ``B + SK_COPY_LAG`` (used by the next), on a
+       stuck antenna (``R`` of exactly 1), one that is on for 3 samples in
+       every 8 (``R`` of exactly 8/3) and a zero one, with every block tested
+       and ``SK_CNT`` of each equal to the blocks its bound was in force
      - Verilator
    * - ``test_sk_epochs_stop_and_start``,
        ``test_sk_width4_epochs_stop_and_start``

@@ -206,6 +206,20 @@ class Stuck(Behaviour):
         return np.broadcast_to(np.asarray(self.value, dtype=float), (ticks.size, 2, 2)).copy()
 
 
+class Gated(Behaviour):
+    """A constant value on the first on ticks of every period and zeros between: R of exactly period / on."""
+
+    def __init__(self, value, period, on, start=None, end=None):
+        super().__init__(start, end)
+        self.value = value
+        self.period = period
+        self.on = on
+
+    def samples(self, ticks, rng, width):
+        gate = ((ticks % self.period) < self.on).astype(float)
+        return gate[:, None, None] * np.asarray(self.value, dtype=float)[None, None, :]
+
+
 def antenna_samples(rng, stamps, n, width, coarse, layers):
     """Input samples [stamp, AP, I/Q] from layers of {antenna: Behaviour}, later layers on top.
 

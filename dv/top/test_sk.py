@@ -7,7 +7,7 @@ import numpy as np
 import ngp_sk as sk
 from ngp_env import (FD_SCALE, REGS, SLVERR, SNR_SCALE, Config, check_counters, check_stream, random_bank, random_coefs,
                      random_scales, read_counters, soft, stream)
-from ngp_sk import Blocks, Handshakes, Noise, Pulses, SkPlan, SkView, Stuck, Tone
+from ngp_sk import Blocks, Gated, Handshakes, Noise, Pulses, SkPlan, SkView, Stuck, Tone
 from test_top import (SLACK, Run, arm_epoch, beam_snr, bench_test, bring_up, check_every_frame_sent, check_timing,
                       first_stamp, fractional_delay_accuracy, wait_epoch_done, wait_frames)
 from test_width4 import FD_SCALE_4BIT, SNR_SCALE_4BIT, quiet_coefs
@@ -413,28 +413,30 @@ async def test_sk_width4_untested_blocks(bench):
 async def writes_at_copy(bench, width):
     """Bounds and floor written with their handshakes one cycle before and at the copy.
 
-    A stuck antenna has R of exactly 1 and a zero antenna S1 of 0. Raising SK_R_LOW above 1
-    with the handshake at TB = B + SK_COPY_LAG - 1 flags the first in the decision of the
-    block ending at B; lowering it again at TB = B' + SK_COPY_LAG leaves block B' flagged and
-    clears from the next. SK_FLOOR goes from 0 to 1 and back the same way for the zero antenna.
+    A stuck antenna has R of exactly 1, a gated one R of exactly 8/3 and a zero one S1 of 0.
+    Raising SK_R_LOW above 1 with the handshake at TB = B + SK_COPY_LAG - 1 flags the first in
+    the decision of the block ending at B, and lowering it again at TB = B' + SK_COPY_LAG leaves
+    block B' flagged and clears from the next. SK_R_HIGH goes down to 2.5 and back for the gated
+    antenna, and SK_FLOOR from 0 to 1 and back for the zero one, the same way.
     """
     rng = bench.rng
     m, mode = 8, 0
     config = sk_config(rng, width, mode)
     antennas = config.antennas
-    _, r_high = sk.gaussian_bounds(m, 6.0)
-    plan = SkPlan(sk.sk_ctrl(True, m), 0, r_high, 0)
+    plan = SkPlan(sk.sk_ctrl(True, m), 0, sk.BOUND_MAX, 0)
     run, handshakes = await sk_bring_up(bench, config, plan)
     log = sk.ReadLog(bench, handshakes)
     read_lead, write_lead = await sk.calibrate(bench, handshakes)
     blocks = Blocks(run.t_start, m, 1)
-    stuck, zero = (int(a) for a in rng.choice(antennas, 2, replace=False))
-    raised = sk.r_register(1.5)
+    stuck, gated, zero = (int(a) for a in rng.choice(antennas, 3, replace=False))
 
     last = (blocks.report(9) // 64 + 1) * 64
-    layers = [everyone(width, Noise(QUIET[width])), {stuck: Stuck((4, -3)), zero: Stuck((0, 0))}]
+    value = (5, -3) if width == 4 else (60, -35)
+    layers = [everyone(width, Noise(QUIET[width])),
+              {stuck: Stuck((4, -3)), gated: Gated(value, 8, 3), zero: Stuck((0, 0))}]
     send_layers(bench, run, 64, last + 64 + SLACK, layers)
-    steps = [(2, -1, REGS.SK_R_LOW, raised), (4, 0, REGS.SK_R_LOW, 0), (5, -1, REGS.SK_FLOOR, 1),
+    steps = [(2, -1, REGS.SK_R_LOW, sk.r_register(1.5)), (3, 0, REGS.SK_R_HIGH, sk.r_register(2.5)),
+             (4, 0, REGS.SK_R_LOW, 0), (5, -1, REGS.SK_FLOOR, 1), (6, -1, REGS.SK_R_HIGH, sk.BOUND_MAX),
              (7, 0, REGS.SK_FLOOR, 0)]
     for k, offset, address, value in steps:
         tb = await log.write_at(address, value, blocks.copy(k) + offset, write_lead)
@@ -443,14 +445,22 @@ async def writes_at_copy(bench, width):
         run.plan.writes.append((tb, address, value))
     model, view = await finish_and_check(bench, run, handshakes, log, last)
 
-    # the stuck antenna is low in blocks 2 to 4, the zero antenna below the floor in blocks 5 to 7
+    # low in blocks 2 to 4, high in blocks 4 and 5, below the floor in blocks 5 to 7
+    spans = ((stuck, "low", (2, 4)), (gated, "high", (4, 5)), (zero, "floor", (5, 7)))
     wrong = []
     for k in range(1, 9):
         decision = view.decision_of(blocks.start(k))
-        for antenna, outcome, span in ((stuck, "low", (2, 4)), (zero, "floor", (5, 7))):
+        for antenna, outcome, span in spans:
             want = span[0] <= k <= span[1]
             if decision is None or (outcome in decision.outcomes(antenna)) != want:
                 wrong.append(f"block {k}: antenna {antenna} {outcome} in the model is not {want}")
+
+    # the chip's SK_CNT after the stop, from the spans alone
+    counts = {address: value for _, address, value in log.entries[-antennas - 1:-1]}
+    for antenna, outcome, span in spans:
+        got = counts[REGS.SK_CNT(antenna)]
+        if got != span[1] - span[0] + 1:
+            wrong.append(f"SK_CNT[{antenna}] {got} after the stop, {span[1] - span[0] + 1} blocks {outcome}")
     assert not wrong, "; ".join(wrong)
 
 
