@@ -79,16 +79,9 @@ Tests and checks
   one cycle before the report of one block and a read in the report cycle of
   another. The register slave cannot take a read in the cycle after the
   one before, so the two edges of one decision are never read together.
-* At an ``SK_CAP_ARM`` that takes effect one cycle before the report cycle
-  (handshake at ``B + 136``) the specification's rule that the capture takes
-  a block whose bounds are copied after the arm would leave the block out,
-  while the unit and the model capture it. The test compares that case with
-  the model alone.
-* The SK bounds written one cycle before and at the copy are ``SK_R_LOW`` and
-  ``SK_FLOOR``. ``SK_R_HIGH`` is written only before a start.
 * The false-flag rate is measured at ``m = 8`` in mode 0 only. Larger ``m``
   run only in the full-scale tests (``m = 16``) and the epoch tests
-  (``m = 9``), and the capture test runs with 8-bit input only.
+  (``m = 9``).
 * An SK decision lands on a tick ``128`` after a block end, and block ends
   are multiples of 256, so no decision can land on an epoch tick. The
   specification's outcome for an SK decision and a clearing epoch on the same

@@ -253,15 +253,28 @@ says ``make test``.
        ``BENCH`` set to the eleven units, on 2 cores)
      - 686 s and 635 s
      - 348 s and 322 s
-   * - Top level, Verilator build with coverage and the 27 SK tests of CI
-       in one run (``make test BENCH=top SIM=verilator`` with a filter for
-       them), beside other work at a load average near 20
-     - 901 s
-     - 1,560 s on one core
-   * - Chain, ``test_sk_chain_flags`` and ``test_sk_width4_chain_flags`` on
-       Verilator, on the chain's model built before
-     - 72 s
-     - 172 s on one core
+   * - Top level, Verilator build with coverage and the SK tests of CI but
+       ``test_sk_capture_arm_at_report``, 27 in one run (``make test
+       BENCH=top SIM=verilator`` with a filter for them), beside other work
+       at a load average of 25 to 38. The tests
+       alone took 378 s of the wall time, 67 s of it in
+       ``test_sk_full_scale_m16`` and 40 s in ``test_sk_noise_rate``
+     - 796 s
+     - 1,369 s on one core
+   * - Chain, Verilator build and ``test_sk_chain_flags`` and
+       ``test_sk_width4_chain_flags`` (``make test BENCH=chain SIM=verilator``
+       with a filter for them), at the same time. The two tests took 73 s and
+       36 s of the wall time
+     - 441 s
+     - 1,042 s on one core
+   * - Top level, ``test_sk_registers`` and ``test_sk_faults`` in the
+       simulator, compile included (``make test`` with a filter)
+     - 96 s
+     - 221 s on one core
+   * - Top level, ``test_sk_largest_m_mode3`` of ``make regress`` on
+       Verilator, on the model of the row above
+     - 370 s
+     - 413 s on one core
 
 The C++ compiler takes most of a large Verilator build, and the model's
 per-cycle code (Verilator's fast files) takes most of the compiler's time. At
@@ -888,10 +901,12 @@ SIM=verilator`` with a filter for the two tests gave:
      - Verilator
    * - ``test_sk_bounds_written_at_copy``,
        ``test_sk_width4_bounds_written_at_copy``
-     - ``SK_R_LOW`` and ``SK_FLOOR`` written while running with the
-       handshake at ``TB = B + SK_COPY_LAG - 1`` (used by the block ending
-       at ``B``) and at ``B + SK_COPY_LAG`` (used by the next), on a stuck
-       antenna (``R`` of exactly 1) and a zero one, with every block tested
+     - ``SK_R_LOW``, ``SK_R_HIGH`` and ``SK_FLOOR`` written while running
+       with the handshake at ``TB = B + SK_COPY_LAG - 1`` (used by the block
+       ending at ``B``) and at ``B + SK_COPY_LAG`` (used by the next), on a
+       stuck antenna (``R`` of exactly 1), one that is on for 3 samples in
+       every 8 (``R`` of exactly 8/3) and a zero one, with every block tested
+       and ``SK_CNT`` of each equal to the blocks its bound was in force
      - Verilator
    * - ``test_sk_epochs_stop_and_start``,
        ``test_sk_width4_epochs_stop_and_start``
@@ -903,10 +918,17 @@ SIM=verilator`` with a filter for the two tests gave:
        first tested block after it, with the packets after the start
        against the restarted model
      - Verilator
-   * - ``test_sk_capture``
-     - five captures of random APs from random ticks, 8-bit input, each
-       against the model and against numpy sums of the samples sent, and
-       zero sums for APs 32 to 63
+   * - ``test_sk_capture``, ``test_sk_width4_capture``
+     - five captures of random APs from random ticks, each against the model
+       and against numpy sums of the samples sent, and with 8-bit input zero
+       sums for APs 32 to 63
+     - Verilator
+   * - ``test_sk_capture_arm_at_report``
+     - a capture pending for a block and ``SK_CAP_ARM`` written again with
+       its handshake at ``B + 137``, ``B + 136`` and ``B + 135``: an arm
+       that takes effect in the report cycle lets the capture complete and
+       arms it again with ``done`` clear, and an earlier one leaves the block
+       out. It fails (see the known issues)
      - Verilator
    * - ``test_sk_core_reset_mid_traffic``
      - a core reset with an antenna flagged under traffic, an ``SK_FLAGGED``

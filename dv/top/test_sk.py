@@ -7,7 +7,7 @@ import numpy as np
 import ngp_sk as sk
 from ngp_env import (FD_SCALE, REGS, SLVERR, SNR_SCALE, Config, check_counters, check_stream, random_bank, random_coefs,
                      random_scales, read_counters, soft, stream)
-from ngp_sk import Blocks, Handshakes, Noise, Pulses, SkPlan, SkView, Stuck, Tone
+from ngp_sk import Blocks, Gated, Handshakes, Noise, Pulses, SkPlan, SkView, Stuck, Tone
 from test_top import (SLACK, Run, arm_epoch, beam_snr, bench_test, bring_up, check_every_frame_sent, check_timing,
                       first_stamp, fractional_delay_accuracy, wait_epoch_done, wait_frames)
 from test_width4 import FD_SCALE_4BIT, SNR_SCALE_4BIT, quiet_coefs
@@ -413,28 +413,30 @@ async def test_sk_width4_untested_blocks(bench):
 async def writes_at_copy(bench, width):
     """Bounds and floor written with their handshakes one cycle before and at the copy.
 
-    A stuck antenna has R of exactly 1 and a zero antenna S1 of 0. Raising SK_R_LOW above 1
-    with the handshake at TB = B + SK_COPY_LAG - 1 flags the first in the decision of the
-    block ending at B; lowering it again at TB = B' + SK_COPY_LAG leaves block B' flagged and
-    clears from the next. SK_FLOOR goes from 0 to 1 and back the same way for the zero antenna.
+    A stuck antenna has R of exactly 1, a gated one R of exactly 8/3 and a zero one S1 of 0.
+    Raising SK_R_LOW above 1 with the handshake at TB = B + SK_COPY_LAG - 1 flags the first in
+    the decision of the block ending at B, and lowering it again at TB = B' + SK_COPY_LAG leaves
+    block B' flagged and clears from the next. SK_R_HIGH goes down to 2.5 and back for the gated
+    antenna, and SK_FLOOR from 0 to 1 and back for the zero one, the same way.
     """
     rng = bench.rng
     m, mode = 8, 0
     config = sk_config(rng, width, mode)
     antennas = config.antennas
-    _, r_high = sk.gaussian_bounds(m, 6.0)
-    plan = SkPlan(sk.sk_ctrl(True, m), 0, r_high, 0)
+    plan = SkPlan(sk.sk_ctrl(True, m), 0, sk.BOUND_MAX, 0)
     run, handshakes = await sk_bring_up(bench, config, plan)
     log = sk.ReadLog(bench, handshakes)
     read_lead, write_lead = await sk.calibrate(bench, handshakes)
     blocks = Blocks(run.t_start, m, 1)
-    stuck, zero = (int(a) for a in rng.choice(antennas, 2, replace=False))
-    raised = sk.r_register(1.5)
+    stuck, gated, zero = (int(a) for a in rng.choice(antennas, 3, replace=False))
 
     last = (blocks.report(9) // 64 + 1) * 64
-    layers = [everyone(width, Noise(QUIET[width])), {stuck: Stuck((4, -3)), zero: Stuck((0, 0))}]
+    value = (5, -3) if width == 4 else (60, -35)
+    layers = [everyone(width, Noise(QUIET[width])),
+              {stuck: Stuck((4, -3)), gated: Gated(value, 8, 3), zero: Stuck((0, 0))}]
     send_layers(bench, run, 64, last + 64 + SLACK, layers)
-    steps = [(2, -1, REGS.SK_R_LOW, raised), (4, 0, REGS.SK_R_LOW, 0), (5, -1, REGS.SK_FLOOR, 1),
+    steps = [(2, -1, REGS.SK_R_LOW, sk.r_register(1.5)), (3, 0, REGS.SK_R_HIGH, sk.r_register(2.5)),
+             (4, 0, REGS.SK_R_LOW, 0), (5, -1, REGS.SK_FLOOR, 1), (6, -1, REGS.SK_R_HIGH, sk.BOUND_MAX),
              (7, 0, REGS.SK_FLOOR, 0)]
     for k, offset, address, value in steps:
         tb = await log.write_at(address, value, blocks.copy(k) + offset, write_lead)
@@ -443,14 +445,22 @@ async def writes_at_copy(bench, width):
         run.plan.writes.append((tb, address, value))
     model, view = await finish_and_check(bench, run, handshakes, log, last)
 
-    # the stuck antenna is low in blocks 2 to 4, the zero antenna below the floor in blocks 5 to 7
+    # low in blocks 2 to 4, high in blocks 4 and 5, below the floor in blocks 5 to 7
+    spans = ((stuck, "low", (2, 4)), (gated, "high", (4, 5)), (zero, "floor", (5, 7)))
     wrong = []
     for k in range(1, 9):
         decision = view.decision_of(blocks.start(k))
-        for antenna, outcome, span in ((stuck, "low", (2, 4)), (zero, "floor", (5, 7))):
+        for antenna, outcome, span in spans:
             want = span[0] <= k <= span[1]
             if decision is None or (outcome in decision.outcomes(antenna)) != want:
                 wrong.append(f"block {k}: antenna {antenna} {outcome} in the model is not {want}")
+
+    # the chip's SK_CNT after the stop, from the spans alone
+    counts = {address: value for _, address, value in log.entries[-antennas - 1:-1]}
+    for antenna, outcome, span in spans:
+        got = counts[REGS.SK_CNT(antenna)]
+        if got != span[1] - span[0] + 1:
+            wrong.append(f"SK_CNT[{antenna}] {got} after the stop, {span[1] - span[0] + 1} blocks {outcome}")
     assert not wrong, "; ".join(wrong)
 
 
@@ -563,19 +573,22 @@ async def test_sk_width4_epochs_stop_and_start(bench):
 
 # capture
 
-@bench_test(cycles=30000)
-async def test_sk_capture(bench):
-    """Captures of random APs and ticks, both widths' worth of APs, against the model and numpy sums."""
+async def capture(bench, width):
+    """Captures of random APs of all 64 and random ticks, against the model and numpy sums of the samples sent.
+
+    With 8-bit input an AP of 32 or more captures zero sums.
+    """
     rng = bench.rng
     m, mode = 8, 0
-    config = sk_config(rng, 8, mode)
+    config = sk_config(rng, width, mode)
     r_low, r_high = sk.gaussian_bounds(m, 2.0)
     plan = SkPlan(sk.sk_ctrl(True, m), r_low, r_high, 1)
     run, handshakes = await sk_bring_up(bench, config, plan)
     log = sk.ReadLog(bench, handshakes)
     blocks = Blocks(run.t_start, m, 1)
     last = (blocks.report(14) // 64 + 1) * 64
-    layers = [{a: Noise(float(rng.uniform(2, 30))) for a in range(16)}]
+    levels = (0.5, 3.0) if width == 4 else (2.0, 30.0)
+    layers = [{a: Noise(float(rng.uniform(*levels))) for a in range(config.antennas)}]
     stamps, samples = send_layers(bench, run, 64, last + 64 + SLACK, layers)
 
     captures = []
@@ -592,30 +605,39 @@ async def test_sk_capture(bench):
         captures.append(await log.read_capture())
     await finish_and_check(bench, run, handshakes, log, last)
 
-    # the sums from the samples sent, for the blocks the model says were captured
-    for index, capture in enumerate(captures):
+    # the sums from the samples sent, for the blocks the chip says it captured
+    for index, taken in enumerate(captures):
         ap = run.plan.captures[index][1]
         antenna = ap // 2
-        if antenna >= 16:
-            assert capture["s1"] == 0 and capture["s2"] == 0, f"AP {ap} of 8-bit input captured nonzero sums"
+        if antenna >= config.antennas:
+            assert taken["s1"] == 0 and taken["s2"] == 0, f"AP {ap} of 8-bit input captured nonzero sums"
             continue
-        ticks = np.arange(capture["block"], capture["block"] + blocks.span)
+        ticks = np.arange(taken["block"], taken["block"] + blocks.span)
         rows = np.searchsorted(stamps, ticks - int(config.coarse[antenna]))
         power = (samples[rows, ap] ** 2).sum(axis=1)
         want = (int(power.sum()), int((power ** 2).sum()))
-        assert (capture["s1"], capture["s2"]) == want, \
-            f"capture of AP {ap} at block {capture['block']}: S1 {capture['s1']}, S2 {capture['s2']}, " \
+        assert (taken["s1"], taken["s2"]) == want, \
+            f"capture of AP {ap} at block {taken['block']}: S1 {taken['s1']}, S2 {taken['s2']}, " \
             f"numpy sums of the samples sent {want}"
+
+
+@bench_test(cycles=30000)
+async def test_sk_capture(bench):
+    await capture(bench, 8)
+
+
+@bench_test(cycles=30000)
+async def test_sk_width4_capture(bench):
+    await capture(bench, 4)
 
 
 @bench_test(cycles=20000)
 async def test_sk_capture_arm_at_report(bench):
-    """SK_CAP_ARM written again around the report of the block an earlier arm waits for.
+    """SK_CAP_ARM written again around the report of the block a pending arm waits for.
 
     With the handshake at TB = B + 137 the arm takes effect in the report cycle, so the capture
-    completes and is armed again. At B + 135 the arm comes first and the block, whose bounds were
-    copied before it, is not captured. At B + 136 the arm takes effect in the cycle before the
-    report, where the model follows the unit, and only the model is compared.
+    completes and is armed again. At B + 136 and B + 135 the arm comes first, and the block,
+    whose bounds were copied before it, is not captured.
     """
     rng = bench.rng
     m = 8
@@ -627,30 +649,38 @@ async def test_sk_capture_arm_at_report(bench):
     read_lead, write_lead = await sk.calibrate(bench, handshakes)
     blocks = Blocks(run.t_start, m, 1)
     ap = int(rng.integers(0, 32))
-    last = (blocks.report(9) // 64 + 1) * 64
+    last = (blocks.report(7) // 64 + 1) * 64
     send_layers(bench, run, 64, last + 64 + SLACK, [everyone(8, Noise(QUIET[8]))])
 
+    async def arm(tb):
+        seen = await log.write_at(REGS.SK_CAP_ARM, REGS.ARM, tb, write_lead)
+        assert seen == tb, f"stimulus: SK_CAP_ARM handshake at TB {seen}, aimed at {tb}"
+        run.plan.captures.append((seen, ap, blocks.start(1)))
+
+    # an arm pending for blocks 1, 3 and 5 in turn, and a second arm near each one's report
     await sk.arm_capture(bench, ap, blocks.start(1))
     run.plan.captures.append((handshakes.last_write(), ap, blocks.start(1)))
     states = {}
-    for k, offset in ((1, 137), (3, 135), (6, 136)):
-        tb = await log.write_at(REGS.SK_CAP_ARM, REGS.ARM, blocks.end(k) + offset, write_lead)
-        assert tb == blocks.end(k) + offset, f"stimulus: SK_CAP_ARM handshake at TB {tb}, aimed at " \
-                                             f"{blocks.end(k) + offset}"
-        run.plan.captures.append((tb, ap, blocks.start(1)))
+    for k, offset in ((1, 137), (3, 136), (5, 135)):
+        if k > 1:
+            await arm(blocks.report(k - 1) + 20)
+        await arm(blocks.end(k) + offset)
         await bench.until_tb(blocks.report(k) + 10)
         states[k] = await log.read_capture()
+        bench.log.info("SK_CAP_ARM at B + %d of block %d: SK_CAP_STATE %#x, block %+d from block %d's first tick",
+                       offset, k, states[k]["state"], states[k]["block"] - blocks.start(k), k)
     await finish_and_check(bench, run, handshakes, log, last)
 
-    # from the specification alone, for the two placements it decides
+    # from the specification alone
     armed, done = REGS.SK_CAP_ARMED, REGS.SK_CAP_DONE
     wrong = []
     if states[1]["block"] != blocks.start(1) or states[1]["state"] & (armed | done) != armed:
         wrong.append(f"arm in the report cycle of block 1: SK_CAP_STATE {states[1]['state']:#x}, block "
                      f"{states[1]['block']}, expected block {blocks.start(1)} captured and armed again")
-    if states[3]["block"] == blocks.start(3) or states[3]["state"] & (armed | done) != armed:
-        wrong.append(f"arm two cycles before the report of block 3: SK_CAP_STATE {states[3]['state']:#x}, "
-                     f"block {states[3]['block']}, expected block {blocks.start(3)} not captured and still armed")
+    for k in (3, 5):
+        if states[k]["block"] == blocks.start(k) or states[k]["state"] & (armed | done) != armed:
+            wrong.append(f"arm before the report cycle of block {k}: SK_CAP_STATE {states[k]['state']:#x}, "
+                         f"block {states[k]['block']}, expected block {blocks.start(k)} not captured and armed")
     assert not wrong, "; ".join(wrong)
 
 
