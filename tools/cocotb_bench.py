@@ -164,6 +164,7 @@ CXX_ALIAS_LIMITS = ("--param=sccvn-max-alias-queries-per-access=100", "--param=d
 
 
 def build_verilator(args, build, sources):
+    import cocotb_tools.runner
     from cocotb_tools.runner import get_runner
 
     # The level applies to the model's per-cycle code (OPT_FAST) alone, and the
@@ -180,6 +181,16 @@ def build_verilator(args, build, sources):
         # a space inside a value in MAKEFLAGS is escaped
         fast = "\\ ".join([f"-O{args.cxx_opt}", *CXX_ALIAS_LIMITS])
         os.environ["MAKEFLAGS"] = f"{flags}{separator}OPT_FAST={fast}"
+
+    # The runner starts the C++ build with its own job count
+    threads = []
+    if args.threads:
+        cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS = args.threads
+        threads = ["--verilate-jobs", str(args.threads)]
+
+    # The platform's models leave their timing checks in specify blocks, which
+    # Verilator skips with a warning each. The stage times go to Vtop__stats.txt.
+    gate = ["-Wno-SPECIFYIGN", "-Wno-TIMESCALEMOD", "--stats"] if args.gate_level else []
     runner = get_runner("verilator")
     runner.build(
         hdl_toplevel=args.toplevel,
@@ -189,6 +200,7 @@ def build_verilator(args, build, sources):
             "--x-assign", "unique", "--x-initial", "unique",
             *([] if args.no_coverage else ["--coverage-line"]),
             *(ports_only_options(args, build) if args.ports_only else []),
+            *threads, *gate,
             "-f", str(sources), *args.compile_options, *args.verilator_options,
         ],
         timescale=("1ns", "1ps"),
@@ -428,13 +440,14 @@ def main():
         bench.add_argument("--skip", type=str.split, default=[], help="tests this run leaves out")
         bench.add_argument("--keep", type=str.split, default=[], help="the only tests this run takes")
         bench.add_argument("--gate-level", action="store_true",
-                           help="poppy: a netlist, without the cell models' timing checks")
+                           help="a netlist, without the cell models' timing checks")
         bench.add_argument("--from-x", action="store_true",
                            help="poppy: four states from X, with no part in two states")
         bench.add_argument("--random-cells", action="store_true",
                            help="poppy, with --from-x: the cells' flops start from random values")
         bench.add_argument("--extra-tests", help="a folder of further test modules")
-        bench.add_argument("--threads", type=int, help="poppy: at most this many threads, to build and to run")
+        bench.add_argument("--threads", type=int,
+                           help="at most this many threads, to build and to run (Verilator: to build)")
     summary = commands.add_parser("report")
     summary.add_argument("runs", nargs="*")
     args = parser.parse_args()

@@ -161,21 +161,33 @@ pnr-gate:
 # written with its own ANTENNA and SLOT, and the simulator builds the RTL lane
 # for it from rtl.f. The other units are kept as in make synth.
 #
-# Both runs are in four states from X. The reset check is the one of the unit
-# runs. The bit-exact test starts the cells' flops from random values
-# (-initreg), because poppy's two-state start of this netlist had not begun
-# to simulate after ten minutes. The lanes, the macros and the bench start
-# from X. Each run is stopped after PNR_TOP_GATE_SECONDS, and the bench's
-# cycle count, logged every PNR_TOP_GATE_PROGRESS core cycles, tells how far
-# it got.
+# The reset check is the one of the unit runs, on poppy in four states from
+# X. poppy ran the bit-exact test at 30 to 60 cycles a minute, so that test
+# runs on Verilator, with every flop, lane, macro and the bench started from
+# random values as in the RTL benches. With the platform's cell models,
+# Verilator's elaboration of this netlist passed 10 GB, and its choice of
+# which cells to inline counts each cell's instances over the whole design,
+# which took hours. Each cell is therefore written as its Liberty function
+# (dv/gate/cell_assigns.py, flops as registers of their next state), and each
+# unit is built once as a hierarchical block. The Verilator build and run are
+# niced, each of their processes is held to PNR_TOP_GATE_MEMORY_GB of address
+# space, and the build takes PNR_TOP_GATE_JOBS jobs. Each run is stopped
+# after PNR_TOP_GATE_SECONDS, and the bench's cycle count, logged every
+# PNR_TOP_GATE_PROGRESS core cycles, tells how far it got.
 PNR_TOP_GATE_SECONDS ?= 3000
 PNR_TOP_GATE_THREADS ?= 1
 PNR_TOP_GATE_PROGRESS ?= 100
 PNR_TOP_GATE_TEST ?= test_top.test_full_rate_bitexact
+PNR_TOP_GATE_MEMORY_GB ?= 10
+PNR_TOP_GATE_JOBS ?= 2
+PNR_TOP_GATE_BUILD_SECONDS ?= 7200
 PNR_TOP_BOXES := ngp_beam_lane
 pnr_top_synth := $(BUILD)/pnr/$(TOP)/box-synth
 pnr_top_gate := $(BUILD)/pnr/$(TOP)/gate
 pnr_top_run = $(pnr_top_gate)/poppy/top_gate.$1
+pnr_top_model := $(pnr_top_gate)/verilator/model
+pnr_top_vrun := $(pnr_top_gate)/verilator/top_gate
+pnr_top_limit = nice prlimit --as=$$(( $(PNR_TOP_GATE_MEMORY_GB) << 30 ))
 
 $(pnr_top_synth)/$(TOP).v: tools/synth.tcl $(SYNTH_SDC) $(TOP_FILES) $(SYNTH_SOURCES)
 	@rm -rf $(@D) && mkdir -p $(@D)
@@ -207,13 +219,42 @@ echo "$1: $$(grep -E '^\s+[0-9.]+ns ' $(call pnr_top_run,$1)/run.log | tail -n 1
   $$(grep -o -E 'Maximum resident.*' $(call pnr_top_run,$1)/time.txt), $$(grep -o -E 'Elapsed.*' $(call pnr_top_run,$1)/time.txt)"
 endef
 
+# The bit-exact test on Verilator: the build, then the run of its model
+pnr_top_verilator_args = --sim verilator --gate-level --no-coverage --cxx-opt $(top.cxx_opt) \
+  --dut $(TOP) --toplevel $(top.top) --tests $(top.tests) --seed $(SEED) \
+  --files $(pnr_top_gate)/rtl.f $(MACRO_FILES) $(abspath $(pnr_top_gate))/net_functions.v \
+    $(abspath $(pnr_top_gate))/units.vlt $(top.files) --options="$(top.options) --hierarchical"
+
+define pnr_top_verilator_calls
+/usr/bin/time -v -o $(pnr_top_model)/../build.time.txt timeout -k 30 $(PNR_TOP_GATE_BUILD_SECONDS) \
+  $(pnr_top_limit) $(PYTHON) tools/cocotb_bench.py build --dir $(pnr_top_model) \
+  --threads $(PNR_TOP_GATE_JOBS) $(pnr_top_verilator_args) > $(pnr_top_model)/../build.log 2>&1 \
+  || echo "verilator build: failed, see $(pnr_top_model)/../build.log"; \
+echo "verilator build: $$(grep -o -E 'Maximum resident.*' $(pnr_top_model)/../build.time.txt), \
+  $$(grep -o -E 'Elapsed.*' $(pnr_top_model)/../build.time.txt)"; \
+start=$$(date +%s); \
+NGP_GATE_UNIT=$(TOP) NGP_GATE_INSTANCE=dut NGP_PROGRESS_CYCLES=$(PNR_TOP_GATE_PROGRESS) \
+COCOTB_TEST_FILTER='^($(subst .,\.,$(PNR_TOP_GATE_TEST)))$$' \
+/usr/bin/time -v -o $(pnr_top_vrun)/time.txt timeout -k 30 $(PNR_TOP_GATE_SECONDS) \
+  $(pnr_top_limit) $(PYTHON) tools/cocotb_bench.py run --dir $(pnr_top_vrun) --build $(pnr_top_model) \
+  $(pnr_top_verilator_args) > $(pnr_top_vrun)/run.log 2>&1 && code=0 || code=$$?; \
+seconds=$$(( $$(date +%s) - start )); echo "$$code $$seconds" > $(pnr_top_vrun)/exit; \
+cycle=$$(grep -o -E 'cycle [0-9]+, TB \S+' $(pnr_top_vrun)/sim.log | tail -n 1 | cut -d ' ' -f 2 | tr -d ,); \
+echo "verilator test: $${cycle:-no} cycles logged in $$seconds s$${cycle:+ ($$(( cycle / (seconds > 0 ? seconds : 1) )) a second)}, \
+  $$(grep -o -E 'Maximum resident.*' $(pnr_top_vrun)/time.txt)"
+endef
+
 pnr-gate-top: $(pnr_top_synth)/$(TOP).v
-	@rm -rf $(pnr_top_gate) && mkdir -p $(call pnr_top_run,reset) $(call pnr_top_run,test)
+	@rm -rf $(pnr_top_gate) && mkdir -p $(call pnr_top_run,reset) $(pnr_top_model) $(pnr_top_vrun)
 	@printf '%s\n' rtl/ngp_pkg.sv rtl/ngp_regfile_pkg.sv $(PNR_TOP_BOXES:%=rtl/%.sv) > $(pnr_top_gate)/rtl.f
 	@cp $< $(pnr_top_gate)/net.v
-	@echo "$(TOP): gate level in bench top with $(PNR_TOP_BOXES) at RTL, logs in $(pnr_top_gate)/poppy"
+	@{ echo '`verilator_config'; sed -n -E 's/^module (ngp_\w+)\(.*/hier_block -module "\1"/p' $< \
+	  | grep -v '"$(TOP)"'; } > $(pnr_top_gate)/units.vlt
+	@$(PYTHON) dv/gate/cell_assigns.py --lib $(SYNTH_CELL_LIBS) --netlist $< --out $(pnr_top_gate)/net_functions.v \
+	  --proof $(pnr_top_gate)/cell_proof
+	@echo "$(TOP): gate level in bench top with $(PNR_TOP_BOXES) at RTL, logs in $(pnr_top_gate)"
+	@$(pnr_top_verilator_calls)
 	@$(call pnr_top_gate_call,reset,test_gate_reset.test_reset_from_x,--from-x)
-	@$(call pnr_top_gate_call,test,$(PNR_TOP_GATE_TEST),--from-x --random-cells)
 	@awk '$$1 == "cells" { cells = $$2 } $$1 == "registers" { flops = $$2 } \
 	  END { print "netlist: " cells " cells, " flops " flops, $(PNR_TOP_BOXES) at RTL" }' $(pnr_top_synth)/results.txt
-	@$(PYTHON) tools/cocotb_bench.py report $(call pnr_top_run,reset)/exit $(call pnr_top_run,test)/exit
+	@$(PYTHON) tools/cocotb_bench.py report $(call pnr_top_run,reset)/exit $(pnr_top_vrun)/exit
