@@ -43,7 +43,7 @@ $(strip $1).options := $(strip $6)
 endef
 bench = $(eval $(call bench_row,$1,$2,$3,$4,$5,$6))
 
-$(call bench, wrappers, ngp_tb_wrappers, dv/tb/ngp_tb_wrappers.sv, dv/unit/wrappers, 600, +ngp_sync_jitter)
+$(call bench, wrappers, ngp_tb_wrappers, dv/tb/ngp_tb_wrappers.sv, dv/unit/wrappers, 900, +ngp_sync_jitter)
 $(call bench, phasor, ngp_phasor, , dv/unit/phasor, 300, -GSIDE_W=16 --ports-only)
 $(call bench, model_engine, ngp_tb_model_engine, dv/tb/ngp_tb_model_engine.sv, dv/unit/model_engine, 600, --ports-only)
 model_engine.dut := ngp_model_engine
