@@ -211,8 +211,11 @@ The spectral-kurtosis unit (`ngp_sk`) was laid out on its final RTL with
 of the config, and passes every step. It holds no memory macro. Its gate-level
 test is `test_bound_edges`, whose blocks sit on and next to each bound and the
 floor. The flagging also changed the ingest, which now exports its raw read
-flags and ORs the SK flags into its read stage D (64 more flops), and its row
-below is from the RTL before that change.
+flags and ORs the SK flags into its read stage D (64 more flops). Its row
+below is from a run on that RTL, made the same way, and it passes every step.
+Hold at BC came out at +3 ps against +9 ps before, and setup at WC at +274 ps
+against +267 ps. The ingest's cell counts and paths in the paragraphs below
+are from the run before that change.
 
 Setup at WC came out lower than before the fixes in the ingest (+267 ps
 against +364 ps) and the branch filter (+418 ps against +481 ps). Neither
@@ -246,7 +249,7 @@ and it passes in 529 s
 | ngp_beam_lane | 46,983 | 5,718 | 0.28 | +575 | +41 | +1,287 | +9 | 0 | 0 | proved | pass | 11, 282, 73, 115 |
 | ngp_model_engine | 61,608 | 18,308 | 0.38 | +323 | +5 | +737 | +9 | 0 | 0 | proved | pass | 15, 271, 37, 67 |
 | ngp_tail | 60,898 | 9,714 | 0.56 | +485 | +32 | +1,247 | +14 | 0 | 0 | proved | pass | 15, 276, 42, 85 |
-| ngp_ingest | 136,674 | 50,206 | 0.33 | +267 | +27 | +717 | +9 | 0 | 0 | proved | pass | 30, 619, 52, 926 |
+| ngp_ingest | 132,878 | 49,941 | 0.33 | +274 | +42 | +760 | +3 | 0 | 0 | proved | pass | 22, 787, 41, 709 |
 | ngp_aligner | 110,242 | 85,765 | 0.32 | +365 | +30 | +1,194 | +12 | 0 | 0 | proved | pass | 9, 768, 16, 110 |
 | ngp_link_tx | 28,027 | 7,759 | 0.54 | +1,355 | +13 | +1,554 | +10 | 0 | 0 | proved | pass | 4, 157, 16, 66 |
 | ngp_link_rx | 33,571 | 9,858 | 0.55 | +1,157 | +41 | +1,445 | +12 | 0 | 0 | proved | pass | 8, 283, 35, 34 |
