@@ -5,8 +5,9 @@ This list holds every missed or unmeasured target, every failing test and
 every check that is not done, a line and a reason each. Tests listed here are
 also named in ``dv/known_failures.txt`` and coverage misses in
 ``dv/coverage/known_misses.txt``, so they run in CI and are reported without
-failing it. Every feature of release 1.1 is built, the 4-bit input mode
-included. No known fault corrupts data or hangs the chip.
+failing it. Every feature of release 1.2 is built, the 4-bit input mode and
+spectral-kurtosis flagging included. No known fault corrupts data or hangs
+the chip.
 
 Targets
 =======
@@ -28,8 +29,9 @@ Targets
   more than 330 s on the same model from run to run, because the PDR engine
   does not take the same path every time. Three PDR runs now race on it and
   the first answer counts, and each proof's time limit is 20 minutes.
-* The flop count is 661,968, about twice the plan's figure for the whole
-  design, because of pipeline registers in the filters and lanes.
+* The flop count is 694,630 (``make synth``), about twice the plan's figure
+  for the whole design, because of pipeline registers in the filters and
+  lanes.
 
 Tests and checks
 ================
@@ -292,7 +294,12 @@ Layout
 * The whole chip is laid out unit by unit, never whole, because at 3.6M
   cells it is far past what the stock flow takes in a working session. The
   units are laid out apart, so the wires between them and the top-level
-  clock tree are not timed.
+  clock tree are not timed. On the synthesized chip with ideal clocks and
+  unbuffered nets, the worst such path misses the core clock by 311 ps
+  (195 ps in release 1.1). It runs from the control unit's epoch-pending
+  register into a tap-pair register of every branch filter, through an
+  inverter with 123 loads and a gate with 64 loads (``make synth``). Layout
+  of the whole chip would buffer this net, but no run here has done so.
 * The beam lane is laid out as lane 0 only, and the phasor with its default
   side channel of one bit, where the chip's engine gives it a wider one. The
   other lane variants differ in their constant antenna and slot only.
@@ -315,8 +322,12 @@ Layout
   those arcs at BC. Hold at BC on paths through them is not fully timed.
 * The reference of the control unit holds two unknown values, one from an
   array index that can pass the end of its array and one constant, so its
-  proof lets both take any value (``golden_x: dont_care``). The other proved
-  units have none.
+  proof lets both take any value (``golden_x: dont_care``). The tail's
+  reference holds two unknown constants too, a default of ``writing_r`` in
+  the tail, which cannot reach an output because the register then holds
+  its value, and one for ``closed_r`` in the packet FIFO, which was not
+  traced, so its proof takes the same setting. The other proved units have
+  none.
 * The link units are checked for equivalence with the guard against pulses
   off, as the checker requires with several clocks, so glitches and clock
   crossings are not part of their proof.
