@@ -253,14 +253,19 @@ says ``make test``.
        ``BENCH`` set to the eleven units, on 2 cores)
      - 686 s and 635 s
      - 348 s and 322 s
-   * - Top level, Verilator build with coverage and the SK tests of CI but
-       ``test_sk_capture_arm_at_report``, 27 in one run (``make test
-       BENCH=top SIM=verilator`` with a filter for them), beside other work
-       at a load average of 25 to 38. The tests
-       alone took 378 s of the wall time, 67 s of it in
-       ``test_sk_full_scale_m16`` and 40 s in ``test_sk_noise_rate``
+   * - Top level, Verilator build with coverage and the 27 SK tests of CI
+       there were then, in one run (``make test BENCH=top SIM=verilator``
+       with a filter for them), beside other work at a load average of 25 to
+       38
      - 796 s
      - 1,369 s on one core
+   * - Top level, the same for the 29 SK tests of CI, the build mostly from
+       the compiler cache, at a load average of 11 to 15. The tests took 66 s
+       (``test_sk_full_scale_m16``), 52 s and 42 s (the two epoch tests),
+       47 s and 32 s (the full-rate tests in mode 3), 24 s and 28 s (the rate
+       tests), and 19 s or less each for the other 22
+     - 426 s
+     - 551 s on one core
    * - Chain, Verilator build and ``test_sk_chain_flags`` and
        ``test_sk_width4_chain_flags`` (``make test BENCH=chain SIM=verilator``
        with a filter for them), at the same time. The two tests took 73 s and
@@ -272,7 +277,7 @@ says ``make test``.
      - 96 s
      - 221 s on one core
    * - Top level, ``test_sk_largest_m_mode3`` of ``make regress`` on
-       Verilator, on the model of the row above
+       Verilator, on the model built for the 27 SK tests
      - 370 s
      - 413 s on one core
 
