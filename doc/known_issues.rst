@@ -80,12 +80,14 @@ Tests and checks
   one cycle before the report of one block and a read in the report cycle of
   another. The register slave cannot take a read in the cycle after the
   one before, so the two edges of one decision are never read together.
-* ``test_sk_capture_arm_at_report`` fails. An ``SK_CAP_ARM`` whose handshake
+* ``test_sk_capture_arm_at_report`` fails against the model, while the chip
+  does what the specification says. At an ``SK_CAP_ARM`` whose handshake
   comes at ``TB = B + 137``, so that it takes effect in the cycle the capture
-  of the block ending at ``B`` is reported, leaves ``SK_CAP_STATE`` with both
-  ``armed`` and ``done`` set. The specification (Concurrent requests) and the
-  model complete the capture and then arm again, which clears ``done``. The
-  captured sums and block tick are right.
+  of the block ending at ``B`` is reported, the chip completes the capture,
+  keeps ``done`` set and arms again, and the model clears ``done``. At an arm
+  that takes effect one cycle earlier, with a capture pending for that
+  block, the chip leaves the block out, whose bounds were copied before the
+  arm, and the model captures it.
 * The false-flag rate is measured at ``m = 8`` in mode 0 only. Larger ``m``
   run only in the full-scale tests (``m = 16``) and the epoch tests
   (``m = 9``).

@@ -889,9 +889,9 @@ SIM=verilator`` with a filter for the two tests gave:
    * - ``test_sk_capture_arm_at_report``
      - a capture pending for a block and ``SK_CAP_ARM`` written again with
        its handshake at ``B + 137``, ``B + 136`` and ``B + 135``: an arm
-       that takes effect in the report cycle lets the capture complete and
-       arms it again with ``done`` clear, and an earlier one leaves the block
-       out. It fails (see the known issues)
+       that takes effect in the report cycle lets the capture complete,
+       keeps ``done`` set and arms it again, and an earlier one leaves the
+       block out. It fails against the model (see the known issues)
      - Verilator
    * - ``test_sk_core_reset_mid_traffic``
      - a core reset with an antenna flagged under traffic, an ``SK_FLAGGED``
