@@ -636,8 +636,8 @@ async def test_sk_capture_arm_at_report(bench):
     """SK_CAP_ARM written again around the report of the block a pending arm waits for.
 
     With the handshake at TB = B + 137 the arm takes effect in the report cycle, so the capture
-    completes, done stays set and the capture is armed again. At B + 136 and B + 135 the arm
-    comes first, and the block, whose bounds were copied before it, is not captured.
+    completes and is armed again, which clears done. At B + 136 and B + 135 the arm comes first,
+    and the block, whose bounds were copied before it, is not captured.
     """
     rng = bench.rng
     m = 8
@@ -674,9 +674,9 @@ async def test_sk_capture_arm_at_report(bench):
     # from the specification alone
     armed, done = REGS.SK_CAP_ARMED, REGS.SK_CAP_DONE
     wrong = []
-    if states[1]["block"] != blocks.start(1) or states[1]["state"] & (armed | done) != armed | done:
+    if states[1]["block"] != blocks.start(1) or states[1]["state"] & (armed | done) != armed:
         wrong.append(f"arm in the report cycle of block 1: SK_CAP_STATE {states[1]['state']:#x}, block "
-                     f"{states[1]['block']}, expected block {blocks.start(1)} captured, done and armed again")
+                     f"{states[1]['block']}, expected block {blocks.start(1)} captured and armed again")
     for k in (3, 5):
         if states[k]["block"] == blocks.start(k) or states[k]["state"] & (armed | done) != armed:
             wrong.append(f"arm before the report cycle of block {k}: SK_CAP_STATE {states[k]['state']:#x}, "
