@@ -1965,8 +1965,7 @@ Concurrent requests
      - a write whose handshake comes at or before ``TB = B + SK_COPY_LAG - 1``
        is used by the block ending at ``B``, a later one by the next block
    * - ``SK_CAP_ARM`` in the cycle a capture is reported
-     - the capture completes and ``done`` stays set, and the capture is
-       armed again, as with ``PROBE_ARM``
+     - the capture completes, then the capture is armed again
    * - an SK decision and a clearing epoch on the same read tick
      - the epoch wins, the decision is dropped and the flags are clear
 
