@@ -636,8 +636,8 @@ async def test_sk_capture_arm_at_report(bench):
     """SK_CAP_ARM written again around the report of the block a pending arm waits for.
 
     With the handshake at TB = B + 137 the arm takes effect in the report cycle, so the capture
-    completes and is armed again. At B + 136 and B + 135 the arm comes first, and the block,
-    whose bounds were copied before it, is not captured.
+    completes and is armed again, which clears done. At B + 136 and B + 135 the arm comes first,
+    and the block, whose bounds were copied before it, is not captured.
     """
     rng = bench.rng
     m = 8
