@@ -13,11 +13,11 @@ cycle late (see Tests and checks).
 Targets
 =======
 
-* The chip's netlist must pass one top-level test. ``make pnr-gate-top``, with
-  the beam lanes at RTL, leaves reset from X with every control output known,
-  but its bit-exact test does not finish: the netlist simulates 30 to 60 core
-  cycles a minute, so ``test_full_rate_bitexact`` would take about 12 hours,
-  and the run is stopped by its time limit (see Layout below).
+* The chip's netlist must pass one top-level test. ``make pnr-gate-top`` runs
+  ``test_full_rate_bitexact`` on the synthesized netlist of the chip, with the
+  beam lanes at RTL, on Verilator, where it passes (see Layout below). The
+  reset check from X of the same target runs in the simulator and was not
+  run for this release, because it peaks at 12.8 GB.
 * ``make ci`` on two cores was last run on a clean clone with an empty home
   folder and passed in 2,929 s (48.8 minutes), with the whole mutant table
   and the proof of late synchronizer captures. The run before it took
@@ -313,27 +313,39 @@ Layout
 * The whole synthesized chip (3.34M cells) reached 12.8 GB in the simulator
   before its first test began, so ``make pnr-gate-top`` synthesizes the top
   with the beam lane as a black box and runs the 64 lane pairs at RTL. The
-  lanes make 1.88M of the chip's cells, and the netlist without them has
-  1,461,015. The lanes are at gate level only in their own bench, as lane 0.
+  lanes make about 1.9M of the chip's cells, and the netlist without them has
+  1,697,911 on commit 0b7e646. The lanes are at gate level only in their own bench, as lane 0.
 * In that run the reset check from X (``test_reset_from_x``) passes, with
   every one of the chip's 23 control outputs known after reset, in 150 s at
   a peak of 12.8 GB. Before the skew buffer held the enables of its frame
   RAM off in reset, it failed on that RAM's enables, which come from the
   beamformer's row tag and were unknown at the first core edge of reset.
-* The bit-exact test does not finish at gate level. The netlist runs at 50
-  to 60 core cycles a minute on one core before the input starts and about
-  30 with it, and ``test_full_rate_bitexact`` needs about 24,000
-  cycles, so about twelve hours. Its run was stopped by the time limit of
-  3,000 s at cycle 2,100, about 300 ticks after the start of the run, when
-  the first frames were leaving. The test compares the frames with the model
-  at its end, so none was compared, and no assertion failed up to there. The
-  run peaked at 13.1 GB in its first minutes and then held about 9.2 GB. A
-  shorter bit-exact test of the top bench would not finish within the limit
-  either, because every run begins at least 1,024 cycles after the timebase
-  load. The two-state start of the netlist, which the unit runs use, had not
-  begun to simulate after ten minutes at 4.5 GB, so this run starts the
-  cells' flops from random values in four states, and the lanes, macros and
-  bench from X.
+* The bit-exact test of the chip's netlist runs on Verilator, because the
+  simulator ran the netlist at 30 to 60 core cycles a minute, about twelve
+  hours for the test. Verilator did not take the netlist with the platform's
+  cell models. Its choice of the cells to inline counts, for every instance,
+  the instances of that cell over the whole design, and had not ended after
+  25 minutes. With that choice settled by pragmas, its elaboration of the
+  whole chip stopped at the 10 GB limit after seven minutes. The run
+  therefore writes each cell as its Liberty function, proves each of the 75
+  kinds of cell used equal to Yosys's model of it, and builds each of the ten
+  units once as a hierarchical block. The cells are thus checked against the
+  Liberty functions that synthesis read, and not against the platform's
+  Verilog models. Only one seed (1) was run.
+* On the netlist of commit 0b7e646 (1,697,911 cells and 335,278 flops, lanes
+  at RTL), ``make pnr-gate-top`` built the Verilator model in 51.7 minutes on
+  two cores of a loaded machine. Verilating took 40 minutes, with the units
+  one after another, and compiling 271 MB of C++ took 11. The largest
+  process took 4.97 GB. The first pass over the whole design held 4.7 GB
+  while each unit was verilated beside it, so the build held up to 9.7 GB in
+  all. ``test_full_rate_bitexact`` then passed in 1,404 s, at 16 core
+  cycles a second over the 22,700 cycles that the bench logged, and at a
+  peak of 0.40 GB. It compared all 314 frames of the run bit-exact with the
+  model, in order and none missing, and its timing, counter and sent-frame
+  checks passed too. The figures are from ``make pnr-gate-top`` at its
+  defaults, stopped when its reset check began.
+* The reset check from X of ``make pnr-gate-top`` was not run for this
+  release, so its last pass (above) is on an earlier RTL.
 
 * The macros are placed by ``syn/macro_place.tcl`` in columns, each pin edge
   facing a channel, and the router keeps its vias inside their M4 pins. The

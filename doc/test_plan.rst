@@ -1772,8 +1772,10 @@ and ``test_match`` still compares every emitted frame with the model.
 
 ``make pnr-gate-top`` runs the chip in the top-level bench, synthesized with
 the beam lane as a black box, so that the 64 lane pairs run at RTL and every
-other unit at gate level. ``test_reset_from_x`` runs first, from X, and
-``test_full_rate_bitexact`` then runs with the cells' flops started from
-random values, each within a time limit. The bench logs its cycle count so
-that a run stopped by the limit shows how far it got. The results are in the
-layout section of the README and in the known issues.
+other unit at gate level. ``test_full_rate_bitexact`` runs on Verilator,
+with each cell written as its Liberty function and every flop started from a
+random value, and ``test_reset_from_x`` then runs in the simulator, from X,
+each within a time limit. Before the build, each kind of cell used is proved
+equal to Yosys's model of the same Liberty cell. The bench logs its cycle
+count so that a run stopped by the limit shows how far it got. The results
+are in the layout section of the README and in the known issues.

@@ -136,7 +136,8 @@ CI changes (see Regression below).
 | Link clocks at the slow corner, netlist before buffering | receive +769 ps, transmit +1,247 ps against 2,560 ps | met | `make synth` |
 | Cells, flops, area of the whole chip, with the 4-bit input | 3,593,725 cells, 680,088 flops, 676,686 um2 with 272 macros (before it 3,342,601, 661,968 and 624,052 with 208); the branch filters grew by 13.8% in area, the ingest's macros doubled (see the design review) | | `make synth` |
 | Layout by unit, with the 4-bit input | the branch filter, the beam lane, the ingest, the model engine, the tail, the control unit, the aligner and both link units route with no violation, have no negative slack at WC and BC, are proved equal to their RTL and pass gate level; the adder tree and the phasor, which the 4-bit input did not change, keep their runs on the RTL of release 1.0, which passed every step (see Layout) | every unit routed, no DRC, no negative slack at WC and BC | `make pnr` |
-| Gate level of the chip with the 64 lane pairs at RTL, with the 4-bit input, on the RTL before this release's stop and epoch fixes: netlist of 1,666,927 cells and 335,427 flops | reset check from X: all 23 control outputs known, 150 s, peak 12.8 GB; `test_full_rate_bitexact` stopped by its limit of 1,200 s at core cycle 500 of about 24,000 with no assertion failed, peak 17.5 GB | every control output known after reset from X, one bit-exact top-level test passes | `make pnr-gate-top PNR_TOP_GATE_SECONDS=1200` |
+| Gate level of the chip with the 64 lane pairs at RTL, with the 4-bit input, on the RTL before this release's stop and epoch fixes: netlist of 1,666,927 cells and 335,427 flops | reset check from X in the simulator: all 23 control outputs known, 150 s, peak 12.8 GB | every control output known after reset from X | `make pnr-gate-top PNR_TOP_GATE_SECONDS=1200` |
+| Gate level of the chip with the 64 lane pairs at RTL, on commit 0b7e646: netlist of 1,697,911 cells and 335,278 flops, on Verilator with the cells as their Liberty functions | `test_full_rate_bitexact` passes, 314 frames bit-exact with the model, 1,404 s at 16 core cycles a second, peak 0.40 GB; model built in 51.7 minutes, largest process 4.97 GB | one bit-exact top-level test passes | `make pnr-gate-top` |
 | `make ci` on 8 cores | not measured for this release | about half an hour on 8 cores | `.ci/run` |
 | `make ci` on 2 cores, clean clone, empty home folder | exit 0 in 2,929 s (48.8 minutes) | 60 minutes | `.ci/run` under `taskset` on two cores |
 
@@ -247,11 +248,11 @@ simulator before its first test began, so the top is synthesized again with
 1,666,927 cells and 335,427 flops, and it instantiates each of the 64 lane
 pairs by name with its own `ANTENNA` and `SLOT`, for which the simulator
 builds the RTL lane. The lanes are therefore at RTL in this run, and they are
-at gate level only in their own bench, as lane 0. Both runs start from X in
-four states, and the bit-exact test starts the cells' flops from random
-values. Every control output of the chip is known after reset, but the
-bit-exact test does not finish, because the netlist simulates only about 30
-to 60 core cycles a minute (see the known issues).
+at gate level only in their own bench, as lane 0. The reset check starts
+from X in four states in the simulator. The simulator ran the netlist at
+only 30 to 60 core cycles a minute, so the bit-exact test runs on Verilator,
+with each cell written as its Liberty function and every flop started from a
+random value (see the known issues).
 
 The memory macros are placed by `syn/macro_place.tcl`, which the config
 names. It stacks them in columns across the core and turns every pin edge
