@@ -796,8 +796,8 @@ bounds that are never crossed must leave every frame and counter as they
 were. Epochs on a block end with and without a change of ``SK_CTRL``, a block
 cut by an epoch and by a stop, a restart that keeps the flags and one with a
 new width that clears them are checked too. The SK cases take about 10 s
-(``python3 -m pytest dv/model/test_model.py -k sk``). ``make ci`` does not run
-the model's tests.
+(``python3 -m pytest dv/model/test_model.py -k sk``). ``make ci`` runs every
+model test through ``make model-test``.
 
 Spectral-kurtosis flagging
 --------------------------
