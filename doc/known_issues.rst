@@ -81,6 +81,15 @@ Tests and checks
   one cycle before the report of one block and a read in the report cycle of
   another. The register slave cannot take a read in the cycle after the
   one before, so the two edges of one decision are never read together.
+* The SK unit bench's ``test_capture_timing`` fails in both simulators on
+  one capture. The bench drives a capture arm in the cycle it takes for the
+  done strobe of the block ending at ``B``, and the unit completes that
+  capture, while the model drops it. The model follows the specification's
+  rule at the chip's registers, that an ``SK_CAP_ARM`` whose handshake comes
+  after ``TB = B + SK_COPY_LAG - 1`` and before the report cycle leaves the
+  block out, and the chip does the same in the top-level
+  ``test_sk_capture_arm_at_report``. Whether the bench's arm reaches the unit
+  a cycle later than the control unit's arm would has not been traced.
 * The false-flag rate is measured at ``m = 8`` in mode 0 only. Larger ``m``
   run only in the full-scale tests (``m = 16``) and the epoch tests
   (``m = 9``).
