@@ -114,15 +114,15 @@ Tests and checks
   of either input width are left out, because the simulator takes about ten
   times as long over these benches and CI must fit in an hour on two cores.
   The test plan gives the lists. ``make regress`` runs every test in both
-  simulators. For this release it was run on the commit of the CI run in
-  parts, as the README's Regression section says: ``make test`` of CI, and
-  with ``REGRESS=1`` the top-level and chain benches whole in the simulator
-  and the chain's four held-back runs on Verilator. It did not finish. The
-  chain bench in the simulator had passed 23 of its 34 tests, with none
-  failed, when the release was written up. Its full-rate runs at positions
-  13 to 15 and every 4-bit chain test but
-  ``test_width4_link_faults`` (which passed there before the fixes of this
-  release) have not been seen to pass in the simulator on this RTL.
+  simulators, but it was not run to its end on this release, for the second
+  release running. Its parts are in the README's Regression section. The
+  chain bench in the simulator passed 16 of its 36 tests, with none failed,
+  before each of its three parts reached the limit of 3,600 s that a run of
+  a bench has, so ``make regress`` as it stands cannot finish that bench in
+  two parts. Its full-rate runs, its 4-bit tests and its other tests not
+  listed there have not been seen to pass in the simulator on this RTL. The
+  top-level bench whole in the simulator is given in the README as far as it
+  ran.
 * The chain's Verilator model is built without line and branch coverage. It
   is built as one hierarchical block for its three chips, and such a model
   crashed (signal 11) while writing its coverage data at the end of a run in
