@@ -17,14 +17,19 @@ Targets
   beam lanes at RTL, on Verilator, where it passes (see Layout below). The
   reset check from X of the same target runs in the simulator and was not
   run for this release, because it peaks at 12.8 GB.
-* ``make ci`` on two cores was last run on a clean clone with an empty home
-  folder and passed in 2,929 s (48.8 minutes), with the whole mutant table
-  and the proof of late synchronizer captures. The run before it took
-  3,522 s. Since then the model packs its rows through bytes, the compiler's
-  alias queries are capped in the models' per-cycle code, the runs of
-  ``make test`` start slowest first as soon as the shared builds end, and the
-  proofs run beside the other steps (see the test plan, Build and run times).
-  The time on 8 cores was not measured for this release.
+* ``make ci`` held to two cores misses its 60 minutes. A clean-clone run of
+  commit dfe94cd on two cores reached the end of ``make test`` and the proofs
+  in 2,848 s and stopped there on the SK unit bench's capture test (now a
+  known failure), so coverage and the mutant rows did not run. The mutant
+  rows took 2,283 s of their own time in the eight-core run, about 1,150 s
+  on two cores, so the whole run on two cores comes to about 4,000 s. The
+  eight-core run of commit 592f1c3 passed in 1,354 s. This release added the
+  SK benches (about 10 minutes of CPU in the top-level bench and 2 in the
+  chain's), the crossing FIFO's stress tests and proofs (1,220 s of CPU in
+  all for its eight proofs, against 480 s before), 11 mutant rows and the
+  model's own tests. Moving the 4-bit twins of the SK tests and the
+  crossing FIFO's fixed-ratio proofs to ``make regress`` would bring it back
+  under the hour, and was not done in this release.
 * The proof of the link transmitter (``link_tx``, PDR) took from 20 s to
   more than 330 s on the same model from run to run, because the PDR engine
   does not take the same path every time. Three PDR runs now race on it and

@@ -8,10 +8,12 @@ passes the sums on over a four-lane backplane link, so that a chain of up to
 antennas and forms 2 to 16 beams per polarization, so 8 chips beam the same
 station. The core runs at 360 MHz and the link at 390.625 MHz on ASAP7.
 
-This is release 1.1, which adds the 4-bit input mode to every unit of
-release 1.0. The targets that are still missed, the tests that still fail
-and the checks still to be done are listed with their best figures in
-[doc/known_issues.rst](doc/known_issues.rst).
+This is release 1.2. It adds spectral-kurtosis flagging (`ngp_sk`) to the
+4-bit input mode and every unit of release 1.1, and restarts the two
+clock-crossing FIFOs of the link through a new handshake that holds when a
+synchronizer takes a changing bit a cycle late. The targets that are still
+missed, the tests that still fail and the checks still to be done are listed
+with their best figures in [doc/known_issues.rst](doc/known_issues.rst).
 
 ```
                  i_regs (AXI4-Lite)      i_tbl (AXI4)
@@ -51,9 +53,9 @@ The specification of everything seen at the ports and registers is
 make ci
 ```
 
-runs `make lint`, `make elab`, `make test`, `make coverage` and every row of
-the mutant table (`make mutants-ci`) in turn, with `make formal` beside them
-from the start. In
+runs `make lint`, `make elab`, the model's own tests (`make model-test`),
+`make test`, `make coverage` and every row of the mutant table
+(`make mutants-ci`) in turn, with `make formal` beside them from the start. In
 `make test` the top-level and chain benches run on Verilator, with one short
 test each in the simulator. `make regress` runs every test of every bench in
 both simulators, and is due before each release and after any change to the
@@ -102,6 +104,18 @@ synthesizes the whole chip and `make pnr` lays it out unit by unit.
   and slots 2 and 3 antenna a + 16. The tail adds the two halves of each
   beam, packets of 10 beats carry the width, and link frames carry it too,
   so an upstream frame of the other width is dropped and counted.
+- Spectral-kurtosis flagging (`SK_CTRL`). For each AP the SK unit sums the
+  power and its square exactly over blocks of 256 to 65,536 samples of the
+  schedule, compares the generalized estimator of Nita and Gary with two
+  programmed bounds and a mean-power floor without a divide, one AP per cycle,
+  and flags an antenna out of band from 128 ticks after the block's end, so
+  its samples enter the filters flagged and drop out of the beams. Bounds and
+  floor are written while running, enable and block size are staged, and a
+  capture gives software the sums of one AP in one block. With the flagging
+  off every output and latency is as in release 1.1.
+- Clock-crossing FIFOs that restart after a reset of either side through a
+  handshake of tags that only step forward, proved with late synchronizer
+  captures at clock ratios from 1:2 to 2:1.
 
 The design review and the tests that cover each of its cases are in
 [doc/design_review.rst](doc/design_review.rst).
@@ -109,14 +123,15 @@ The design review and the tests that cover each of its cases are in
 ## Measured results
 
 Each figure names the make target that measured it. The CI figures come from
-one run of `.ci/run` on a clean clone of commit b9078b8 with an empty home
-folder, held to two of the machine's eight cores. The regression figures
-come from `make regress` on commit b8c06e4, before this release's mutant and
-CI changes (see Regression below).
+one run of `.ci/run` on a clean clone of commit 592f1c3 with an empty home
+folder, on the machine's eight cores while other work used some of them.
+The commits after it change only documents. The regression figures are in
+Regression below.
 
 | Result | Figure | Target | Measured by |
 |---|---|---|---|
-| Tests: every unit bench in both simulators, the top-level and chain benches on Verilator with one test each in the simulator | 457 passed, 0 failed, and 4 known failures (`test_epoch_armed_at_previous_end` and its 4-bit twin, and `test_cdc_late_stop_after_stale_acknowledge` in both simulators, see the known issues) | all pass | `make test` |
+| Tests: every unit bench in both simulators, the top-level and chain benches on Verilator with one test each in the simulator | 516 passed, 0 failed, and 2 known failures (the SK unit bench's `test_capture_timing` in both simulators, see the known issues) | all pass | `make test` |
+| The model's own tests, against float64 statistics and the specification's cases | 131 passed | all pass | `make model-test` |
 | Throughput and exactness, single role, modes 0 to 3, 20,000 cycles | every frame bit-exact, input ready never low | bit-exact, nothing lost | `make test`, top-level `test_full_rate_bitexact` and `test_full_rate_mode1` to `test_full_rate_mode3` |
 | Throughput and exactness, chain of three (head, middle, tail) at positions 0 to 2, 20,000 cycles, random lane skew and jitter | every frame summed and bit-exact in modes 0 to 3, input ready never low on any chip | bit-exact, nothing lost | `make test`, chain `test_full_rate_mode0` and `test_full_rate_mode3`; `make regress`, chain `test_full_rate_mode1` and `test_full_rate_mode2` |
 | The same at positions 13 to 15 | modes 0 and 3, every frame bit-exact | bit-exact, nothing lost | `make test`, chain `test_full_rate_far_mode0`, `test_full_rate_far_mode3` |
@@ -132,43 +147,51 @@ CI changes (see Regression below).
 | Beam SNR with 4-bit input, chain of three (96 antennas) | chips 20.107 dB, float64 20.162 dB | within 0.1 dB | `make test`, chain `test_width4_chain_beam_snr` |
 | Robustness with 4-bit input, a CRC error and a lane losing alignment mid-frame in one run | only the frames hit lose their upstream part, every packet bit-exact | only that frame | `make test`, chain `test_width4_link_faults` |
 | A chain whose middle chip has the other width (8-bit head and tail, 4-bit middle) | every upstream frame of the other width dropped and counted in `CNT_UP_MODE`, every frame sent local-only and flagged, counters equal to each chip's model | as the specification's mismatch rule | `make test`, chain `test_width4_middle_of_other_width` |
-| Line coverage of the shipped RTL, every bench but the chain | 100.0% of 2,813 lines with the exclusions, 96.4% of 3,093 without | 90% in every file | `make coverage` |
-| Branch coverage of the shipped RTL, every bench but the chain | 99.9% of 882 branches with the exclusions, 98.8% of 953 without | 90% in every file | `make coverage` |
-| Functional cover points of the test plan | 146 of 146 bins hit | every bin hit | `make coverage` |
-| Proofs | 18 of 19 proved, 13 unbounded and 5 bounded (12, 14, 25, 40 and 72 steps), 620 s of CPU; `cdc_metastable` (bounded, 40 steps) fails on the crossing FIFO's restart after stale acknowledges and is a known failure | every property of the test plan | `make formal` |
-| Deliberate test bugs (mutants), the whole table of 55 rows | 50 killed, 3 proved equal to the product (rows 42, 43 and cdc4), 2 surviving with waivers (cdc3 and cdc6) | every survivor killed by a test or proved equivalent, at most two waived, each with a reason | `make mutants-ci` |
+| SK false-flag rate on Gaussian noise, `m = 8`, bounds two standard deviations either side (4-bit bounds centred on the quantized input's `R`) | 8-bit at 4, 10 and 24 steps RMS: 88 of 1,184 antenna blocks, 100.3 expected (band 51 to 149); 4-bit at 2.5 steps RMS: 93 of 2,368, 92.6 expected (band 42 to 143); every packet and SK read equal to the model | within five standard deviations of the rate the bounds give | `make test`, top-level `test_sk_noise_rate`, `test_sk_noise_rate_width4` |
+| SK faults on chosen antennas: a tone, bursts, a stuck value and zeros, both widths | each flagged from exactly its block's end tick plus 128, `SK_FLAGGED` and `SK_CNT` changing in the report cycle, every packet bit-exact | flagged from the specification's tick | `make test`, top-level `test_sk_faults`, `test_sk_width4_faults` |
+| A block at full scale at `m = 16` | `S1 = 2^31`, `S2 = 2^46`, tested and low | exact sums | `make test`, top-level `test_sk_full_scale_m16`; unit `sk` `test_every_m_at_full_scale` |
+| Throughput and exactness with SK flags changing, modes 0 to 3, both widths | every packet bit-exact, input ready never low | bit-exact, nothing lost | `make test`, top-level `test_sk_full_rate_mode0` to `test_sk_width4_full_rate_mode3` |
+| Accuracy with SK enabled and bounds that flag nothing | the figures of the accuracy rows above, both widths | within 1 dB and 0.1 dB | `make test`, top-level `test_sk_fractional_delay_accuracy`, `test_sk_beam_snr` and their 4-bit twins |
+| Chain of three with SK on and different antennas flagged on each chip, both widths | flags land on the same tick in every chip, the chain's output equals the sum of each chip alone | bit-exact | `make test`, chain `test_sk_chain_flags`, `test_sk_width4_chain_flags` |
+| Crossing FIFO reset stress with synchronizer jitter, flops and RAM forms, at the chip's clock ratio and 2:1 both ways | about 3,250 resets a test on Verilator and 1,300 in the simulator, every word in order with none lost, repeated or unwritten | no word lost, repeated, reordered or taken in reset | `make test`, unit `wrappers` `test_cdc_flops_reset_stress`, `test_cdc_ram_reset_stress` |
+| Line coverage of the shipped RTL, every bench but the chain | 99.8% of 3,273 lines with the exclusions, 96.7% of 3,601 without | 90% in every file | `make coverage` |
+| Branch coverage of the shipped RTL, every bench but the chain | 99.9% of 1,011 branches with the exclusions, 99.0% of 1,094 without | 90% in every file | `make coverage` |
+| Functional cover points of the test plan | 225 of 225 bins hit | every bin hit | `make coverage` |
+| Proofs | 25 of 25 proved, 14 unbounded and 11 bounded (the crossing FIFO at 40 to 100 steps, see the test plan, and 12, 14 and 25 steps), 1,682 s of CPU | every property of the test plan | `make formal` |
+| Deliberate test bugs (mutants), the whole table of 66 rows | 62 killed, 2 proved equal to the product (rows 42 and 43), 2 surviving with waivers (cdc3 and cdc4) | every survivor killed by a test or proved equivalent, at most two waived, each with a reason | `make mutants-ci` |
 | Murphi states: aligner messages, aligner readout, receiver search | 1,877, 698,121 and 942,274, each under 130 s (last run before this release, the models are unchanged) | under five minutes | `make model` |
 | Core clock at the slow corner, layout estimate by unit, with the 4-bit input and the SK unit | meets 2,778 ps with 183 ps to spare in every unit (191 ps before the SK unit), paths across unit borders not timed (147 ps for the whole chip before the 4-bit input) | met (routed slack by unit is the sign-off measure, see Layout) | `make synth` |
 | Spectral-kurtosis unit alone at the slow corner | 64,284 cells, 12,981 flops, 9,371 um2, core clock met with 92 ps to spare on the netlist and 315 ps by the layout estimate | met | `make synth SYNTH_TOP=ngp_sk` |
-| SK flag timing, proof at the smallest block | proved by induction over 6 steps, 12 s of CPU | every property of the test plan | `make formal` (`sk_flags`) |
-| Mutant rows 51 to 58 on the SK unit and the control unit's SK registers | 8 of 8 killed | every survivor killed by a test or proved equivalent | `python3 dv/mutants/run.py --jobs 2 --ids 51 52 53 54 55 56 57 58` (the runner of `make mutants`) |
 | SK flagging disabled (reset value of `SK_CTRL`), single role, both input widths | `test_full_rate_bitexact` and `test_width4_full_rate_mode0` pass with the SK unit in the chip | every latency and output as without the unit | `make test BENCH=top SIM=verilator COCOTB_TEST_FILTER='test_full_rate_bitexact\|test_width4_full_rate_mode0'` |
-| Link clocks at the slow corner, netlist before buffering | receive +769 ps, transmit +1,247 ps against 2,560 ps | met | `make synth` |
-| Cells, flops, area of the whole chip, with the 4-bit input and the SK unit | 3,669,953 cells, 694,504 flops, 687,013 um2 with 272 macros, of which the SK unit has 64,876 cells, 12,981 flops and 9,439 um2 (before the SK unit 3,593,725, 680,088 and 676,686; before the 4-bit input 3,342,601, 661,968 and 624,052 with 208); the branch filters grew by 13.8% in area with the 4-bit input, the ingest's macros doubled (see the design review) | | `make synth` |
-| Layout by unit, with the 4-bit input | the branch filter, the beam lane, the ingest, the model engine, the tail, the control unit, the aligner, both link units and the SK unit route with no violation, have no negative slack at WC and BC, are proved equal to their RTL and pass gate level; the adder tree and the phasor, which the 4-bit input did not change, keep their runs on the RTL of release 1.0, which passed every step (see Layout) | every unit routed, no DRC, no negative slack at WC and BC | `make pnr` |
+| Link clocks at the slow corner, netlist before buffering | receive +632 ps, transmit +575 ps against 2,560 ps | met | `make synth` |
+| Cells, flops, area of the whole chip, with the 4-bit input and the SK unit | 3,670,358 cells, 694,630 flops, 687,092 um2 with 272 macros, of which the SK unit has 64,876 cells, 12,981 flops and 9,439 um2 (before the SK unit 3,593,725, 680,088 and 676,686; before the 4-bit input 3,342,601, 661,968 and 624,052 with 208); the branch filters grew by 13.8% in area with the 4-bit input, the ingest's macros doubled (see the design review) | | `make synth` |
+| Layout by unit | every unit routes with no violation, has no negative slack at WC and BC, is proved equal to its RTL and passes gate level; the units this release changed (the control unit, the tail, the ingest, both link units and the new SK unit) were laid out on its RTL, the others keep their runs of the releases before (see Layout) | every unit routed, no DRC, no negative slack at WC and BC | `make pnr` |
 | Gate level of the chip with the 64 lane pairs at RTL, with the 4-bit input, on the RTL before this release's stop and epoch fixes: netlist of 1,666,927 cells and 335,427 flops | reset check from X in the simulator: all 23 control outputs known, 150 s, peak 12.8 GB | every control output known after reset from X | `make pnr-gate-top PNR_TOP_GATE_SECONDS=1200` |
 | Gate level of the chip with the 64 lane pairs at RTL, on commit 0b7e646: netlist of 1,697,911 cells and 335,278 flops, on Verilator with the cells as their Liberty functions | `test_full_rate_bitexact` passes, 314 frames bit-exact with the model, 1,404 s at 16 core cycles a second, peak 0.40 GB; model built in 51.7 minutes, largest process 4.97 GB | one bit-exact top-level test passes | `make pnr-gate-top` |
-| `make ci` on 8 cores | not measured for this release | about half an hour on 8 cores | `.ci/run` |
-| `make ci` on 2 cores, clean clone, empty home folder | exit 0 in 2,929 s (48.8 minutes) | 60 minutes | `.ci/run` under `taskset` on two cores |
+| `make ci` on 8 cores | exit 0 in 1,354 s (22.6 minutes) on commit 592f1c3, clean clone, empty home folder | about half an hour on 8 cores | `.ci/run` |
+| `make ci` on 2 cores, clean clone, empty home folder | not met: a run of commit dfe94cd held to two cores reached the end of `make test` and the proofs in 2,848 s and stopped there on the SK unit bench's capture test, now a known failure, so coverage and the mutant rows did not run; with the mutant rows' 2,283 s of the eight-core run spread over two cores, the whole run comes to about 4,000 s (see the known issues) | 60 minutes | `.ci/run` under `taskset` on two cores |
 
 The synthesis figures are by unit in the output of `make synth`, and the
-excerpts of the last full run, made with the 4-bit input, are kept with the
+excerpts of the last full run, made with the SK unit, are kept with the
 tools.
 
 ## Regression
 
-`make regress` was run on commit b8c06e4, the commit of the release's
-previous CI run, in parts, so that CI's own run counts for the tests it
-holds. It was not run to
-its end.
+`make regress` was not run to its end on this release. Its parts were run
+as the table shows, and the chain bench in the simulator stops at the limit
+of 3,600 s that a run of a bench has, so with two or three parts it cannot
+finish the bench's 36 tests. The chain's part ran on commit 67914c0, whose RTL
+differs from this release only in simulation-only assertions of the crossing
+FIFO and in the control unit's `SK_CAP_STATE.done` at a capture arm, which no
+chain test reaches. The other parts ran on this release's RTL.
 
 | Part | Result | Measured by |
 |---|---|---|
-| Every unit bench in both simulators, the top-level and chain benches on Verilator, one test each in the simulator | 457 passed, 0 failed, 2 known failures | `make test` (in `.ci/run`) |
-| The chain's full-rate runs held back from CI, modes 1 and 2 of both input widths, on Verilator | 4 passed, 646 s | `make test REGRESS=1 BENCH=chain SIM=verilator` with those four tests |
-| The top-level bench whole in the simulator, in four parts | 65 passed, and the two known-failing epoch tests failed as on Verilator, 3,483 s of CPU | `make test REGRESS=1 BENCH=top` with `SIM` set to the simulator |
-| The chain bench whole in the simulator, in two parts | 23 of 34 passed and none failed when this was written, after about 75 minutes on two cores. Still running or not started: test_full_rate_far_mode0, test_full_rate_far_mode3 and the nine tests of dv/chain/test_width4.py | `make test REGRESS=1 BENCH=chain` with `SIM` set to the simulator |
-
+| Every unit bench in both simulators, the top-level and chain benches on Verilator, one test each in the simulator | see Measured results | `make test` (in `.ci/run`) |
+| The chain's full-rate runs held back from CI, modes 1 and 2 of both input widths, on Verilator | 4 passed, 532 s | `make test REGRESS=1 BENCH=chain SIM=verilator` with those four tests |
+| The top-level bench whole in the simulator, in four parts | 99 passed, 0 failed, every test of the bench, `test_sk_largest_m_mode3` included, 7,648 s of CPU | `make test REGRESS=1 BENCH=top` with `SIM` set to the simulator |
+| The SK unit bench whole in the simulator, with `test_random_long` | 9 passed, and `test_capture_timing` failed as in CI (a known failure) | `make test REGRESS=1 BENCH=sk` with `SIM` set to the simulator |
+| The chain bench whole in the simulator, in three parts | 16 of 36 passed and none failed before each part reached the limit of 3,600 s: the accuracy, corner, mode-change, link-reset, robustness and SK tests that the parts reached first. The full-rate runs, the 4-bit chain tests and the rest were not reached | `make test REGRESS=1 BENCH=chain` with `SIM` set to the simulator and three parts |
 ## Layout
 
 The whole chip is 3.6M cells, far past what the stock flow lays out whole in
@@ -193,14 +216,14 @@ known after reset. One bit-exact test of the bench then runs with the netlist
 started from random values. The beam lane is laid out as lane 0 (antenna 0,
 slot 0), the variant that its bench holds first.
 
-The rows of the ingest, the control unit, the branch filter and the tail are
-from runs on the final RTL, which stops the old run in the cycle after a
-timebase load and keeps staged ticks of an ended epoch on the active
-settings. They were made on a shared machine with
-`make pnr UNIT=name PNR_CORES=2 PNR_THREADS=2`, which gives the router 2
-cores, and the settings of the config were left as they were. The rows of the model engine, the aligner and the link
-units are from runs made the same way on the RTL with the 4-bit input, before
-those two fixes. The other rows are from runs on the RTL of release 1.0 with
+The rows of the control unit, the tail, the ingest, both link units and the
+SK unit are from runs on the RTL of this release, made on a shared machine
+with `make pnr UNIT=name` and 2 to 4 cores for the router, with the settings
+of the config left as they were. The control unit's equivalence and
+gate-level times were not kept. The branch filter's row is from release 1.1,
+whose logic this release did not change (its staged-tick guard changed only
+in a comment and an assertion). The rows of the model engine and the aligner
+are from runs on the RTL with the 4-bit input. The other rows are from runs on the RTL of release 1.0 with
 the RAM wrappers' resets, with 3 cores for the router. Slacks are in ps at
 the WC and BC corners, and times are wall seconds of synthesis, layout,
 equivalence and gate level. With the 4-bit input the beam lane (5,736 um2,
@@ -245,15 +268,15 @@ and it passes in 529 s
 |---|---|---|---|---|---|---|---|---|---|---|---|---|
 | ngp_adder_tree | 1,922 | 231 | 0.64 | +854 | +84 | +1,396 | +36 | 0 | 0 | proved | pass | 1, 133, 4, 15 |
 | ngp_phasor | 11,795 | 1,710 | 0.53 | +710 | +41 | +1,756 | +12 | 0 | 0 | proved | pass | 5, 179, 16, 79 |
-| ngp_ctrl | 43,318 | 5,058 | 0.32 | +720 | +60 | +929 | +22 | 0 | 0 | proved | pass | 13, 285, 23, 151 |
+| ngp_ctrl | 50,382 | 5,962 | 0.32 | +731 | +57 | +934 | +18 | 0 | 0 | proved | pass | 15, 468, -, - |
 | ngp_branch_filter | 56,175 | 7,210 | 0.57 | +418 | +45 | +1,194 | +14 | 0 | 0 | proved | pass | 10, 285, 123, 35 |
 | ngp_beam_lane | 46,983 | 5,718 | 0.28 | +575 | +41 | +1,287 | +9 | 0 | 0 | proved | pass | 11, 282, 73, 115 |
 | ngp_model_engine | 61,608 | 18,308 | 0.38 | +323 | +5 | +737 | +9 | 0 | 0 | proved | pass | 15, 271, 37, 67 |
-| ngp_tail | 60,898 | 9,714 | 0.56 | +485 | +32 | +1,247 | +14 | 0 | 0 | proved | pass | 15, 276, 42, 85 |
+| ngp_tail | 60,590 | 9,698 | 0.56 | +458 | +41 | +1,229 | +11 | 0 | 0 | proved | pass | 26, 1,580, 93, 263 |
 | ngp_ingest | 132,878 | 49,941 | 0.33 | +274 | +42 | +760 | +3 | 0 | 0 | proved | pass | 22, 787, 41, 709 |
 | ngp_aligner | 110,242 | 85,765 | 0.32 | +365 | +30 | +1,194 | +12 | 0 | 0 | proved | pass | 9, 768, 16, 110 |
-| ngp_link_tx | 28,027 | 7,759 | 0.54 | +1,355 | +13 | +1,554 | +10 | 0 | 0 | proved | pass | 4, 157, 16, 66 |
-| ngp_link_rx | 33,571 | 9,858 | 0.55 | +1,157 | +41 | +1,445 | +12 | 0 | 0 | proved | pass | 8, 283, 35, 34 |
+| ngp_link_tx | 27,900 | 7,778 | 0.54 | +1,344 | +27 | +1,537 | +8 | 0 | 0 | proved | pass | 11, 342, 29, 81 |
+| ngp_link_rx | 34,135 | 9,914 | 0.55 | +1,182 | +35 | +1,495 | +12 | 0 | 0 | proved | pass | 9, 275, 20, 32 |
 | ngp_sk | 72,047 | 9,911 | 0.53 | +539 | +35 | +1,019 | +6 | 0 | 0 | proved | pass | 23, 588, 202, 625 |
 
 The gate-level runs take each unit's own bench. The phasor's test reads the
