@@ -2191,10 +2191,8 @@ lines.
      - 0
      - 0
 
-Rows 51 to 58 have not yet run in ``make mutants-ci``. Their results above
-are from the same runner on those rows alone, after each bench passed on the
-product (``python3 dv/mutants/run.py --jobs 2 --ids 51 52 53 54 55 56 57
-58``).
+Every row of the table, rows 51 to 64 included, ran in ``make mutants-ci``
+of the release's CI run: 62 killed, 2 proved equal and 2 waived.
 
 The rows of ``ngp_cdc_fifo.sv`` (26, 28, 59 to 64 and the cdc rows) were run
 on the handshake of tags with ``python3 dv/mutants/run.py --ids ROWS
