@@ -125,7 +125,7 @@ The design review and the tests that cover each of its cases are in
 Each figure names the make target that measured it. The CI figures come from
 one run of `.ci/run` on a clean clone of commit 592f1c3 with an empty home
 folder, on the machine's eight cores while other work used some of them.
-The commits after it change only documents. The regression figures are in
+The commits after it change only documents and how the list of known failures names the simulator. The regression figures are in
 Regression below.
 
 | Result | Figure | Target | Measured by |
