@@ -48,12 +48,25 @@ There are three clock domains, each with its own synchronous active-low reset.
      - beamformer, model engine, aligner, tail, control, both AXI slaves
    * - link receive
      - ``i_rx_clk``, ``i_rx_rst_n``
-     - 390.625 MHz
+     - 286.875 to 390.625 MHz
      - receive lane logic
    * - link transmit
      - ``i_tx_clk``, ``i_tx_rst_n``
-     - 390.625 MHz
+     - 286.875 to 390.625 MHz
      - transmit lane logic
+
+A link clock must give at least 51 cycles in every 64 core cycles, which is
+286.875 MHz with the core at 360 MHz. A link frame takes 51 columns, the
+aligner can complete a frame every 64 core cycles, and each side of the link
+moves at most one column per link cycle. Below that rate the
+transmitter falls behind, and frames that find no room in its crossing FIFO
+are dropped and counted in ``CNT_TX_DROP``. The link domains are timed at
+390.625 MHz.
+
+A link clock that the role does not use may stay idle from power-up. The
+single role uses neither, the head role does not use ``i_rx_clk`` and the
+tail role does not use ``i_tx_clk``. Before the chip takes a role that uses
+such a clock, the clock must run and its domain must be reset.
 
 .. list-table:: Ports of ``ngp_top``
    :header-rows: 1

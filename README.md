@@ -114,8 +114,10 @@ synthesizes the whole chip and `make pnr` lays it out unit by unit.
   capture gives software the sums of one AP in one block. With the flagging
   off every output and latency is as in release 1.1.
 - Clock-crossing FIFOs that restart after a reset of either side through a
-  handshake of tags that only step forward, proved with late synchronizer
-  captures at clock ratios from 1:2 to 2:1.
+  handshake of tags that only step forward. Their proofs, with late
+  synchronizer captures, cover clock ratios from 1:2 to 2:1. The range of
+  link clock frequencies that the chip is rated for is given in the interface
+  specification, section Clocks, resets and ports.
 
 The design review and the tests that cover each of its cases are in
 [doc/design_review.rst](doc/design_review.rst).
