@@ -1182,9 +1182,11 @@ rows pass straight through. In the middle and tail roles local rows wait in
 the skew buffer.
 
 Upstream frames are committed into a six-frame upstream buffer by the link
-receiver. When the readout of local frame ``f`` starts, the aligner examines
-the oldest committed upstream frame. A frame committed in the first cycle of
-the readout or later is not seen by that readout.
+receiver. The readout of local frame ``f`` starts in the cycle in which ``TB``
+reads ``f + H + READOUT_LAG``, two cycles before the frame's first row leaves
+the aligner. The aligner then examines the oldest committed upstream frame. A
+frame committed in the first cycle of the readout or later is not seen by
+that readout.
 
 .. list-table:: Matching at readout
    :header-rows: 1
@@ -1478,11 +1480,15 @@ the 8-bit I in ``[16e+7:16e]`` and Q in ``[16e+15:16e+8]``. So the I of row
 ``8k + i``, element ``e``, is byte ``8i + 2e`` of the beat and its Q the byte
 after it. ``o_out_tlast`` is high on beat 9.
 
-The output FIFO holds four packets of either width. A packet is written only if
-the whole packet fits in the cycle in which its first row leaves the aligner. A packet
-holds its place until its last beat is accepted, and a place freed in a cycle
-can be taken from the next one. With the MAC ready, the packets in the FIFO go
-out back to back. A packet that does not fit is dropped whole,
+The output FIFO holds four packets of either width. The packet of frame ``f``
+is written only if the whole packet fits in the cycle in which ``TB`` reads
+``f + H + PKT_FIT_LAG``, five cycles after its first row leaves the aligner. A
+packet holds its place until its last beat is accepted, and a place freed in a
+cycle can be taken from the next one. For example, with ``H = 0`` and the
+FIFO full, the packet of frame ``f`` is written if the last beat of the oldest
+packet is accepted at ``TB = f + 41`` or earlier, and dropped if it is
+accepted from ``TB = f + 42`` on. With the MAC ready, the packets in the FIFO
+go out back to back. A packet that does not fit is dropped whole,
 ``CNT_PKT_DROP`` increments and ``IRQ_STATUS.PKT_DROP`` is set. The beamformer
 never waits for the MAC. ``CNT_PKT_SENT`` counts packets whose last beat was
 accepted.
@@ -2173,6 +2179,13 @@ Constants
      - 111
      - cycles from ``TB = f`` to the first packet beat with the MAC ready, in
        the single role
+   * - ``READOUT_LAG``
+     - 35
+     - cycles from ``TB = f + H`` to the start of the readout of frame ``f``
+   * - ``PKT_FIT_LAG``
+     - 42
+     - cycles from ``TB = f + H`` to the output FIFO's decision on the packet
+       of frame ``f``
    * - ``NUM_ANT_4BIT``
      - 32
      - antennas with 4-bit input

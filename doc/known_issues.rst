@@ -138,9 +138,8 @@ Tests and checks
   reset Farrow coefficients are excluded, each with the test that reaches it.
 * ``rtl/ngp_ram_1r1w.sv`` has no coverage point, because it now holds only its
   instance of the two-clock wrapper. It is a listed coverage miss.
-* The specification gives no cycle for the start of a readout in the aligner
-  or for the commit deadline of an upstream frame relative to ``f + H``. The
-  chain's ``test_skew_window_edge`` therefore finds the edge of the skew
+* The chain's ``test_skew_window_edge`` does not check the commit deadline
+  of an upstream frame against ``READOUT_LAG``. It finds the edge of the skew
   window by stepping the link delay, and checks that no later frame is added
   while an earlier one was refused, to within one core cycle for the phase of
   the crossing into the core and one link cycle for the receiver's own clock
