@@ -396,10 +396,20 @@ in normal operation.
 
 The schedule's tags keep running while the datapath is stopped, so an epoch
 that is pending at a stop is passed on time. It ends in the cycle after the
-row tagged ``E`` leaves the aligner, exactly as while running. Software that stops the chip to reconfigure
-it therefore never waits for a start to write its shadows again. When the chip
-is started again before tag ``E`` has passed, data tagged ``E`` or later uses
-the shadow values as usual.
+row tagged ``E`` leaves the aligner, exactly as while running. Software that
+stops the chip to reconfigure it therefore never waits for a start to write
+its shadows again. When the chip is started again before tag ``E`` has passed,
+data tagged ``E`` or later uses the shadow values as usual.
+
+A ``CTRL`` write while stopped that changes the hold ``H`` (a new position or
+role) drops the rows held in the skew buffer. With ``H'`` the new hold, no row
+leaves the aligner for ``H' + 4`` cycles, and the first row after that gap
+leaves ``H' + 11`` cycles after the write's handshake. Rows follow the new
+hold from then on. An epoch ends in the fourth cycle after the first row
+tagged ``E - 3`` or later leaves the aligner, which is the cycle after the row
+tagged ``E`` leaves whenever no row is missing in between. So when the gap
+takes the row tagged ``E - 3``, a pending epoch ends in the fourth cycle after
+the first row after the gap leaves the aligner.
 
 The engine also follows the schedule while the datapath is stopped, so table
 switches go on landing on time. A switch that is pending at a stop lands at
@@ -1036,10 +1046,12 @@ antenna, then slot). It evaluates the first ``64N'`` of the ``64N`` pairs of
 ``B``. A pair of block ``B`` has a valid table when a bank is active for ``B``
 and the pair was evaluated. Pairs are skipped only at an epoch that raises
 ``N``. The first block at the start tick skips none, because the block before
-it is taken in the same mode. For example, from mode 0 to mode 3 only context 0 (beams 0 to 3) is
-valid in the first new block, and beams 4 to 31 contribute zero with count
-zero in that block. A pair skipped in block ``B`` starts in the next block
-from the closed form at ``k = 1``.
+it is taken in the same mode, unless the start tick is also an epoch that
+raises ``N``, where pairs are skipped as at any such epoch. For example,
+from mode 0 to mode 3 only context 0 (beams 0 to 3) is valid in the first new
+block, and beams 4 to 31 contribute zero with count zero in that block. A
+pair skipped in block ``B`` starts in the next block from the closed form at
+``k = 1``.
 
 Values sent to the lanes
 ------------------------

@@ -166,12 +166,9 @@ Tests and checks
   the aligner, which the specification (Tail output) places at the tail
   scaling stage, and ``test_epoch_end_status`` compares the end with the model
   while running.
-* The tail sends the end of an epoch three cycles ahead of the row tagged
-  ``E``, from the first valid row tagged ``E - 3`` or later, and counts on the
-  ticks at the aligner output running on by one. Where the rows around ``E``
-  are invalid, which the skew buffer makes them for the hold plus four cycles
-  after a change of chain position, the epoch ends at the first valid row
-  after them instead. No test changes the position while an epoch is pending.
+* No test changes the chain position while an epoch is pending, so the end
+  of an epoch whose rows fall in the skew buffer's gap after the change is not
+  checked.
 * The tail takes no row as past an epoch tick within 128 cycles of the arm,
   because rows of the old timebase reach it for about 100 cycles after a
   timebase load and can carry a tick past an epoch armed after a backward
