@@ -389,10 +389,14 @@ loaded value.
 A start does not empty the coarse delay buffers. A beat written before a stop
 whose stamp is ``T_START`` or later is read at its tick after the next start,
 like any other written beat, unless a later beat has reused its entry or the
-input width has changed since it was written. In
-mode 3 the input lead of up to 2040 ticks reaches past ``T_START`` when the
-chip is started again within about 1000 ticks of the stop, so this case occurs
-in normal operation.
+input width has changed since it was written. In mode 3 the input lead of up
+to 2040 ticks reaches past ``T_START`` when the chip is started again within
+about 1000 ticks of the stop, so this case occurs in normal operation. A
+timebase load keeps the buffers too and continues their index as a start
+does, so a beat written before the load whose stamp is the new ``T_START`` or
+later is read at its tick in the same way. When the load ends a pending epoch
+that changes the mode, a beat stamped before ``E`` was written at an entry of
+the old mode and reads as missing.
 
 The schedule's tags keep running while the datapath is stopped, so an epoch
 that is pending at a stop is passed on time. It ends in the cycle after the
@@ -1007,7 +1011,8 @@ After a core reset there is no valid table, and every lane contributes zero.
 Software writes the inactive bank, writes the switch tick to ``SWITCH`` and
 writes ``SWITCH_ARM``. Let ``B0`` be the first block boundary at or after the
 switch tick. The switch lands at ``B0`` if the arm was written while
-``TB <= B0 - 64*N' - 64``, where ``N'`` belongs to the block before ``B0``.
+``TB <= B0 - 64*N' - 64``, where ``N'`` belongs to the block before ``B0``
+and ``TB`` is its value in the cycle of the arm's ``aw`` and ``w`` handshake.
 Otherwise it lands at the first later block boundary ``B`` for which the arm
 was written while ``TB <= B - 64*N' - 64``, and ``IRQ_STATUS.SWITCH_LATE`` is
 set. From the block at which it lands, the new bank is active and valid. The
@@ -1015,6 +1020,13 @@ switch stops being pending (``STATUS.SWITCH_PENDING``) before the block at
 which it lands, once the engine has started evaluating that block. From then
 on the AXI4 slave addresses the other bank. An arm while a switch is pending is
 refused with SLVERR and the pending switch stays.
+
+A timebase load leaves a pending switch pending, and the rule above then
+compares the switch tick and the ``TB`` of the arm, as plain numbers, with the
+blocks of the new timebase. After a load backwards the switch therefore waits
+for the new timebase to reach them. After a load forward past the switch tick
+it lands at the first block that the engine evaluates on the new timebase,
+with ``SWITCH_LATE`` set.
 
 Table time
 ----------
@@ -1822,6 +1834,11 @@ with either width.
 Staged registers read back their shadow value. ``FARROW`` writes take bits
 ``[17:0]`` and ignore the rest.
 
+``STATUS.RUNNING`` reads 1 while ``CTRL.ENABLE`` and ``STATUS.TB_RUNNING`` are
+both set, from the first cycle in which both hold, well before ``T_START``. It
+reads 0 in the stop cycle of a timebase load while running, the cycle after
+the load. A read shows the state of the cycle of its ``ar`` handshake.
+
 Counters
 --------
 
@@ -1979,7 +1996,9 @@ Concurrent requests
    * - table switch and epoch at the same tick
      - both take effect at that tick, and the table time origin is that tick
    * - ``TB_ARM`` and ``i_sync`` in the same cycle
-     - the sync is ignored, the arm takes effect from the next cycle
+     - the sync is ignored, also when a load was armed by an earlier write,
+       whatever value the write carries, and the write takes effect from the
+       next cycle
    * - ``EPOCH_ARM`` in the cycle of a timebase load
      - refused with SLVERR, and the load ends any pending epoch
    * - ``CTRL`` write that changes ROLE, POSITION or WIDTH while ENABLE is 1

@@ -179,8 +179,8 @@ Tests and checks
   arrival from the link. The model would therefore miss a full buffer that the
   earlier arrivals could cause. In the test's run on Verilator the middle's
   ``CNT_UP_FULL`` read 0.
-* The model continues the coarse delay buffer index across a timebase load.
-  The specification gives no rule for it, and no test covers it.
+* No test covers a beat written before a timebase load and read at its tick
+  after it.
 * The functional cover point of the skew window is sampled only in
   ``test_skew_window_edge``, and the inactive-bank table write only from 512
   ticks after an accepted switch.
