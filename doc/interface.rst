@@ -500,8 +500,8 @@ counted in exactly one counter or written.
      - 
 
 The lead of a beat is counted in buffer entries, which are samples of the
-mode in force at each stamp. Normally it is ``(s_k - T) / N``. While an epoch
-``E`` is pending and ``T < E <= s_k``, it is
+mode in force at each stamp. Normally it is ``floor((s_k - T) / N)``. While an
+epoch ``E`` is pending and ``T < E <= s_k``, it is
 ``ceil((E - T) / N_old) + (s_k - E) / N_new``, with the modes before and after
 the epoch. A source whose lead is constant in time, up to 255 ticks, therefore
 never gets an early beat at a mode change. The stride and timestamp of a frame
@@ -883,6 +883,14 @@ the float64 error of a coefficient set designed over 0.9 of Nyquist, which is
 the set the accuracy targets are measured with. For a set designed for a much
 narrower band it dominates. A least-squares set designed over ``0.5*pi``, with
 a float64 error near -70 dB, gives a fixed-point error of -45.7 dB.
+
+The fractional-delay error of a set is measured on a multitone, with tones of
+equal power and random phase on every frequency bin inside the band, rounded
+to input steps at 32 steps RMS per component (2.5 with 4-bit input). For each
+of 16 values of ``mu``, ``(i + 1/2) / 16`` for ``i`` 0 to 15, the output is
+compared with the same samples ideally delayed by ``3 + mu``. The error is the
+in-band power of the difference summed over the 16 values, relative to the
+in-band power of the ideally delayed samples summed the same way.
 
 History window
 --------------
@@ -1839,6 +1847,10 @@ both set, from the first cycle in which both hold, well before ``T_START``. It
 reads 0 in the stop cycle of a timebase load while running, the cycle after
 the load. A read shows the state of the cycle of its ``ar`` handshake.
 
+A ``PWR_SAMPLES`` write applies to the integration in progress. That
+integration completes at the first written beat that brings its count to the
+new value or past it.
+
 Counters
 --------
 
@@ -1965,9 +1977,12 @@ The offset, ``mu`` and weights are meaningful only when the table-valid bit
 is set. The
 captured beam is ``4j + s``. With 4-bit input ``PROBE_SEL`` still names the
 lane pair, and the capture belongs to antenna ``a + 16*(s div 2)`` and beam
-``2j + (s mod 2)``. A probe armed for a tick that the lanes have
-already passed stays armed until it is armed again. The probe registers change
-only at a capture, so a read always returns one consistent capture.
+``2j + (s mod 2)``. The lanes handle every tick while the timebase runs,
+before ``T_START`` and while stopped too, so the probe captures
+``PROBE_TICK`` whether or not the datapath runs then. A probe armed for a tick
+that the lanes have already passed stays armed until it is armed again. The
+probe registers change only at a capture, so a read always returns one
+consistent capture.
 
 Concurrent requests
 ===================
