@@ -48,12 +48,25 @@ There are three clock domains, each with its own synchronous active-low reset.
      - beamformer, model engine, aligner, tail, control, both AXI slaves
    * - link receive
      - ``i_rx_clk``, ``i_rx_rst_n``
-     - 390.625 MHz
+     - 286.875 to 390.625 MHz
      - receive lane logic
    * - link transmit
      - ``i_tx_clk``, ``i_tx_rst_n``
-     - 390.625 MHz
+     - 286.875 to 390.625 MHz
      - transmit lane logic
+
+A link clock must give at least 51 cycles in every 64 core cycles, which is
+286.875 MHz with the core at 360 MHz. A link frame takes 51 columns, the
+aligner can complete a frame every 64 core cycles, and each side of the link
+moves at most one column per link cycle. Below that rate the
+transmitter falls behind, and frames that find no room in its crossing FIFO
+are dropped and counted in ``CNT_TX_DROP``. The link domains are timed at
+390.625 MHz.
+
+A link clock that the role does not use may stay idle from power-up. The
+single role uses neither, the head role does not use ``i_rx_clk`` and the
+tail role does not use ``i_tx_clk``. Before the chip takes a role that uses
+such a clock, the clock must run and its domain must be reset.
 
 .. list-table:: Ports of ``ngp_top``
    :header-rows: 1
@@ -376,17 +389,31 @@ loaded value.
 A start does not empty the coarse delay buffers. A beat written before a stop
 whose stamp is ``T_START`` or later is read at its tick after the next start,
 like any other written beat, unless a later beat has reused its entry or the
-input width has changed since it was written. In
-mode 3 the input lead of up to 2040 ticks reaches past ``T_START`` when the
-chip is started again within about 1000 ticks of the stop, so this case occurs
-in normal operation.
+input width has changed since it was written. In mode 3 the input lead of up
+to 2040 ticks reaches past ``T_START`` when the chip is started again within
+about 1000 ticks of the stop, so this case occurs in normal operation. A
+timebase load keeps the buffers too and continues their index as a start
+does, so a beat written before the load whose stamp is the new ``T_START`` or
+later is read at its tick in the same way. When the load ends a pending epoch
+that changes the mode, a beat stamped before ``E`` was written at an entry of
+the old mode and reads as missing.
 
 The schedule's tags keep running while the datapath is stopped, so an epoch
 that is pending at a stop is passed on time. It ends in the cycle after the
-row tagged ``E`` leaves the aligner, exactly as while running. Software that stops the chip to reconfigure
-it therefore never waits for a start to write its shadows again. When the chip
-is started again before tag ``E`` has passed, data tagged ``E`` or later uses
-the shadow values as usual.
+row tagged ``E`` leaves the aligner, exactly as while running. Software that
+stops the chip to reconfigure it therefore never waits for a start to write
+its shadows again. When the chip is started again before tag ``E`` has passed,
+data tagged ``E`` or later uses the shadow values as usual.
+
+A ``CTRL`` write while stopped that changes the hold ``H`` (a new position or
+role) drops the rows held in the skew buffer. With ``H'`` the new hold, no row
+leaves the aligner for ``H' + 4`` cycles, and the first row after that gap
+leaves ``H' + 11`` cycles after the write's handshake. Rows follow the new
+hold from then on. An epoch ends in the fourth cycle after the first row
+tagged ``E - 3`` or later leaves the aligner, which is the cycle after the row
+tagged ``E`` leaves whenever no row is missing in between. So when the gap
+takes the row tagged ``E - 3``, a pending epoch ends in the fourth cycle after
+the first row after the gap leaves the aligner.
 
 The engine also follows the schedule while the datapath is stopped, so table
 switches go on landing on time. A switch that is pending at a stop lands at
@@ -473,8 +500,8 @@ counted in exactly one counter or written.
      - 
 
 The lead of a beat is counted in buffer entries, which are samples of the
-mode in force at each stamp. Normally it is ``(s_k - T) / N``. While an epoch
-``E`` is pending and ``T < E <= s_k``, it is
+mode in force at each stamp. Normally it is ``floor((s_k - T) / N)``. While an
+epoch ``E`` is pending and ``T < E <= s_k``, it is
 ``ceil((E - T) / N_old) + (s_k - E) / N_new``, with the modes before and after
 the epoch. A source whose lead is constant in time, up to 255 ticks, therefore
 never gets an early beat at a mode change. The stride and timestamp of a frame
@@ -857,6 +884,14 @@ the set the accuracy targets are measured with. For a set designed for a much
 narrower band it dominates. A least-squares set designed over ``0.5*pi``, with
 a float64 error near -70 dB, gives a fixed-point error of -45.7 dB.
 
+The fractional-delay error of a set is measured on a multitone, with tones of
+equal power and random phase on every frequency bin inside the band, rounded
+to input steps at 32 steps RMS per component (2.5 with 4-bit input). For each
+of 16 values of ``mu``, ``(i + 1/2) / 16`` for ``i`` 0 to 15, the output is
+compared with the same samples ideally delayed by ``3 + mu``. The error is the
+in-band power of the difference summed over the 16 values, relative to the
+in-band power of the ideally delayed samples summed the same way.
+
 History window
 --------------
 
@@ -984,7 +1019,8 @@ After a core reset there is no valid table, and every lane contributes zero.
 Software writes the inactive bank, writes the switch tick to ``SWITCH`` and
 writes ``SWITCH_ARM``. Let ``B0`` be the first block boundary at or after the
 switch tick. The switch lands at ``B0`` if the arm was written while
-``TB <= B0 - 64*N' - 64``, where ``N'`` belongs to the block before ``B0``.
+``TB <= B0 - 64*N' - 64``, where ``N'`` belongs to the block before ``B0``
+and ``TB`` is its value in the cycle of the arm's ``aw`` and ``w`` handshake.
 Otherwise it lands at the first later block boundary ``B`` for which the arm
 was written while ``TB <= B - 64*N' - 64``, and ``IRQ_STATUS.SWITCH_LATE`` is
 set. From the block at which it lands, the new bank is active and valid. The
@@ -992,6 +1028,13 @@ switch stops being pending (``STATUS.SWITCH_PENDING``) before the block at
 which it lands, once the engine has started evaluating that block. From then
 on the AXI4 slave addresses the other bank. An arm while a switch is pending is
 refused with SLVERR and the pending switch stays.
+
+A timebase load leaves a pending switch pending, and the rule above then
+compares the switch tick and the ``TB`` of the arm, as plain numbers, with the
+blocks of the new timebase. After a load backwards the switch therefore waits
+for the new timebase to reach them. After a load forward past the switch tick
+it lands at the first block that the engine evaluates on the new timebase,
+with ``SWITCH_LATE`` set.
 
 Table time
 ----------
@@ -1023,10 +1066,12 @@ antenna, then slot). It evaluates the first ``64N'`` of the ``64N`` pairs of
 ``B``. A pair of block ``B`` has a valid table when a bank is active for ``B``
 and the pair was evaluated. Pairs are skipped only at an epoch that raises
 ``N``. The first block at the start tick skips none, because the block before
-it is taken in the same mode. For example, from mode 0 to mode 3 only context 0 (beams 0 to 3) is
-valid in the first new block, and beams 4 to 31 contribute zero with count
-zero in that block. A pair skipped in block ``B`` starts in the next block
-from the closed form at ``k = 1``.
+it is taken in the same mode, unless the start tick is also an epoch that
+raises ``N``, where pairs are skipped as at any such epoch. For example,
+from mode 0 to mode 3 only context 0 (beams 0 to 3) is valid in the first new
+block, and beams 4 to 31 contribute zero with count zero in that block. A
+pair skipped in block ``B`` starts in the next block from the closed form at
+``k = 1``.
 
 Values sent to the lanes
 ------------------------
@@ -1169,9 +1214,11 @@ rows pass straight through. In the middle and tail roles local rows wait in
 the skew buffer.
 
 Upstream frames are committed into a six-frame upstream buffer by the link
-receiver. When the readout of local frame ``f`` starts, the aligner examines
-the oldest committed upstream frame. A frame committed in the first cycle of
-the readout or later is not seen by that readout.
+receiver. The readout of local frame ``f`` starts in the cycle in which ``TB``
+reads ``f + H + READOUT_LAG``, two cycles before the frame's first row leaves
+the aligner. The aligner then examines the oldest committed upstream frame. A
+frame committed in the first cycle of the readout or later is not seen by
+that readout.
 
 .. list-table:: Matching at readout
    :header-rows: 1
@@ -1465,11 +1512,15 @@ the 8-bit I in ``[16e+7:16e]`` and Q in ``[16e+15:16e+8]``. So the I of row
 ``8k + i``, element ``e``, is byte ``8i + 2e`` of the beat and its Q the byte
 after it. ``o_out_tlast`` is high on beat 9.
 
-The output FIFO holds four packets of either width. A packet is written only if
-the whole packet fits in the cycle in which its first row leaves the aligner. A packet
-holds its place until its last beat is accepted, and a place freed in a cycle
-can be taken from the next one. With the MAC ready, the packets in the FIFO go
-out back to back. A packet that does not fit is dropped whole,
+The output FIFO holds four packets of either width. The packet of frame ``f``
+is written only if the whole packet fits in the cycle in which ``TB`` reads
+``f + H + PKT_FIT_LAG``, five cycles after its first row leaves the aligner. A
+packet holds its place until its last beat is accepted, and a place freed in a
+cycle can be taken from the next one. For example, with ``H = 0`` and the
+FIFO full, the packet of frame ``f`` is written if the last beat of the oldest
+packet is accepted at ``TB = f + 41`` or earlier, and dropped if it is
+accepted from ``TB = f + 42`` on. With the MAC ready, the packets in the FIFO
+go out back to back. A packet that does not fit is dropped whole,
 ``CNT_PKT_DROP`` increments and ``IRQ_STATUS.PKT_DROP`` is set. The beamformer
 never waits for the MAC. ``CNT_PKT_SENT`` counts packets whose last beat was
 accepted.
@@ -1791,6 +1842,15 @@ with either width.
 Staged registers read back their shadow value. ``FARROW`` writes take bits
 ``[17:0]`` and ignore the rest.
 
+``STATUS.RUNNING`` reads 1 while ``CTRL.ENABLE`` and ``STATUS.TB_RUNNING`` are
+both set, from the first cycle in which both hold, well before ``T_START``. It
+reads 0 in the stop cycle of a timebase load while running, the cycle after
+the load. A read shows the state of the cycle of its ``ar`` handshake.
+
+A ``PWR_SAMPLES`` write applies to the integration in progress. That
+integration completes at the first written beat that brings its count to the
+new value or past it.
+
 Counters
 --------
 
@@ -1917,9 +1977,12 @@ The offset, ``mu`` and weights are meaningful only when the table-valid bit
 is set. The
 captured beam is ``4j + s``. With 4-bit input ``PROBE_SEL`` still names the
 lane pair, and the capture belongs to antenna ``a + 16*(s div 2)`` and beam
-``2j + (s mod 2)``. A probe armed for a tick that the lanes have
-already passed stays armed until it is armed again. The probe registers change
-only at a capture, so a read always returns one consistent capture.
+``2j + (s mod 2)``. The lanes handle every tick while the timebase runs,
+before ``T_START`` and while stopped too, so the probe captures
+``PROBE_TICK`` whether or not the datapath runs then. A probe armed for a tick
+that the lanes have already passed stays armed until it is armed again. The
+probe registers change only at a capture, so a read always returns one
+consistent capture.
 
 Concurrent requests
 ===================
@@ -1948,7 +2011,9 @@ Concurrent requests
    * - table switch and epoch at the same tick
      - both take effect at that tick, and the table time origin is that tick
    * - ``TB_ARM`` and ``i_sync`` in the same cycle
-     - the sync is ignored, the arm takes effect from the next cycle
+     - the sync is ignored, also when a load was armed by an earlier write,
+       whatever value the write carries, and the write takes effect from the
+       next cycle
    * - ``EPOCH_ARM`` in the cycle of a timebase load
      - refused with SLVERR, and the load ends any pending epoch
    * - ``CTRL`` write that changes ROLE, POSITION or WIDTH while ENABLE is 1
@@ -2160,6 +2225,13 @@ Constants
      - 111
      - cycles from ``TB = f`` to the first packet beat with the MAC ready, in
        the single role
+   * - ``READOUT_LAG``
+     - 35
+     - cycles from ``TB = f + H`` to the start of the readout of frame ``f``
+   * - ``PKT_FIT_LAG``
+     - 42
+     - cycles from ``TB = f + H`` to the output FIFO's decision on the packet
+       of frame ``f``
    * - ``NUM_ANT_4BIT``
      - 32
      - antennas with 4-bit input

@@ -138,9 +138,8 @@ Tests and checks
   reset Farrow coefficients are excluded, each with the test that reaches it.
 * ``rtl/ngp_ram_1r1w.sv`` has no coverage point, because it now holds only its
   instance of the two-clock wrapper. It is a listed coverage miss.
-* The specification gives no cycle for the start of a readout in the aligner
-  or for the commit deadline of an upstream frame relative to ``f + H``. The
-  chain's ``test_skew_window_edge`` therefore finds the edge of the skew
+* The chain's ``test_skew_window_edge`` does not check the commit deadline
+  of an upstream frame against ``READOUT_LAG``. It finds the edge of the skew
   window by stepping the link delay, and checks that no later frame is added
   while an earlier one was refused, to within one core cycle for the phase of
   the crossing into the core and one link cycle for the receiver's own clock
@@ -167,12 +166,9 @@ Tests and checks
   the aligner, which the specification (Tail output) places at the tail
   scaling stage, and ``test_epoch_end_status`` compares the end with the model
   while running.
-* The tail sends the end of an epoch three cycles ahead of the row tagged
-  ``E``, from the first valid row tagged ``E - 3`` or later, and counts on the
-  ticks at the aligner output running on by one. Where the rows around ``E``
-  are invalid, which the skew buffer makes them for the hold plus four cycles
-  after a change of chain position, the epoch ends at the first valid row
-  after them instead. No test changes the position while an epoch is pending.
+* No test changes the chain position while an epoch is pending, so the end
+  of an epoch whose rows fall in the skew buffer's gap after the change is not
+  checked.
 * The tail takes no row as past an epoch tick within 128 cycles of the arm,
   because rows of the old timebase reach it for about 100 cycles after a
   timebase load and can carry a tick past an epoch armed after a backward
@@ -183,8 +179,8 @@ Tests and checks
   arrival from the link. The model would therefore miss a full buffer that the
   earlier arrivals could cause. In the test's run on Verilator the middle's
   ``CNT_UP_FULL`` read 0.
-* The model continues the coarse delay buffer index across a timebase load.
-  The specification gives no rule for it, and no test covers it.
+* No test covers a beat written before a timebase load and read at its tick
+  after it.
 * The functional cover point of the skew window is sampled only in
   ``test_skew_window_edge``, and the inactive-bank table write only from 512
   ticks after an accepted switch.
