@@ -27,9 +27,11 @@ set_clock_uncertainty -hold 10 [all_clocks]
 # only through the ngp_sync and ngp_cdc_fifo wrappers. We find the first stage
 # of every synchronizer and the flop storage of every crossing FIFO by their
 # register names, so new instances of the wrappers are covered as they come.
-# Each path into another clock through them is bounded by one period of the
-# receiving clock, without clock latency, and has no hold check, because the
-# synchronizer stages and the gray pointers absorb the skew. The clocks are
+# Each path into another clock through them is bounded, without clock latency,
+# by the smaller of the two clocks' periods, and has no hold check. A gray bus
+# changes at most once per period of the clock that writes it, so every bit
+# must land within one such period to keep a sampled code at most one step
+# from the pointer. The synchronizer stages absorb the rest. The clocks are
 # not declared as asynchronous groups, because the timer drops delay limits
 # between groups. Any other path between them is timed as between related
 # clocks and shows as failing, which is how a crossing outside the wrappers
@@ -96,11 +98,12 @@ if {[llength $link_clocks] > 0} {
     }
   }
 
-  foreach {to period} $clock_periods {
-    foreach from [dict keys $clock_periods] {
+  foreach {to to_period} $clock_periods {
+    foreach {from from_period} $clock_periods {
       if {$from eq $to} {
         continue
       }
+      set period [expr {min($from_period, $to_period)}]
       if {[llength $sync($to)] > 0} {
         set_max_delay $period -ignore_clock_latency -from [get_clocks $from] -to $sync($to)
         set_false_path -hold -from [get_clocks $from] -to $sync($to)
