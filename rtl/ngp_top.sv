@@ -527,7 +527,7 @@ module ngp_top
   ngp_sync #(
       .WIDTH      (2),
       .STAGES     (2),
-      .RESET_VALUE(2'b11)
+      .RESET_VALUE(2'b00)
   ) u_link_reset_sync (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
