@@ -5,7 +5,8 @@
 // so events in consecutive receive cycles are all counted. While the
 // receive domain is in reset, or the core has just left its own, the core
 // follows the counters without strobes, because they jump back to zero or
-// were not yet seen.
+// were not yet seen. The running flag stays low for a few receive cycles
+// after every reset, so that the core sees even a one-cycle reset.
 module ngp_link_rx_events #(
     parameter int NUM_EVENTS = 1
 ) (
@@ -21,6 +22,7 @@ module ngp_link_rx_events #(
   localparam int FLAG_STAGES = 2;
   localparam int COUNT_STAGES = FLAG_STAGES + 1;
   localparam int SETTLE_CYCLES = 3;
+  localparam int RUNNING_DELAY = 2;
 
   typedef logic [COUNT_W-1:0] count_t;
 
@@ -34,6 +36,7 @@ module ngp_link_rx_events #(
   endfunction
 
   // Receive side
+  logic   [RUNNING_DELAY-1:0] rx_warmup_r;
   logic                       rx_running_r;
   count_t [   NUM_EVENTS-1:0] rx_bin_r;
   count_t [   NUM_EVENTS-1:0] rx_gray_r;
@@ -48,7 +51,7 @@ module ngp_link_rx_events #(
   count_t [   NUM_EVENTS-1:0] seen_r;
   logic   [   NUM_EVENTS-1:0] event_r;
 
-  // Receive counters
+  // Receive counters and running flag
   always_comb begin
     for (int index = 0; index < NUM_EVENTS; index++) begin
       rx_bin_nxt[index] = rx_bin_r[index] + count_t'(i_rx_event[index]);
@@ -57,11 +60,13 @@ module ngp_link_rx_events #(
 
   always_ff @(posedge i_rx_clk) begin
     if (!i_rx_rst_n) begin
+      rx_warmup_r <= '0;
       rx_running_r <= 1'b0;
       rx_bin_r <= '0;
       rx_gray_r <= '0;
     end else begin
-      rx_running_r <= 1'b1;
+      rx_warmup_r <= {rx_warmup_r[RUNNING_DELAY-2:0], 1'b1};
+      rx_running_r <= rx_warmup_r[RUNNING_DELAY-1];
       rx_bin_r <= rx_bin_nxt;
       for (int index = 0; index < NUM_EVENTS; index++) begin
         rx_gray_r[index] <= rx_bin_nxt[index] ^ (rx_bin_nxt[index] >> 1);
@@ -69,8 +74,11 @@ module ngp_link_rx_events #(
     end
   end
 
-  // The counters take one stage more than the running flag, so a reset of
-  // the receive domain is seen before its zeroed counters
+  // The flag is low for at least three link cycles (7,680 ps), so at least
+  // two core edges sample it low wherever a reset falls. The counters take
+  // one stage more than the flag, so the core drops out of its active state
+  // no later than the cycle in which their jump back to zero arrives, even when
+  // the two synchronizers resolve a cycle apart.
   ngp_sync #(
       .WIDTH (1),
       .STAGES(FLAG_STAGES)
@@ -169,6 +177,10 @@ module ngp_link_rx_events #(
 
   a_idle_in_reset :
   assert property (@(posedge i_clk) !i_rst_n |=> o_event == '0);
+
+  a_running_low_after_reset :
+  assert property (@(posedge i_rx_clk) disable iff (!rx_checks_on_r)
+      !i_rx_rst_n |=> !rx_running_r [* RUNNING_DELAY + 1]);
 `endif
 
 endmodule
