@@ -1328,16 +1328,27 @@ Each lane decodes its words and writes every non-IDLE word into a lane FIFO of
 128 words, so a PCS that inserts or deletes idles does not disturb alignment.
 An ALIGN word counts only on the lane its index names. A word that fails the
 ALIGN form (inverted sequence number, lane index or zero bits) is a data word.
-The receiver pops at most one word per lane per link cycle.
+While aligned, the receiver pops at most one word per lane per link cycle.
 
-While searching, every lane whose head is a data word is popped on its own,
-and no ALIGN head is popped in that cycle. When no head is a data word but a
-lane FIFO is empty, nothing is popped. When all four heads are ALIGN and their
-sequence numbers are equal, the receiver is aligned and takes that column.
-Otherwise every lane that is behind is popped, lane ``l`` being behind when another lane ``m`` has
+While searching, the receiver removes words by skipping. A skip drops the
+lane's head and every data word behind it up to the next ALIGN word in its
+lane FIFO, or every word the FIFO holds when it holds no further ALIGN word,
+all in one link cycle. A word written in the cycle of the skip is kept. In the two
+link cycles after a skip the lane shows no head while its head refills, and
+the search treats it as an empty lane.
+
+Every lane whose head is a data word skips on its own, and no ALIGN head is
+removed in that cycle. When no head is a data word but a lane FIFO is empty,
+nothing is removed. When all four heads are ALIGN and their sequence numbers
+are equal, the receiver is aligned and takes that column. Otherwise every lane
+that is behind skips, lane ``l`` being behind when another lane ``m`` has
 ``(seq[m] - seq[l]) mod 256`` from 1 to 127. All heads are compared before any
-lane pops. Heads exactly 128 apart therefore hold until a lane FIFO
-overflows.
+lane skips. Heads exactly 128 apart therefore hold until a lane FIFO
+overflows. For example, when lane 2 loses the ALIGN word of frame ``n`` and
+the other lanes hold ALIGN ``n``, lane 2 skips the data of frame ``n`` as it
+arrives. Once its ALIGN ``n + 1`` is at the head, the other lanes skip straight
+to their own ALIGN ``n + 1``, or drop the rest of frame ``n`` as it arrives
+when they do not hold it yet.
 
 While aligned, a column is taken when all four lane FIFOs hold a word. The data
 column after an ALIGN column is a frame header, and the 50th data column after
@@ -1360,8 +1371,10 @@ flushed. That flush is not counted and is not by itself an alignment loss.
 
 A single corrupted, dropped, inserted or repeated word on one lane costs at
 most the frame it hit, with lane skew up to 32 link cycles, and the receiver is
-aligned again within 400 link cycles after the last fault. The search and
-these rules were model-checked, as the link receiver search document describes
+aligned again within 400 link cycles after the last fault. After such a fault,
+the verdict of every later frame reaches the core at most ``RX_FAULT_LAG``
+link cycles later than it would without the fault. The search and these rules
+were model-checked, as the link receiver search document describes
 (Link receiver lane alignment, section Rules for the specification).
 
 A frame is committed to the upstream buffer only if its ALIGN column and all
@@ -2156,6 +2169,10 @@ Constants
    * - ``FAR_FUTURE``
      - 384
      - ticks beyond which an upstream frame is discarded
+   * - ``RX_FAULT_LAG``
+     - 12
+     - link cycles by which one word fault on one lane may delay the verdict of
+       a later frame at the receiver's core side
    * - ``OUT_LATENCY``
      - 111
      - cycles from ``TB = f`` to the first packet beat with the MAC ready, in

@@ -7,6 +7,8 @@ words into a lane FIFO of 128 words, and the receiver reassembles columns by
 popping the four FIFOs together. To find which words belong to one column,
 it searches for ALIGN words that carry the same sequence number on all four
 lanes, and from then on it takes one column whenever every FIFO holds a word.
+While searching, a lane never waits on its own data words, because it drops
+them up to its next ALIGN word in one cycle.
 We checked the search, the loss of alignment and the recovery from lane
 faults with a Murphi model (``dv/murphi/link_rx_search.m``), and several rules
 below came out of that.
@@ -15,12 +17,14 @@ Normal operation
 ----------------
 
 After a reset the receiver searches. Every lane whose head is a data word
-pops it on its own, without waiting for the other lanes. When all four heads
-are ALIGN words, the receiver compares their sequence numbers. If they are
-equal, the receiver is aligned and takes that ALIGN column. Otherwise every
-lane that is behind pops its ALIGN word and the search goes on. Lane ``l`` is
-behind when some other lane ``m`` has ``(seq[m] - seq[l]) mod 256`` between 1
-and 127.
+skips on its own, without waiting for the other lanes. A skip drops the head
+and every data word behind it up to the lane's next ALIGN word, or all the
+lane holds when no ALIGN word follows. When all four heads are ALIGN words,
+the receiver compares their sequence numbers. If they are equal, the receiver
+is aligned and takes that ALIGN column. Otherwise every lane that is behind
+skips past its ALIGN word to its next one, and the search goes on. Lane ``l``
+is behind when some other lane ``m`` has ``(seq[m] - seq[l]) mod 256`` between
+1 and 127.
 
 Once aligned, the receiver takes a column in every cycle in which all four
 FIFOs hold a word. An ALIGN column with equal sequence numbers is accepted.
@@ -35,6 +39,25 @@ column of a frame and 32 of its data words by the time lane 2 delivers its
 ALIGN word. From then on every column is taken as soon as lane 2's word
 arrives, and the other lanes keep their 32 extra words until an idle gap
 drains them.
+
+The skip is what keeps a lost ALIGN word from costing the next frame as well.
+Take lane delays of 29, 21, 3 and 0 cycles, and lane 2's ALIGN word of frame
+``n`` failing its check. Lanes 0, 1 and 3 hold ALIGN ``n`` while lane 2 skips
+the data of frame ``n`` as it arrives. When lane 2's ALIGN ``n + 1`` reaches
+its head, the other three lanes are behind. Lane 3 already holds ALIGN
+``n + 1`` and jumps to it. Lanes 0 and 1 do not hold it yet, so they drop what
+they hold and then the rest of frame ``n`` as it arrives, and the column
+``n + 1`` is complete as soon as lane 0 delivers its word, which is when a
+link without the fault takes it too. If the lanes popped one word per cycle
+instead, lanes 0, 1 and 3 would pop the 50 data words of frame ``n`` after
+lane 2 showed ALIGN ``n + 1``, and frame ``n + 1`` would be taken about 50
+cycles late, which costs it at the aligner when it arrives late in its
+window.
+
+In the RTL a skip moves the lane FIFO's read pointer to the next ALIGN word,
+which a per-entry ALIGN mark and a priority encoder from the head find in the
+same cycle. The head queue is then refilled from the RAM, so the lane shows
+no head in the two cycles after the skip.
 
 Loss and recovery
 -----------------
@@ -54,9 +77,9 @@ the other lanes would lose that ALIGN word and with it the next frame.
 A lane FIFO that overflows makes the receiver flush all four lane FIFOs,
 count the overflow once (``CNT_RX_LANE_OVF``) and search. Flushing all four
 restarts every lane at the same point of the stream. When only the
-overflowing lane is flushed, the other lanes keep old words, and on a busy
-link the lane with the old words pops one word per cycle while it receives
-one, so it never catches up and the waiting lanes overflow in turn.
+overflowing lane is flushed, the other lanes keep old words, and in the model
+a slip and a corrupted word with frames back to back make the lanes overflow
+in turn.
 
 A lane that writes nothing into its FIFO for 256 link cycles is dark, and its
 FIFO is flushed. A working lane writes an ALIGN word at least every 64
@@ -81,8 +104,9 @@ The model
 ---------
 
 The model steps one link cycle at a time. In every cycle the receiver acts on
-what the lane FIFOs held at the start of the cycle, with at most one pop per
-lane, and then the transmitter sends a column and every lane writes its word.
+what the lane FIFOs held at the start of the cycle, with at most one pop or
+skip per lane, and then the transmitter sends a column and every lane writes
+its word.
 A word is therefore never popped in the cycle it is written. Each lane delays
 the column stream by a fixed number of cycles, from zero to the skew bound.
 The transmitter sends frames back to back for as long as it likes, which is
@@ -135,10 +159,12 @@ so each counterexample can be run again.
      - 256
      - 6
 
-The model keeps the relations between these sizes. The depth is the smallest
-at which a single fault never overflows a FIFO (frame, skew and two more
-words), the sequence range is twice the depth, and the frame is about as long
-as the idle ALIGN interval.
+The model keeps the relations between these sizes. The sequence range is
+twice the depth, and the frame is about as long as the idle ALIGN interval.
+The depth is the frame, the skew and two more words. With skips a single
+fault needs one word less, since the early lanes drop their backlog at once,
+and a depth of 5 passes every property, but we kept 6 because the
+counterexample for flushing one lane below needs it.
 
 .. list-table:: Properties and how they are checked
    :header-rows: 1
@@ -161,17 +187,25 @@ as the idle ALIGN interval.
        skew and one lane late by the skew bound)
    * - Aligned again after the faults stop
      - a counter of cycles since the last fault, reset while a lane is dark,
-       and the invariant that the receiver is aligned once it reaches 31
+       and the invariant that the receiver is aligned once it reaches 22
    * - No deadlock
      - the relock invariant, which fails if the search can stall or loop. The
        checker's deadlock detection is on but cannot fire, because the
        transmitter can always send a column
+   * - A single fault delays a later frame by at most ``TAKE_LAG`` cycles
+     - with one fault and no dark lane, the oldest framed ALIGN column that
+       every lane holds, other than the one of the frame hit, must be taken
+       within ``TAKE_LAG`` (2) cycles after the cycle in which its last lane
+       wrote it. Without the fault it is taken in the next cycle
 
 Covers show that the checks see the collisions they depend on. They are a
 corrupted ALIGN followed by realignment, with zero skew and with one lane
-late, a single fault that fills a lane FIFO to the brim, heads with different
-sequence numbers, a stall on heads half the sequence range apart, and a frame
-open while a lane is dark. A cover that is never reached fails the run.
+late, a single fault that fills a lane FIFO to one word short of the brim,
+heads with different sequence numbers, a stall on heads half the sequence
+range apart, a frame open while a lane is dark, and a later frame taken
+exactly ``TAKE_LAG`` cycles late. A cover that is never reached fails the
+run. That last cover makes the lag bound exact. The two cycles are the loss
+column, which is not popped, and the skip.
 
 .. list-table:: Results
    :header-rows: 1
@@ -180,32 +214,38 @@ open while a lane is dark. A cover that is never reached fails the run.
      - Relock bound, link cycles
      - States
      - Rules fired
-     - Time, 8 threads
+     - Time, 2 threads
    * - 3 lanes (as checked in)
-     - 31
-     - 942,274
-     - 5,093,569
-     - 56 s
+     - 22
+     - 722,219
+     - 3,332,292
+     - 27 s
    * - 2 lanes
-     - 23
-     - 794,180
-     - 2,607,115
-     - 21 s
+     - 17
+     - 733,333
+     - 2,097,684
+     - 11 s
 
 Compiling the generated C takes a few seconds. The times were taken on a
 shared machine with other jobs running. Both relock bounds are exact, since
-30 cycles fail with three lanes and 22 with two. With two lanes and a FIFO of
-7 words the bound is 24. The worst case is a chase that ends in an overflow
-flush, then a whole frame and an idle gap before the next ALIGN column on
-every lane. With three lanes a flush can cut the lanes at different points
-of a frame because of their skew, so one lane misses an ALIGN word that the
-others still get, and at this small depth the chase that follows can end in
-a second flush.
+21 cycles fail with three lanes and 16 with two. The worst case has two
+lanes dark at different times on an idle link. The lane that stays up fills
+with idle ALIGN words, one lane overflows and every lane is flushed, and a
+frame and an idle gap then pass before every lane holds the same ALIGN column.
 
 At the RTL's sizes the same chain of events is one fill to overflow
-(128 cycles), a frame and an idle interval (51 and 64), a chase of one frame
-(51) and the skew (32), about 330 link cycles, so we propose 400 as the
-bound. This figure is derived, not checked at that size.
+(128 cycles), a frame and an idle interval (51 and 64), and the skew (32),
+about 280 link cycles. A lane that is behind drops a frame in one skip, so a
+chase costs a few cycles rather than a frame. We keep 400 as the bound. This figure is derived, not checked
+at that size.
+
+The lag bound at the RTL's sizes is derived from the model's two cycles. The
+loss column and the skip take one link cycle each, the refill of the head
+queue two more, and the verdict crosses into the core with up to two core
+cycles of jitter, about 6.2 link cycles in all. We give 12 link cycles as
+``RX_FAULT_LAG``, which leaves room for a second skip and its refill. The
+receiver testbench measures 1 link cycle or less, against about 47 with
+one-word pops.
 
 What the model leaves out
 -------------------------
@@ -227,6 +267,9 @@ What the model leaves out
   its own, and neither is skew beyond the bound.
 * The frame has two data columns, the CRC is ideal, and header validity,
   counters and status bits are not modelled.
+* A skip takes effect in the cycle it is made. The two cycles in which the
+  RTL refills a lane's head queue after a skip, and the crossing into the
+  core, are left out of the lag bound and added at the RTL's sizes.
 * Receive resets and the clock-crossing FIFO are left to the aligner models
   (``doc/aligner_protocol.rst``).
 * At most two faults occur in a run, and only one for the single-fault
@@ -244,6 +287,9 @@ the choice below.
 
    * - Question
      - Decision
+   * - What the search drops from a lane
+     - the head and every data word behind it up to the next ALIGN word, in
+       one cycle (a skip)
    * - What is popped on an alignment loss
      - nothing, the search starts on the loss column
    * - Which lanes are flushed on an overflow
@@ -272,15 +318,18 @@ is the text it was taken from.
   Each lane decodes its words and writes every non-IDLE word into a lane FIFO
   of 128 words, so a PCS that inserts or deletes idles does not disturb
   alignment. A word that fails the ALIGN check (inverted sequence number,
-  lane index or zero bits) is a data word. The receiver pops at most one word
-  per lane per link cycle.
+  lane index or zero bits) is a data word. While aligned, the receiver pops
+  at most one word per lane per link cycle.
 
-  While searching, every lane whose head is a data word is popped on its own.
-  When all four heads are ALIGN and their sequence numbers are equal, the
-  receiver is aligned and takes that column. Otherwise every lane that is
-  behind is popped, lane ``l`` being behind when another lane ``m`` has
+  While searching, the receiver removes words by skipping. A skip drops the
+  lane's head and every data word behind it up to the next ALIGN word in its
+  lane FIFO, or every word the FIFO holds when it holds no further ALIGN
+  word, in one link cycle. Every lane whose head is a data word skips on its
+  own. When all four heads are ALIGN and their sequence numbers are equal,
+  the receiver is aligned and takes that column. Otherwise every lane that is
+  behind skips, lane ``l`` being behind when another lane ``m`` has
   ``(seq[m] - seq[l]) mod 256`` from 1 to 127. All heads are compared before
-  any lane pops.
+  any lane skips.
 
   While aligned, a column is taken when all four lane FIFOs hold a word. The
   data column after an ALIGN column is a frame header and the 50th data
@@ -302,7 +351,9 @@ is the text it was taken from.
   between. A single corrupted, dropped, inserted or repeated word on
   one lane costs at most the frame it hit, with lane skew up to 32 link
   cycles, and the receiver is aligned again within 400 link cycles after
-  the last fault.
+  the last fault. After such a fault, the verdict of every later frame
+  reaches the core at most ``RX_FAULT_LAG`` link cycles later than it would
+  without the fault.
 
 The Transmitter section needs one addition.
 
@@ -316,40 +367,48 @@ columns.
 Rules that failed
 -----------------
 
-Each of the other choices was run in the model and failed as listed. The
-constants named are those of the model.
+Each of the other choices was run in the model and failed as listed, except
+where the table says otherwise. The constants named are those of the model.
 
 .. list-table:: Counterexamples
    :header-rows: 1
 
    * - Choice
      - What the model found
+   * - Pop one word per lane and cycle while searching (``SKIP_TO_ALIGN``
+       false)
+     - a corrupted ALIGN word on one lane with frames back to back. The other
+       lanes pop the hit frame's data one word per cycle after the faulty lane
+       shows the next ALIGN word, and the next frame is taken more than
+       ``TAKE_LAG`` cycles late
    * - Pop the loss column (``POP_ON_LOSS``)
      - a word inserted on one lane in front of a frame's ALIGN word costs
        that frame, which no fault touched
    * - Flush only the overflowing lane (``FLUSH_ALL_LANES`` false)
-     - with frames back to back after a slip and an inserted word, the lanes
-       overflow in turn and the receiver never aligns again
+     - with frames back to back, a slip and a corrupted word make the lanes
+       overflow in turn, and the receiver is not aligned within the relock
+       bound
    * - Count a difference of half the range as behind (``WINDOW_INCLUSIVE``)
-     - after a dark period on an idle link, both lanes pop on every ALIGN
-       word and the receiver never aligns again while the link is idle
+     - after a dark period on an idle link, the receiver is not aligned within
+       the relock bound
    * - No dark lane flush (``DARK_FLUSH`` false)
-     - with both lanes dark at different times, a stale ALIGN word matches a
-       fresh one with the same sequence number and the receiver aligns on two
-       different columns
+     - passes with skips at the model's sizes. We keep the flush, because a
+       dark lane can still hold stale ALIGN words that alias fresh ones once
+       the sequence numbers wrap, and this was not rerun at the RTL's sizes
    * - A CRC that sees only corrupted words (``CRC_SEES_PLACEMENT`` false)
      - a slip inside a frame leaves one lane a column behind, and the frame is
        committed with columns mixed
-   * - A FIFO one word smaller (``DEPTH`` 5)
+   * - A FIFO two words smaller (``DEPTH`` 4)
      - a corrupted ALIGN on the late lane with frames back to back overflows
        the early lane, and the next frame is lost too
 
-The first, fourth, fifth and sixth were also reproduced at the RTL's sizes
-and are cases 1 to 5 below. The second and third were found only at the
-model's size, where the FIFO holds just one frame, the skew and two words,
-and we did not find them at the RTL's sizes. We kept the rule that passes
-anyway, because it costs no more logic and does not depend on the 43 words
-of margin the RTL's FIFO has.
+The first is case 7 below at the RTL's sizes. Popping the loss column, the
+missing dark flush, the weak CRC and the small FIFO were reproduced at the
+RTL's sizes with one-word pops and are cases 1 to 5. Flushing one lane and
+the inclusive window were found only at the model's size, where the FIFO
+holds just one frame, the skew and two words, and we did not find them at the
+RTL's sizes. We kept the rule that passes anyway, because it costs no more
+logic and does not depend on the margin of the RTL's FIFO.
 
 Cases for the receiver testbench
 --------------------------------
@@ -388,3 +447,12 @@ lanes have zero skew and the receiver is aligned before the fault.
 #. Relock. With random skews up to 32 cycles and any two of the faults above,
    including dark periods of up to 1,000 cycles, the receiver is aligned
    within 400 cycles after the last fault and every later frame commits.
+#. Lag of the next frame. Lane delays 29, 21, 3 and 0 cycles, frames at the
+   aligner's rate with the frame hit and the next one back to back. The same
+   pattern is sent once on a clean link and once with the fault, and every
+   frame after the one hit must reach the core within ``RX_FAULT_LAG`` link
+   cycles of its twin. The faults are an ALIGN word that fails its form on
+   lane 2, on lane 0 (the latest) and on lane 3 (the earliest), a dropped
+   ALIGN word on lane 2, and a dropped, an inserted and a repeated data word.
+   With one-word pops the four ALIGN faults delay the next frame by about 47
+   link cycles.

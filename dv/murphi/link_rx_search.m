@@ -10,7 +10,11 @@ const
   IDLE_ALIGN: 3;
   DARK_LIMIT: 2 * IDLE_ALIGN;
   MAX_FAULTS: 2;
-  RELOCK_CYCLES: 31;
+  RELOCK_CYCLES: 22;
+
+  -- Link cycles by which one fault may delay the take of a later frame's
+  -- ALIGN column, counted from when every lane FIFO holds it
+  TAKE_LAG: 2;
 
   -- Rule variants, so that the counterexamples can be replayed
   FLUSH_ALL_LANES: true;
@@ -18,6 +22,7 @@ const
   WINDOW_INCLUSIVE: false;
   POP_ON_LOSS: false;
   CRC_SEES_PLACEMENT: true;
+  SKIP_TO_ALIGN: true;
 
 type
   Lane: scalarset(LANES);
@@ -83,6 +88,12 @@ type
     first_fault: FaultKind;
     hit_align: boolean;
     quiet: Quiet;
+
+    -- Oldest framed ALIGN column held by every lane and not yet taken
+    lag_on: boolean;
+    lag_age: Age;
+    lag_wait: 0 .. TAKE_LAG;
+    lag_next: boolean;
   end;
 
 var
@@ -154,6 +165,20 @@ begin
   end;
   l.count := l.count - 1;
   undefine l.fifo[l.count];
+end;
+
+-- A skip drops the head and every data word behind it, up to the lane's next
+-- ALIGN word or the end of what it holds
+procedure Skip(var s: State; var l: LaneState);
+begin
+  Discard(s, l.fifo[0]);
+  Pop(l);
+  if SKIP_TO_ALIGN then
+    while l.count > 0 & l.fifo[0].kind != ALIGN do
+      Discard(s, l.fifo[0]);
+      Pop(l);
+    end;
+  end;
 end;
 
 procedure Flush(var s: State; var l: LaneState);
@@ -360,8 +385,7 @@ begin
   popped := false;
   for k: Lane do
     if s.lane[k].count > 0 & s.lane[k].fifo[0].kind = DATA then
-      Discard(s, s.lane[k].fifo[0]);
-      Pop(s.lane[k]);
+      Skip(s, s.lane[k]);
       popped := true;
     end;
   end;
@@ -380,8 +404,7 @@ begin
   end;
   for k: Lane do
     if behind[k] then
-      Discard(s, s.lane[k].fifo[0]);
-      Pop(s.lane[k]);
+      Skip(s, s.lane[k]);
     end;
   end;
 end;
@@ -420,6 +443,9 @@ begin
   end;
   if s.single & !s.hit_none then
     s.hit := (s.hit + 1) % (2 * SEQS);
+  end;
+  if s.lag_on then
+    s.lag_age := (s.lag_age + 1) % (2 * SEQS);
   end;
 end;
 
@@ -574,6 +600,71 @@ end;
 
 -- Every link cycle the receiver acts on what the FIFOs held at the start of
 -- the cycle, then the transmitter sends a column and the lanes write it.
+function Holds(var l: LaneState; a: Age): boolean;
+begin
+  return exists i: Entry do
+    i < l.count & l.fifo[i].kind = ALIGN & l.fifo[i].framed & l.fifo[i].age = a
+  end;
+end;
+
+function Complete(var s: State; a: Age): boolean;
+begin
+  if !s.hit_none & a = s.hit then
+    return false;
+  end;
+  return forall k: Lane do Holds(s.lane[k], a) end;
+end;
+
+-- Take lag. The wait starts when the last lane writes a frame's ALIGN word,
+-- which a link without the fault takes in the next cycle. When the column
+-- followed changes while a second one was already waiting, the new one keeps
+-- the count, which can only overstate its wait.
+procedure LagStep(var s: State);
+var oldest: Age;
+var found: boolean;
+var others: boolean;
+begin
+  if !s.single then
+    s.lag_on := false;
+    undefine s.lag_age;
+    undefine s.lag_wait;
+    undefine s.lag_next;
+    return;
+  end;
+
+  found := false;
+  others := false;
+  for a: Age do
+    if Complete(s, a) then
+      if found then
+        others := true;
+      end;
+      oldest := a;
+      found := true;
+    end;
+  end;
+
+  if !found then
+    s.lag_on := false;
+    undefine s.lag_age;
+    undefine s.lag_wait;
+    undefine s.lag_next;
+    return;
+  end;
+
+  if !s.lag_on then
+    s.lag_wait := 0;
+  elsif s.lag_age = oldest | s.lag_next then
+    assert s.lag_wait < TAKE_LAG "a fault delays the take of a later frame";
+    s.lag_wait := s.lag_wait + 1;
+  else
+    s.lag_wait := 0;
+  end;
+  s.lag_on := true;
+  s.lag_age := oldest;
+  s.lag_next := others;
+end;
+
 procedure EndCycle(var s: State);
 begin
   if exists k: Lane do s.lane[k].dark end then
@@ -581,6 +672,7 @@ begin
   elsif s.quiet < RELOCK_CYCLES then
     s.quiet := s.quiet + 1;
   end;
+  LagStep(s);
 end;
 
 -- Rules
@@ -609,6 +701,7 @@ ruleset skewed: 0 .. LANES do
     st.single := true;
     st.hit_none := true;
     st.quiet := 0;
+    st.lag_on := false;
   end;
 end;
 
@@ -686,8 +779,11 @@ cover "realigned after a corrupted ALIGN with one lane late"
   st.single & st.faults = 1 & st.first_fault = CORRUPT & st.hit_align
   & st.aligned & SkewsDiffer(st);
 
-cover "one fault fills a lane FIFO to the brim"
-  st.single & st.faults = 1 & exists k: Lane do st.lane[k].count = DEPTH end;
+cover "one fault fills a lane FIFO to one word short of the brim"
+  st.single & st.faults = 1 & exists k: Lane do st.lane[k].count = DEPTH - 1 end;
 
 cover "a frame is open while a lane is dark"
   st.in_frame & exists k: Lane do st.lane[k].dark end;
+
+cover "one fault delays the take of a later frame by TAKE_LAG"
+  st.single & st.faults = 1 & st.lag_on & st.lag_wait = TAKE_LAG;
