@@ -3,11 +3,14 @@
 // Words are decoded as they arrive, so the FIFO holds each word with its ALIGN
 // flag. The FIFO keeps its words in a 1R1W RAM and refills a three-word head
 // queue in flops ahead of the pops, so the search sees registered heads and
-// can pop one word every cycle. A word that arrives while the FIFO holds
-// RX_LANE_DEPTH words after this cycle's pop is an overflow, and the receiver
-// then flushes every lane, this word included. A lane that writes nothing for
-// QUIET_LIMIT cycles flushes itself, so a dark lane keeps no stale words
-// until the sequence numbers wrap around to them.
+// can pop one word every cycle. A skip drops the head and every data word
+// behind it in one cycle: we keep one ALIGN mark per RAM entry, find the first
+// one after the head, move the read pointer there and refill the queue. A word
+// that arrives while the FIFO holds RX_LANE_DEPTH words after this cycle's pop
+// is an overflow, and the receiver then flushes every lane, this word
+// included. A lane that writes nothing for QUIET_LIMIT cycles flushes itself,
+// so a dark lane keeps no stale words until the sequence numbers wrap around
+// to them.
 module ngp_link_rx_lane
   import ngp_pkg::*;
 #(
@@ -28,6 +31,7 @@ module ngp_link_rx_lane
     output logic [            7:0] o_head_seq,
     output logic [LANE_WORD_W-1:0] o_head_data,
     input  logic                   i_pop,
+    input  logic                   i_skip,
 
     output logic o_overflow,
     input  logic i_flush
@@ -74,7 +78,20 @@ module ngp_link_rx_lane
   logic   [QUEUE_COUNT_W-1:0] queue_count_r;
   logic   [QUEUE_COUNT_W-1:0] queue_kept;
   logic                       pop;
+  logic                       skip;
   logic                       flush;
+  addr_t                      head_addr_r;
+  addr_t                      after_head;
+  logic   [RX_LANE_DEPTH-1:0] align_mark_r;
+  logic   [RX_LANE_DEPTH-1:0] upper_live;
+  logic   [RX_LANE_DEPTH-1:0] lower_live;
+  logic   [RX_LANE_DEPTH-1:0] upper_marks;
+  logic   [RX_LANE_DEPTH-1:0] lower_marks;
+  logic   [RX_LANE_DEPTH-1:0] first_mark;
+  logic                       next_align_found;
+  addr_t                      next_align_addr;
+  addr_t                      skip_addr;
+  logic   [  OCCUPANCY_W-1:0] skip_count;
   logic   [      QUIET_W-1:0] quiet_r;
   logic                       dark;
 
@@ -117,6 +134,7 @@ module ngp_link_rx_lane
   assign overflow = write_r && full && !pop;
   assign push = write_r && (!full || pop);
   assign pop = i_pop && o_head_valid;
+  assign skip = pop && i_skip;
 
   // Quiet lane. A working lane writes an ALIGN word at least every 64
   // cycles, and one that lost an ALIGN within 128.
@@ -131,22 +149,76 @@ module ngp_link_rx_lane
   assign dark  = quiet_r == '1 && !write_r;
   assign flush = i_flush || dark;
 
+  // ALIGN marks, one per RAM entry
+  always_ff @(posedge i_clk) begin
+    if (push) begin
+      align_mark_r[write_addr_r] <= write_entry_r.align;
+    end
+  end
+
+  // Next ALIGN word after the head. The words behind the head run from
+  // after_head up to the write pointer, wrapping at most once, so the marks
+  // are split at after_head and the upper part searched first.
+  assign after_head = head_addr_r + 1'b1;
+
+  always_comb begin
+    for (int entry = 0; entry < RX_LANE_DEPTH; entry++) begin
+      upper_live[entry] = ADDR_W'(entry) >= after_head &&
+          (ADDR_W'(entry) < write_addr_r || write_addr_r < after_head);
+      lower_live[entry] = ADDR_W'(entry) < write_addr_r && write_addr_r < after_head;
+    end
+  end
+
+  assign upper_marks = align_mark_r & upper_live;
+  assign lower_marks = align_mark_r & lower_live;
+  assign next_align_found = |{upper_marks, lower_marks};
+
+  always_comb begin
+    logic [RX_LANE_DEPTH-1:0] marks;
+    marks = |upper_marks ? upper_marks : lower_marks;
+    first_mark = marks & (~marks + 1'b1);
+    next_align_addr = '0;
+    for (int entry = 0; entry < RX_LANE_DEPTH; entry++) begin
+      if (first_mark[entry]) begin
+        next_align_addr |= ADDR_W'(entry);
+      end
+    end
+  end
+
+  // Where a skip leaves the head, and how many words stay
+  assign skip_addr  = next_align_found ? next_align_addr : write_addr_r;
+  assign skip_count = OCCUPANCY_W'(ADDR_W'(write_addr_r - skip_addr));
+
+  // Pointers and counts. A skip drops the queue and the word in flight, and
+  // every word it keeps is in the RAM again.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || flush || !i_enable) begin
       count_r <= '0;
       write_addr_r <= '0;
       read_addr_r <= '0;
+      head_addr_r <= '0;
       ram_count_r <= '0;
       landing_r <= 1'b0;
     end else begin
-      count_r <= count_r + OCCUPANCY_W'(push) - OCCUPANCY_W'(pop);
-      ram_count_r <= ram_count_r + OCCUPANCY_W'(push) - OCCUPANCY_W'(ram_read);
-      landing_r <= ram_read;
       if (push) begin
         write_addr_r <= write_addr_r + 1'b1;
       end
-      if (ram_read) begin
-        read_addr_r <= read_addr_r + 1'b1;
+      if (skip) begin
+        count_r <= skip_count + OCCUPANCY_W'(push);
+        ram_count_r <= skip_count + OCCUPANCY_W'(push);
+        landing_r <= 1'b0;
+        read_addr_r <= skip_addr;
+        head_addr_r <= skip_addr;
+      end else begin
+        count_r <= count_r + OCCUPANCY_W'(push) - OCCUPANCY_W'(pop);
+        ram_count_r <= ram_count_r + OCCUPANCY_W'(push) - OCCUPANCY_W'(ram_read);
+        landing_r <= ram_read;
+        if (ram_read) begin
+          read_addr_r <= read_addr_r + 1'b1;
+        end
+        if (pop) begin
+          head_addr_r <= head_addr_r + 1'b1;
+        end
       end
     end
   end
@@ -174,7 +246,7 @@ module ngp_link_rx_lane
   assign queue_kept = queue_count_r - QUEUE_COUNT_W'(pop);
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || flush || !i_enable) begin
+    if (!i_rst_n || flush || !i_enable || skip) begin
       queue_count_r <= '0;
     end else begin
       queue_count_r <= queue_kept + QUEUE_COUNT_W'(landing_r);

@@ -1,12 +1,14 @@
 // Lane alignment search and column take.
 //
-// While searching we pop every lane whose head is not ALIGN, and when all four
-// heads are ALIGN we pop those whose sequence number is behind another's,
-// until all four carry the same number. That ALIGN column is taken and we are
-// aligned. While aligned, a column is taken when all four heads are present
-// and the frame side has room, and we follow the frame it belongs to. A
-// column that mixes ALIGN and data heads, ALIGN heads with different numbers,
-// a data column outside a frame and a lane overflow are alignment losses.
+// While searching we skip every lane whose head is not ALIGN, and when all
+// four heads are ALIGN we skip those whose sequence number is behind
+// another's, until all four carry the same number. A skip drops the head and
+// every data word behind it up to the lane's next ALIGN word. That ALIGN
+// column is taken and we are aligned. While aligned, a column is taken when
+// all four heads are present and the frame side has room, and we follow the
+// frame it belongs to. A column that mixes ALIGN and data heads, ALIGN heads
+// with different numbers, a data column outside a frame and a lane overflow
+// are alignment losses.
 module ngp_link_rx_search
   import ngp_pkg::*;
 (
@@ -21,6 +23,7 @@ module ngp_link_rx_search
     input  logic [NUM_LINK_LANE-1:0][LANE_WORD_W-1:0] i_head_data,
     input  logic                                      i_overflow,
     output logic [NUM_LINK_LANE-1:0]                  o_pop,
+    output logic [NUM_LINK_LANE-1:0]                  o_skip,
 
     // Columns to the deframer
     input  logic                i_hold,
@@ -139,6 +142,9 @@ module ngp_link_rx_search
       o_pop = '1;
     end
   end
+
+  // Every pop of the search is a skip, except the ALIGN column it locks on
+  assign o_skip = state_r == SEARCH && !search_lock ? o_pop : '0;
 
   // State and frame place
   always_comb begin
@@ -269,6 +275,10 @@ module ngp_link_rx_search
   a_no_take_on_hold :
   assert property (@(posedge i_clk) disable iff (checks_off)
       state_r == ALIGNED && i_hold |-> o_pop == '0);
+
+  a_skip_only_searching :
+  assert property (@(posedge i_clk) disable iff (checks_off)
+      o_skip != '0 |-> state_r == SEARCH && (o_skip & ~o_pop) == '0);
 
   a_index_range :
   assert property (@(posedge i_clk) disable iff (checks_off)

@@ -169,6 +169,7 @@ module ngp_link_rx_relock_formal
   logic [NUM_LINK_LANE-1:0][            7:0] head_seq;
   logic [NUM_LINK_LANE-1:0][LANE_WORD_W-1:0] head_data;
   logic [NUM_LINK_LANE-1:0]                  pop;
+  logic [NUM_LINK_LANE-1:0]                  skip;
   logic [NUM_LINK_LANE-1:0]                  overflow;
   logic                                      flush_lanes;
   logic                                      aligned;
@@ -188,6 +189,7 @@ module ngp_link_rx_relock_formal
         .o_head_seq  (head_seq[lane]),
         .o_head_data (head_data[lane]),
         .i_pop       (pop[lane]),
+        .i_skip      (skip[lane]),
         .o_overflow  (overflow[lane]),
         .i_flush     (flush_lanes)
     );
@@ -205,6 +207,7 @@ module ngp_link_rx_relock_formal
       .i_head_data     (head_data),
       .i_overflow      (flush_lanes),
       .o_pop           (pop),
+      .o_skip          (skip),
       .i_hold          (1'b0),
       .o_column_valid  (),
       .o_column_align  (),

@@ -14,6 +14,7 @@ module ngp_link_rx_search_formal
 );
 
   logic [NUM_LINK_LANE-1:0] pop;
+  logic [NUM_LINK_LANE-1:0] skip;
   logic                     column_valid;
   logic                     column_align;
   logic                     column_header;
@@ -36,6 +37,7 @@ module ngp_link_rx_search_formal
       .i_head_data     ('0),
       .i_overflow      (i_overflow),
       .o_pop           (pop),
+      .o_skip          (skip),
       .i_hold          (i_hold),
       .o_column_valid  (column_valid),
       .o_column_align  (column_align),
@@ -75,6 +77,7 @@ module ngp_link_rx_search_formal
   logic       same_seq_r;
   logic [7:0] seq_r;
   logic       whole_pop_r;
+  logic       whole_skip_r;
 
   assign all_valid = &i_head_valid;
   assign all_align = &i_head_align;
@@ -89,6 +92,7 @@ module ngp_link_rx_search_formal
     same_seq_r  <= same_seq;
     seq_r       <= i_head_seq[0];
     whole_pop_r <= pop == '1;
+    whole_skip_r <= skip != '0;
   end
 
   // Frame watch on the columns passed on: data columns since the last ALIGN
@@ -124,6 +128,8 @@ module ngp_link_rx_search_formal
       p_align_number_passed : assert (!(column_valid && column_align) || column_seq == seq_r);
       p_data_column_all_data : assert (!(column_valid && !column_align) || !any_align_r);
       p_aligned_pops_whole : assert (!aligned || pop == '0 || pop == '1);
+      p_skip_searching : assert (skip == '0 || (!aligned && (skip & ~pop) == '0));
+      p_skip_not_on_lock : assert (!(column_valid && column_align) || !whole_skip_r);
       p_data_inside_frame : assert (!(column_valid && !column_align) || frame_open_r);
       p_header_first : assert (!(column_valid && !column_align) || column_header == (data_count_r == '0));
       p_release_inside_frame : assert (!release_frame || (frame_open_r && data_count_r != '0 &&
