@@ -32,6 +32,10 @@ FRAME_PERIOD_LINK = 70
 RELOCK_LINK_CYCLES = 400
 SYNC_CYCLES = 3
 
+# Link cycles by which one word fault may delay the verdict of a later frame
+# at the core side (RX_FAULT_LAG of the specification)
+RX_FAULT_LAG = 12
+
 
 # frames, from the Link section of the interface specification
 
@@ -177,11 +181,18 @@ class RxModel:
         self.place, self.frame, self.aligned = "outside", None, False
         return True
 
+    @staticmethod
+    def _skip(fifo):
+        """Drops the head and every data word behind it up to the next ALIGN word."""
+        fifo.popleft()
+        while fifo and fifo[0][0][0] != "ALIGN":
+            fifo.popleft()
+
     def _search(self):
         data = [fifo for fifo in self.fifos if fifo and fifo[0][0][0] != "ALIGN"]
         if data:
             for fifo in data:
-                fifo.popleft()
+                self._skip(fifo)
             return True
         if not all(self.fifos):
             return False
@@ -193,7 +204,7 @@ class RxModel:
         behind = [lane for lane in range(4)
                   if any(0 < (other - seqs[lane]) % 256 < SEQ_WINDOW for other in seqs)]
         for lane in behind:
-            self.fifos[lane].popleft()
+            self._skip(self.fifos[lane])
         return bool(behind)
 
 
@@ -423,6 +434,13 @@ class RxBench:
             else:
                 await ClockCycles(self.dut.rx_clk, period)
         return stamps
+
+    def verdict_lags(self):
+        """Link cycles from each committed frame's ALIGN column at the source to its
+        verdict at the core, by stamp."""
+        period_ns = RX_PERIOD_PS / 1000
+        return {stamp: time / period_ns - self.source.starts[stamp]
+                for stamp, time in self.collector.commit_times.items()}
 
     async def drain(self, link_cycles=400):
         while not self.source.idle:

@@ -768,3 +768,108 @@ async def test_c7_stale_lane_never_aligns(dut):
     await bench.send_paced(2)
     await bench.drain()
     bench.check(crc=0, align=1, lane_ovf=None, relock=None)
+
+
+
+# delay of the frames after one word fault, with lanes late in the skew window
+
+LATE_SKEW = (29, 21, 3, 0)
+INVERTED_SEQ_BIT = 24
+
+
+async def lag_run(dut, place, skew=LATE_SKEW, frames=6, hit=2):
+    """Sends the same pattern of frames twice, first on a clean link and then with one
+    fault on frame number hit, which is followed back to back by the next frame. Every
+    frame after the hit must reach the core within RX_FAULT_LAG link cycles of its twin of
+    the clean pattern. The frames lost and the counts must equal those of the word model
+    fed with the words on the lanes, and the model may lose only the frame hit."""
+    from rx_bench import RX_FAULT_LAG, RxModel
+
+    bench = RxBench(dut, skew=skew)
+    model = RxModel(bench.position)
+    bench.source.since_align = 0
+    await bench.start()
+    bench.driver.tap = lambda cycle, entries: model.feed(entries)
+    patterns = []
+    for faulty in (False, True):
+        stamps = []
+        for number in range(frames):
+            stamp, columns = bench.new_frame()
+            if faulty and number == hit:
+                place(bench.channel, stamp)
+            bench.source.send(columns, tag=stamp)
+            stamps.append(stamp)
+            await ClockCycles(dut.rx_clk, 51 if number == hit else FRAME_PERIOD_LINK)
+        await bench.drain()
+        patterns.append(stamps)
+
+    collector = bench.collector
+    assert len(bench.channel.applied) == 1
+    assert not collector.errors, collector.errors
+    assert collector.committed == model.committed, (
+        f"design committed {[hex(s) for s in collector.committed]}, "
+        f"model {[hex(s) for s in model.committed]}")
+    assert collector.crc_events == model.crc_events
+    assert collector.align_events == model.align_events
+    assert collector.lane_ovf_events == 0
+    lost = [stamp for stamp in bench.frames if stamp not in model.committed]
+    assert set(lost) <= {patterns[1][hit]}, "the word model loses a frame the fault did not hit"
+
+    lags = bench.verdict_lags()
+    extra = [lags[faulty] - lags[clean]
+             for clean, faulty in zip(patterns[0][hit + 1:], patterns[1][hit + 1:])]
+    dut._log.info(f"lost {[hex(s) for s in lost]}, extra lag of the frames after the fault, "
+                  f"link cycles: {[round(x, 1) for x in extra]}")
+    assert max(extra) <= RX_FAULT_LAG, (
+        f"a later frame reaches the core {max(extra):.1f} link cycles late, "
+        f"limit {RX_FAULT_LAG}")
+    return bench
+
+
+@cocotb.test()
+async def test_lag_align_form_middle_lane(dut):
+    """Lane delays 29, 21, 3 and 0, and lane 2's ALIGN word of a frame fails the ALIGN form
+    (wrong inverted sequence number). Only that frame is lost, and the next one, sent right
+    behind it, reaches the core within RX_FAULT_LAG link cycles of its time without the
+    fault."""
+    await lag_run(dut, lambda channel, stamp: channel.flip(2, 0, INVERTED_SEQ_BIT + 1,
+                                                           frame=stamp))
+
+
+@cocotb.test()
+async def test_lag_dropped_align(dut):
+    """Lane 2 loses the ALIGN word of a frame."""
+    await lag_run(dut, lambda channel, stamp: channel.drop(2, 0, frame=stamp))
+
+
+@cocotb.test()
+async def test_lag_align_form_latest_lane(dut):
+    """The ALIGN word fails its form on lane 0, the latest lane."""
+    await lag_run(dut, lambda channel, stamp: channel.flip(0, 0, INVERTED_SEQ_BIT + 4,
+                                                           frame=stamp))
+
+
+@cocotb.test()
+async def test_lag_align_form_earliest_lane(dut):
+    """The ALIGN word fails its form on lane 3, the earliest lane."""
+    await lag_run(dut, lambda channel, stamp: channel.flip(3, 0, INVERTED_SEQ_BIT + 6,
+                                                           frame=stamp))
+
+
+@cocotb.test()
+async def test_lag_dropped_data_word(dut):
+    """Lane 3 loses payload word 19, so it shows the next ALIGN word at the trailer."""
+    await lag_run(dut, lambda channel, stamp: channel.drop(3, 20, frame=stamp))
+
+
+@cocotb.test()
+async def test_lag_inserted_word(dut):
+    """An extra data word on lane 1 right after the trailer, in front of the next frame's
+    ALIGN word."""
+    await lag_run(dut, lambda channel, stamp: channel.insert(1, 51, frame=stamp))
+
+
+@cocotb.test()
+async def test_lag_repeated_word(dut):
+    """Lane 0, the latest, delivers payload word 30 twice."""
+    await lag_run(dut, lambda channel, stamp: channel.repeat(0, 31, frame=stamp))
