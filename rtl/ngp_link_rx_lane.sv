@@ -87,7 +87,8 @@ module ngp_link_rx_lane
   logic   [RX_LANE_DEPTH-1:0] lower_live;
   logic   [RX_LANE_DEPTH-1:0] upper_marks;
   logic   [RX_LANE_DEPTH-1:0] lower_marks;
-  logic   [RX_LANE_DEPTH-1:0] first_mark;
+  addr_t                      upper_first;
+  addr_t                      lower_first;
   logic                       next_align_found;
   addr_t                      next_align_addr;
   addr_t                      skip_addr;
@@ -173,17 +174,29 @@ module ngp_link_rx_lane
   assign lower_marks = align_mark_r & lower_live;
   assign next_align_found = |{upper_marks, lower_marks};
 
-  always_comb begin
-    logic [RX_LANE_DEPTH-1:0] marks;
-    marks = |upper_marks ? upper_marks : lower_marks;
-    first_mark = marks & (~marks + 1'b1);
-    next_align_addr = '0;
+  // Both halves are encoded side by side, each by a tree of two-way picks, to
+  // keep the skip off a 128-bit carry chain
+  function automatic addr_t first_set(logic [RX_LANE_DEPTH-1:0] marks);
+    logic  [RX_LANE_DEPTH-1:0] found;
+    addr_t [RX_LANE_DEPTH-1:0] index;
     for (int entry = 0; entry < RX_LANE_DEPTH; entry++) begin
-      if (first_mark[entry]) begin
-        next_align_addr |= ADDR_W'(entry);
+      found[entry] = marks[entry];
+      index[entry] = ADDR_W'(entry);
+    end
+    for (int step = 1; step < RX_LANE_DEPTH; step *= 2) begin
+      for (int entry = 0; entry < RX_LANE_DEPTH; entry += 2 * step) begin
+        if (!found[entry]) begin
+          found[entry] = found[entry+step];
+          index[entry] = index[entry+step];
+        end
       end
     end
-  end
+    return index[0];
+  endfunction
+
+  assign upper_first = first_set(upper_marks);
+  assign lower_first = first_set(lower_marks);
+  assign next_align_addr = |upper_marks ? upper_first : lower_first;
 
   // Where a skip leaves the head, and how many words stay
   assign skip_addr  = next_align_found ? next_align_addr : write_addr_r;
