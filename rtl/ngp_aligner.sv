@@ -9,15 +9,16 @@
 module ngp_aligner
   import ngp_pkg::*;
 (
-    input logic              i_clk,
-    input logic              i_rst_n,
-    input role_e             i_role,
-    input logic        [3:0] i_position,
-    input width_e            i_width,
-    input logic              i_running,
-    input tag_t              i_row_tag,
-    input row_t              i_row,
-    input frame_info_t       i_frame,
+    input logic                     i_clk,
+    input logic                     i_rst_n,
+    input role_e                    i_role,
+    input logic        [       3:0] i_position,
+    input width_e                   i_width,
+    input logic                     i_running,
+    input logic        [TICK_W-1:0] i_start_tick,
+    input tag_t                     i_row_tag,
+    input row_t                     i_row,
+    input frame_info_t              i_frame,
 
     // Upstream words from the crossing FIFO
     input  logic     i_up_valid,
@@ -150,33 +151,33 @@ module ngp_aligner
   assign readout = up_role && tag_r[READOUT_STAGE].valid && tag_r[READOUT_STAGE].run &&
       tag_r[READOUT_STAGE].tick[5:0] == 6'd0;
 
-  // First frame of the run. Frames of the run can be committed long before
-  // its first readout, while the schedule's frame at the skew output is still
-  // far behind T_START, so until then the buffer's window starts at the tick
-  // of the run's first row. A row with run set at the skew output switches
-  // back to the schedule, which keeps every readout on its own frame. Only
-  // the first row with run after a start, a reset or a break in the row
-  // stream counts, so a gap in the run flag does not move the window. The
-  // select and both ticks come from registers, so this adds one mux ahead of
-  // the buffer's window adders and no compare.
-  logic              run_seen_r;
-  logic              run_begins;
+  // Window of the next readout. Until the run's first readout it starts at
+  // T_START, which control gives a cycle after the start, so the window is
+  // held off for the start cycle and the one after it. Rows of the old run
+  // still reach us with run set after a quick restart or a load, so no row
+  // is taken for T_START.
+  logic              running_r;
+  logic              start_known_r;
   logic              first_pending_r;
-  logic [TICK_W-1:0] first_tick_r;
+  logic [TICK_W-1:0] start_tick_r;
+  logic              schedule_valid_r;
   logic [TICK_W-1:0] base_tick;
-
-  assign run_begins = i_running && i_row_tag.valid && i_row_tag.run && !run_seen_r;
+  logic              base_valid;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      run_seen_r <= 1'b0;
+      running_r <= 1'b0;
+      start_known_r <= 1'b0;
       first_pending_r <= 1'b0;
+      schedule_valid_r <= 1'b0;
     end else begin
-      run_seen_r <= i_running && i_row_tag.valid && (run_seen_r || run_begins);
+      running_r <= i_running;
+      start_known_r <= i_running && running_r;
+      schedule_valid_r <= i_row_tag.valid;
       if (!i_running) begin
         first_pending_r <= 1'b0;
-      end else if (run_begins) begin
-        first_pending_r <= 1'b1;
+      end else if (!running_r) begin
+        first_pending_r <= up_role;
       end else if (readout) begin
         first_pending_r <= 1'b0;
       end
@@ -184,12 +185,14 @@ module ngp_aligner
   end
 
   always_ff @(posedge i_clk) begin
-    if (run_begins) begin
-      first_tick_r <= i_row_tag.tick;
-    end
+    start_tick_r <= i_start_tick;
   end
 
-  assign base_tick = first_pending_r && !skew_tag.run ? first_tick_r : skew_tag.tick;
+  // The skew buffer rebuilds its tick from the input tick even while its
+  // rows are not valid, as in the hold after a load, so the window follows
+  // the schedule whenever the input does.
+  assign base_tick  = first_pending_r && !skew_tag.run ? start_tick_r : skew_tag.tick;
+  assign base_valid = first_pending_r ? start_known_r : schedule_valid_r;
 
   ngp_upstream_buffer u_upstream (
       .i_clk             (i_clk),
@@ -198,7 +201,7 @@ module ngp_aligner
       .i_up_word         (i_up_word),
       .i_up_flush        (i_up_flush),
       .o_up_ready        (o_up_ready),
-      .i_base_valid      (skew_tag.valid),
+      .i_base_valid      (base_valid),
       .i_base_tick       (base_tick),
       .i_readout         (readout),
       .i_readout_mode    (tag_r[READOUT_STAGE].mode),
@@ -335,6 +338,11 @@ module ngp_aligner
 
   a_missing_only_emitted :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_up_missing |-> o_frame_out);
+
+  // A window starting past the first readout's frame would discard its match
+  a_first_readout_from_start :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      readout && first_pending_r |-> start_known_r && tag_r[READOUT_STAGE].tick >= start_tick_r);
 `endif
 
 endmodule

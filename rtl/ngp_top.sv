@@ -420,6 +420,7 @@ module ngp_top
       .i_position       (position),
       .i_width          (width),
       .i_running        (running),
+      .i_start_tick     (start_tick),
       .i_row_tag        (row_tag),
       .i_row            (row),
       .i_frame          (row_frame),

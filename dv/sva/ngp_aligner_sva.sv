@@ -214,9 +214,13 @@ module ngp_aligner_sva
       end else if (rows_r != '1) begin
         rows_r <= rows_r + 1'b1;
       end
-      if (o_frame_out) begin
+      // A timebase load can move the ticks back, and it always stops the
+      // datapath for a cycle, so the order is kept within a run only
+      if (o_frame_out && i_running) begin
         emitted_r <= 1'b1;
         emitted_frame_r <= o_row_tag.tick[TICK_W-1:6];
+      end else if (!i_running) begin
+        emitted_r <= 1'b0;
       end
     end
     last_tick_r <= o_row_tag.tick;

@@ -196,7 +196,8 @@ class AlignerBench:
         dut.i_role.value = self.role
         dut.i_position.value = self.position
         dut.i_width.value = self.width
-        dut.i_running.value = 1
+        dut.i_running.value = 0
+        dut.i_start_tick.value = 0
         dut.i_row_tag.value = 0
         dut.i_row.value = 0
         dut.i_frame.value = 0
@@ -206,8 +207,10 @@ class AlignerBench:
         await self.reset(reset_cycles)
 
     async def reset(self, cycles):
-        """Core reset for a few cycles, then check the upstream side accepts at once."""
+        """Core reset for a few cycles, then check the upstream side accepts at once. The
+        reset stops the datapath until the next start."""
         self.dut.i_rst_n.value = 0
+        self.dut.i_running.value = 0
         self.end_segment()
         self.valid = False
         for _ in range(cycles):
@@ -245,6 +248,11 @@ class AlignerBench:
         self.mode = mode
         self.tick = tick
         self.segments.append(Segment(offset=self.cycle + 1 - tick, first_cycle=self.cycle + 1))
+
+    def enable(self, start_tick):
+        """Run the datapath from now, with the start tick that control gives it."""
+        self.dut.i_running.value = 1
+        self.dut.i_start_tick.value = start_tick & TICK_MASK
 
     def end_segment(self):
         if self.segments and self.segments[-1].last_cycle is None:

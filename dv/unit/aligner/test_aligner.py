@@ -35,6 +35,7 @@ def begin(bench, tick=FIRST_TICK + 17, mode=0):
     """Start the local stream and return its start tick, the way control picks it: the
     third 512-tick boundary after the stream starts."""
     start = (tick // 512 + 3) * 512
+    bench.enable(start)
     bench.start_stream(tick, mode=mode, run_from=start)
     return start
 
@@ -347,6 +348,7 @@ async def test_stop_mid_frame(dut):
     await bench.run_cycles(90)
     bench.run = False
     restart = (bench.tick // 512 + 3) * 512
+    bench.enable(restart)
     bench.run_from = restart
     bench.run = True
     await bench.run_cycles(200)
@@ -807,3 +809,143 @@ async def test_partial_frame_after_match(dut):
         assert [matched(frame) for frame in expected] == [1] * len(whole)
         bench.check_hold(rows=False)
         log_changed(bench, start + 128)
+
+
+# Restarts and timebase loads
+
+# Rows tagged before a stop or a load still reach the aligner for about this many
+# cycles, with run set
+OLD_ROWS = 80
+
+FAR_AHEAD = (10**8 // 64) * 64
+
+
+def events_since(bench, cycle):
+    return {name: sum(1 for at in bench.event_cycles[name] if at >= cycle)
+            for name in ("o_up_match", "o_up_missing", "o_up_stale", "o_up_full", "o_up_mode")}
+
+
+async def stop_and_start(bench, stop_cycles):
+    """Clear running for stop_cycles and set it again. The rows of the old run keep
+    coming with run set for OLD_ROWS cycles after the stop, then come without run
+    until the new start tick. Returns the new start tick."""
+    old_start = bench.run_from
+    old_end = bench.tick + OLD_ROWS
+    restart = ((bench.tick + stop_cycles + OLD_ROWS) // 512 + 3) * 512
+    bench.dut.i_running.value = 0
+    bench.start_stream(bench.tick, mode=bench.mode)
+    bench.run_pattern = lambda tick: old_start <= tick < old_end or tick >= restart
+    await bench.run_cycles(stop_cycles)
+    bench.enable(restart)
+    return restart
+
+
+async def load_timebase(bench, value):
+    """Timebase load while running. The datapath stops for the cycle after the load and
+    starts again from the loaded value, while rows of the old timebase keep coming
+    with run set for OLD_ROWS cycles. Returns the new start tick."""
+    restart = (value // 512 + 3) * 512
+    bench.dut.i_running.value = 0
+    await bench.step()
+    bench.enable(restart)
+    await bench.run_cycles(OLD_ROWS - 1)
+    bench.start_stream(value, mode=bench.mode, run_from=restart)
+    return restart
+
+
+def send_on_schedule(bench, ticks, lead=40, mode=0):
+    """Upstream frames that commit a few dozen cycles before their readouts."""
+    for tick in ticks:
+        bench.send_to_commit_at(bench.make_frame(tick, mode=mode), bench.readout_cycle(tick) - lead)
+
+
+def check_run(bench, frames, since):
+    """The run of the last segment against the model, with every frame added."""
+    expected, counters = bench.check_against_model()
+    assert [frame.tick for frame in expected] == frames
+    assert [matched(frame) for frame in expected] == [1] * len(frames), (
+        f"matched {[matched(frame) for frame in expected]}")
+    got = events_since(bench, since)
+    want = {"o_up_match": counters["CNT_UP_MATCH"], "o_up_missing": counters["CNT_UP_MISSING"],
+            "o_up_stale": counters["CNT_UP_STALE"], "o_up_full": counters["CNT_UP_FULL"],
+            "o_up_mode": counters["CNT_UP_MODE"]}
+    assert got == want, f"events {got}, expected {want}"
+    bench.check_readouts()
+    return counters
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_quick_restart(dut):
+    """A stop shorter than the rows still on their way in, and a start right after it.
+    The first frames of the new run are added, because until the run's first readout
+    the window starts at T_START and not at the first row with run."""
+    cases = [(ROLE_TAIL, 3, 30, 0), (ROLE_MIDDLE, 1, 20, 2), (ROLE_TAIL, 8, 60, 3)]
+    for role, position, stop_cycles, mode in cases:
+        bench = await started(dut, role, position, seed=70 + position,
+                              clock=position == cases[0][1])
+        start = begin(bench, mode=mode)
+        send_on_schedule(bench, frames_from(start, 2), mode=mode)
+        await run_frames(bench, start, 2)
+        stop = bench.cycle
+        restart = await stop_and_start(bench, stop_cycles)
+        frames = frames_from(restart, 4)
+        send_on_schedule(bench, frames, mode=mode)
+        await run_frames(bench, restart, 4)
+        first, _ = bench.check_against_model(bench.segments[0])
+        assert [matched(frame) for frame in first] == [1, 1]
+        counters = check_run(bench, frames, stop)
+        assert counters["CNT_UP_MATCH"] == 4 and counters["CNT_UP_STALE"] == 0
+        dut._log.info("position %d, stop of %d cycles: new run's frames all added", position,
+                      stop_cycles)
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_load_while_running(dut):
+    """Timebase loads forward and backward while running. The new run's first frames
+    are added although rows of the old timebase reach the aligner after the start
+    with run set."""
+    cases = [(ROLE_TAIL, 5, 10**8 + 12345, 1), (ROLE_MIDDLE, 2, -(10**6) - 777, 0)]
+    for role, position, step, mode in cases:
+        bench = await started(dut, role, position, seed=80 + position,
+                              clock=position == cases[0][1])
+        start = begin(bench, mode=mode)
+        send_on_schedule(bench, frames_from(start, 2), mode=mode)
+        await run_frames(bench, start, 2)
+        load = bench.cycle
+        restart = await load_timebase(bench, bench.tick + step)
+        frames = frames_from(restart, 4)
+        send_on_schedule(bench, frames, mode=mode)
+        await run_frames(bench, restart, 4)
+        counters = check_run(bench, frames, load)
+        assert counters["CNT_UP_MATCH"] == 4 and counters["CNT_UP_STALE"] == 0
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_far_future_in_hold(dut):
+    """Ten good frames stamped about 10^8 ticks ahead arrive back to back right after a
+    start, while the skew buffer gives no valid row yet. Each is discarded as it
+    commits, none finds the buffer full, and the run's own frames are added. This is
+    checked after a first start and after a load while running."""
+    bench = await started(dut, ROLE_TAIL, 7, seed=90)
+    start = begin(bench)
+    for index in range(10):
+        bench.send(bench.make_frame(start + FAR_AHEAD + 64 * index), bench.cycle + 1)
+    frames = frames_from(start, 3)
+    send_on_schedule(bench, frames)
+    await run_frames(bench, start, 3)
+    counters = check_run(bench, frames, 0)
+    assert counters["CNT_UP_STALE"] == 10 and counters["CNT_UP_FULL"] == 0
+
+    bench = await started(dut, ROLE_TAIL, 6, seed=91, clock=False)
+    start = begin(bench)
+    send_on_schedule(bench, frames_from(start, 2))
+    await run_frames(bench, start, 2)
+    restart = await load_timebase(bench, bench.tick + 5 * 10**7)
+    load = bench.segments[-1].first_cycle
+    for index in range(10):
+        bench.send(bench.make_frame(restart + FAR_AHEAD + 64 * index), bench.cycle + 1)
+    frames = frames_from(restart, 3)
+    send_on_schedule(bench, frames)
+    await run_frames(bench, restart, 3)
+    counters = check_run(bench, frames, load)
+    assert counters["CNT_UP_STALE"] == 10 and counters["CNT_UP_FULL"] == 0
