@@ -136,18 +136,23 @@ class LaneReceiver:
     """Lane FIFOs, alignment search and frame assembly of the link receiver, cycle by cycle.
 
     Feed it one entry per lane and link cycle, (word, ctrl) or None for no valid
-    word. In each cycle it first pops (at most one word per lane), then writes the
-    cycle's words. fifo_words=None gives FIFOs without limit, which suits a plain
-    decoder.
+    word. In each cycle it first removes words, then writes the cycle's words.
+    While aligned it pops at most one word per lane. While searching, a lane skips
+    instead. A skip drops the head and every data word behind it up to the lane's
+    next ALIGN word (or all the lane holds), and the lane then shows no head for
+    two cycles while its head refills.
+    fifo_words=None gives FIFOs without limit, which suits a plain decoder.
     """
 
     QUIET_CYCLES = 256
+    REFILL_CYCLES = 2
 
     def __init__(self, fifo_words=128, position=None):
         self.fifo_words = fifo_words
         self.position = position
         self.fifos = [deque() for _ in range(LANES)]
         self.quiet = [0] * LANES
+        self.refill_until = [0] * LANES
         self.aligned = False
         self.frame = None
         self.sequence = None
@@ -160,6 +165,7 @@ class LaneReceiver:
         self.align_losses = []
         self.overflows = []
         self.quiet_flushes = []
+        self.skips = []
 
     @property
     def counters(self):
@@ -170,6 +176,7 @@ class LaneReceiver:
         for fifo in self.fifos:
             fifo.clear()
         self.quiet = [0] * LANES
+        self.refill_until = [0] * LANES
         self.aligned = False
         self.frame = None
 
@@ -187,6 +194,19 @@ class LaneReceiver:
 
     def _heads(self):
         return [classify_on_lane(*fifo[0], lane) if fifo else None for lane, fifo in enumerate(self.fifos)]
+
+    def _search_heads(self):
+        return [None if self.cycle <= self.refill_until[lane] else head for lane, head in enumerate(self._heads())]
+
+    def _skip(self, lane):
+        fifo = self.fifos[lane]
+        dropped = 1
+        fifo.popleft()
+        while fifo and classify_on_lane(*fifo[0], lane)[0] != "ALIGN":
+            fifo.popleft()
+            dropped += 1
+        self.refill_until[lane] = self.cycle + self.REFILL_CYCLES
+        self.skips.append((self.cycle, lane, dropped))
 
     def _lose(self, what):
         self.align_losses.append((self.cycle, what))
@@ -219,23 +239,24 @@ class LaneReceiver:
                 self._lose("overflow")
 
     def _search(self):
-        heads = self._heads()
+        heads = self._search_heads()
         aligns = {lane: head[2] for lane, head in enumerate(heads) if head is not None and head[0] == "ALIGN"}
         if len(aligns) == LANES and len(set(aligns.values())) == 1:
             self.aligned = True
             self._take()
             return
-        # Data heads go first, and behind lanes pop only when every lane has a head
+
+        # data heads skip first, behind lanes only when every lane shows a head
         data = [lane for lane, head in enumerate(heads) if head is not None and head[0] != "ALIGN"]
         if data:
             for lane in data:
-                self.fifos[lane].popleft()
+                self._skip(lane)
             return
         if len(aligns) < LANES:
             return
-        for lane in range(LANES):
-            if any(behind(aligns[lane], other) for other in aligns.values()):
-                self.fifos[lane].popleft()
+        late = [lane for lane in range(LANES) if any(behind(aligns[lane], other) for other in aligns.values())]
+        for lane in late:
+            self._skip(lane)
 
     def _take(self):
         if not all(self.fifos):
