@@ -315,12 +315,18 @@ module ngp_ingest_write
     s3_late = s2_late_r;
     s3_at_epoch = s2_at_epoch_r;
 
-    // Lead across a pending epoch, exact whenever the plain limit passes,
-    // because the stamp is then less than 2,048 ticks past the epoch
+    // Across a pending epoch the lead is ceil((E - T) / N_old) + (s_k - E) / N_new,
+    // which is never less than (s_k - T) / 8. A beat 2,048 ticks or more
+    // ahead is early for every pair of modes, and below that both terms fit
+    // in GAP_W bits. The plain limit in the new mode must not be ORed in here,
+    // because it exceeds this lead whenever the epoch lowers N.
     s3_new_entries = s2_past_epoch_r >> s2_mode_r;
     s3_entries = {1'b0, s2_old_entries_r} + {1'b0, s3_new_entries};
-    s3_early = s2_limit_wraps_r || s2_lead_high_r != '0 || (s2_lead_low_r >> s2_mode_r) != '0 ||
-        (s2_epoch_ahead_r && s3_at_epoch && s3_entries >= (GAP_W + 1)'(MAX_LEAD_SAMPLES));
+    if (s2_epoch_ahead_r && s3_at_epoch) begin
+      s3_early = s2_lead_high_r != '0 || s3_entries >= (GAP_W + 1)'(MAX_LEAD_SAMPLES);
+    end else begin
+      s3_early = s2_limit_wraps_r || s2_lead_high_r != '0 || (s2_lead_low_r >> s2_mode_r) != '0;
+    end
 
     s3_ts_error = s2_bad_r || (s2_ts_before_epoch_r && s3_at_epoch);
     s3_late_error = !s3_ts_error && s3_late;

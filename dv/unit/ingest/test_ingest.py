@@ -692,6 +692,98 @@ async def test_lead_across_epoch(dut):
     assert counts == {"ts": 0, "late": 0, "early": 2, "write": 1}, counts
 
 
+def epoch_lead_probes(rng, epoch, old_mode, new_mode):
+    """Single beats around a pending epoch as (send tick, stamp, lead by the rule).
+
+    Each beat is sent at the timebase value that gives it the lead chosen for
+    it, 255 or 256 entries or a value near them. The stamps fall before the
+    epoch, at it and after it, and are sent with the timebase before the epoch
+    and, for stamps after it, also at or after the epoch."""
+    old, new = 1 << old_mode, 1 << new_mode
+    probes = []
+
+    def add(send, stamp, lead):
+        probes.append((send, stamp, lead))
+
+    for lead in (255, 256, rng.randint(200, 254), rng.randint(257, 320)):
+        # Stamp before the epoch, plain lead in old-mode samples
+        for _ in range(3):
+            stamp = epoch - old * rng.randint(1, 60)
+            add(stamp - lead * old - rng.randrange(old), stamp, lead)
+
+        # Stamp at or after the epoch with the timebase before it, so
+        # ceil((E - T) / N_old) = ahead and (s - E) / N_new = lead - ahead
+        for after in {0, 1, lead - 1, rng.randint(0, lead - 1), rng.randint(0, lead - 1)}:
+            ahead = lead - after
+            if ahead < 1:
+                continue
+            add(epoch - ahead * old + rng.randrange(old), epoch + after * new, lead)
+
+        # Timebase at or after the epoch while it is still pending
+        for _ in range(3):
+            stamp = epoch + new * (lead + rng.randint(1, 20))
+            add(stamp - lead * new - rng.randrange(new), stamp, lead)
+
+    probes.sort()
+    distinct = []
+    for probe in probes:
+        if not distinct or probe[0] > distinct[-1][0]:
+            distinct.append(probe)
+    return distinct
+
+
+@cocotb.test(timeout_time=40000, timeout_unit="us")
+async def test_lead_across_epoch_all_modes(dut):
+    """The early check around a pending epoch for every pair of old and new modes.
+
+    The lead is counted as the rule gives it, so a lead of 255 entries is
+    written and 256 is early whether the epoch raises N, lowers it or keeps
+    it. Every written beat is read back at its tick."""
+    for old_mode in range(4):
+        for new_mode in range(4):
+            seed = 300 + 4 * old_mode + new_mode
+            bench, _ = await started(dut, seed, old_mode, clock=seed == 300)
+            chip = bench.chip
+            epoch = 512 * (chip.tb // 512) + 4096
+            chip.arm_epoch(epoch, new_mode, [0] * ANTENNAS, done_after=400)
+            probes = epoch_lead_probes(bench.rng, epoch, old_mode, new_mode)
+            for send, stamp, _ in probes:
+                bench.single_frame(stamp, 1, send, flag_rate=0.0)
+            await bench.run_until_sent(8000)
+            last = max(stamp for _, stamp, _ in probes)
+            await bench.run(last + 300 - chip.tb)
+            await bench.drain()
+
+            counts = bench.expect.counts
+            early = sum(lead >= LEAD_SAMPLES for _, _, lead in probes)
+            cocotb.log.info("mode %d to %d: %d beats, %s, %d reads present", old_mode, new_mode,
+                            len(probes), counts, bench.reads_present)
+            assert counts == {"ts": 0, "late": 0, "early": early,
+                              "write": len(probes) - early}, (counts, early)
+            assert bench.reads_present == ANTENNAS * len(set(
+                stamp for _, stamp, lead in probes if lead < LEAD_SAMPLES)), bench.reads_present
+
+
+@cocotb.test(timeout_time=8000, timeout_unit="us")
+async def test_lead_after_epoch_lowering_n(dut):
+    """Mode 3 to mode 0, single beats stamped E to E + 100, each sent 800 ticks ahead.
+
+    The lead by the rule is ceil((800 - k) / 8) + k entries for the beat
+    stamped E + k, 100 to 188, so every beat is written and read at its tick."""
+    bench, _ = await started(dut, 320, 3)
+    chip = bench.chip
+    epoch = 512 * (chip.tb // 512) + 4096
+    chip.arm_epoch(epoch, 0, [0] * ANTENNAS)
+    for k in range(101):
+        bench.single_frame(epoch + k, 1, epoch + k - 800, flag_rate=0.0)
+    await bench.run_until_sent(8000)
+    await bench.run(epoch + 300 - chip.tb)
+    await bench.drain()
+    assert bench.expect.counts == {"ts": 0, "late": 0, "early": 0, "write": 101}, (
+        bench.expect.counts)
+    assert bench.reads_present == ANTENNAS * 101, bench.reads_present
+
+
 @cocotb.test(timeout_time=8000, timeout_unit="us")
 async def test_power_and_flags(dut):
     """Power over PWR_SAMPLES written beats and flag counts, for several periods."""
