@@ -317,7 +317,9 @@ module ngp_aligner
 
   // Every local frame goes out once and in order
   a_output_ticks_continue :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_row_tag.valid && $past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) && o_row_tag.valid && $past(
       o_row_tag.valid
   ) && $stable(
       hold

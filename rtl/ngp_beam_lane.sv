@@ -607,7 +607,9 @@ module ngp_beam_lane
   else $error("lane output not zero without a contribution");
 
   a_clamp_run :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_clamp |-> $past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) && o_clamp |-> $past(
       i_tag.run && i_tag.valid
   ))
   else $error("clamp counted outside a running tick");
@@ -617,7 +619,8 @@ module ngp_beam_lane
   else $error("probe done longer than one cycle");
 
   a_probe_select :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_probe.done |-> $past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rst_n [* 2] ##1 o_probe.done |-> $past(
       i_probe.antenna == ANTENNA_ID && i_probe.slot == SLOT_ID, 2
   ))
   else $error("probe captured by an unselected lane pair");

@@ -352,9 +352,8 @@ module ngp_beamformer
   end
 
   a_clamp_lag :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
-      i_rst_n, CLAMP_LAG
-  ) |-> 32'(o_clamp) == $countones(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rst_n [* CLAMP_LAG] |=> 32'(o_clamp) == $countones(
       $past(clamp_checked, CLAMP_LAG)
   ))
   else $error("clamp count out of step with CLAMP_LAG");
@@ -362,7 +361,8 @@ module ngp_beamformer
   // The saturation count leaves BF_SAT_LAG cycles after the coarse delay read
   // of its sample, so the top's running history lines up with it
   a_bf_sat_sample :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_bf_sat != '0 |-> $past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rst_n [* BF_SAT_LAG - INGEST_LAT] ##1 o_bf_sat != '0 |-> $past(
       ingest_data.strobe && ingest_tag.run && i_width == WIDTH_4BIT, BF_SAT_LAG - INGEST_LAT
   ))
   else $error("saturation count not %0d cycles after a running 4-bit sample", BF_SAT_LAG);

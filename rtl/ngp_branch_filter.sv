@@ -339,7 +339,9 @@ module ngp_branch_filter
   // A timebase load, also one while running, gives the next tag a new tick with
   // run, restart and staged clear, so such a tag is not checked
   a_tick_advances :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_tag.valid && $past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) && i_tag.valid && $past(
       i_tag.valid
   ) && (i_tag.run || i_tag.restart || i_tag.staged) |-> i_tag.tick == $past(
       i_tag.tick
@@ -367,7 +369,8 @@ module ngp_branch_filter
   end
 
   a_sat_4bit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_sat != '0 |-> $past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rst_n [* STAGES - 1] ##1 o_sat != '0 |-> $past(
       i_width == WIDTH_4BIT && i_strobe && i_tag.run, STAGES - 1
   ))
   else $error("saturation reported outside a running 4-bit sample step");

@@ -792,11 +792,13 @@ module ngp_ctrl
       sk_ctrl_active.m_log2 >= SK_M_LOG2_W'(SK_M_LOG2_MIN) &&
       sk_ctrl_active.m_log2 <= SK_M_LOG2_W'(SK_M_LOG2_MAX));
   a_sk_capture_only_armed :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$stable(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) && (!$stable(
       sk_capture_r.s1
   ) || !$stable(
       sk_capture_r.block_tick
-  ) |-> $past(
+  )) |-> $past(
       sk_cap_take
   ));
   a_no_ready_in_reset :

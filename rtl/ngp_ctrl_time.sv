@@ -343,7 +343,9 @@ module ngp_ctrl_time
 `ifndef SYNTHESIS
   // A load, also one while running, sets the tick of the next cycle
   a_tick_advances :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_sched.valid && $past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) && o_sched.valid && $past(
       o_sched.valid
   ) && !$past(
       tb_load_now
@@ -353,18 +355,26 @@ module ngp_ctrl_time
   // Units downstream skip their tick check on a tag like this
   a_load_tag_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) && $past(
       tb_load_now
   ) |-> !o_sched.run && !o_sched.restart && !o_sched.staged);
   a_load_ends_epoch :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) && $past(
       tb_load_now
   ) |-> !epoch_pending_r && !o_sched.staged);
   a_staged_only_pending :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) && $rose(
       o_sched.staged
   ) |-> epoch_pending_r);
   a_no_shadow_change_pending :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) epoch_pending_r && $past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) && epoch_pending_r && $past(
       epoch_pending_r
   ) |-> $stable(
       mode_shadow_r

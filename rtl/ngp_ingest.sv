@@ -167,7 +167,8 @@ module ngp_ingest
   else $error("buffer index offset is not a multiple of 64");
 
   a_tag_latency :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rst_n [* INGEST_LAT] ##1 $past(
       i_tag.valid, INGEST_LAT
   ) && o_tag.valid |-> o_tag.tick == $past(
       i_tag.tick, INGEST_LAT

@@ -156,7 +156,9 @@ module ngp_link_rx_events #(
   assign core_checks_off = !i_rst_n || !core_checks_on_r;
 
   a_rx_gray_step :
-  assert property (@(posedge i_rx_clk) disable iff (rx_checks_off) $countones(
+  assert property (@(posedge i_rx_clk) disable iff (rx_checks_off) $past(
+      i_rx_rst_n
+  ) |-> $countones(
       rx_gray_r ^ $past(rx_gray_r)
   ) <= NUM_EVENTS);
 

@@ -448,13 +448,29 @@ module ngp_model_engine
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_switch_arm |-> !pending_r);
 
   a_late_with_landing :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_switch_late |-> $past(land));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) && o_switch_late |-> $past(
+      land
+  ));
 
   a_pending_falls_on_landing :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $fell(pending_r) |-> $past(land));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) && $fell(
+      pending_r
+  ) |-> $past(
+      land
+  ));
 
   a_bank_flips_on_landing :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $changed(active_bank_r) |-> $past(land));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) && $changed(
+      active_bank_r
+  ) |-> $past(
+      land
+  ));
 
   a_issue_within_lane_block :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -470,7 +470,9 @@ module ngp_sk
   else $error("SK decision lands before the comparator has finished");
 
   a_flags_change_at_events :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$stable(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) && !$stable(
       flags_r
   ) |-> $past(
       land || clearing || width_change

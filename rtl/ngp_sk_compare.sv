@@ -195,7 +195,7 @@ module ngp_sk_compare
 `ifndef SYNTHESIS
   a_square_exact :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      valid_r[2] |-> square_r == SQUARE_W'($past(
+      i_rst_n [* 3] ##1 valid_r[2] |-> square_r == SQUARE_W'($past(
       i_s1, 3
   )) * SQUARE_W'($past(
       i_s1, 3
@@ -203,7 +203,7 @@ module ngp_sk_compare
   else $error("S1 squared is wrong");
 
   a_products_exact :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) valid_r[6] |->
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n [* 4] ##1 valid_r[6] |->
       product_r[0] == WIDE_W'(i_r_low) * WIDE_W'($past(
       square_r, 4
   )) && product_r[1] == WIDE_W'(i_r_high) * WIDE_W'($past(

@@ -291,7 +291,9 @@ module ngp_skew_buffer
   ));
 
   a_out_ticks_continue :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_tag.valid && $past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) && o_tag.valid && $past(
       o_tag.valid
   ) && $stable(
       hold_r
@@ -307,7 +309,11 @@ module ngp_skew_buffer
   end
 
   a_no_run_while_flushing :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(flushing) |-> !o_tag.run);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) && $past(
+      flushing
+  ) |-> !o_tag.run);
 `endif
 
 endmodule

@@ -591,7 +591,9 @@ module ngp_tail
       BEAT_W'(PKT_PAYLOAD_BEATS_4BIT) : BEAT_W'(PKT_BEATS - HEADER_BEATS)));
 
   a_header_after_payload :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) header0_write_r |-> $past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) && header0_write_r |-> $past(
       payload_write_r
   ) && $past(
       payload_beat_r

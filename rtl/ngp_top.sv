@@ -589,7 +589,8 @@ module ngp_top
       frame_out && tail_role |-> ##TAIL_WRITER_LAG (u_tail.finish || !u_tail.writing_r));
 
   a_tail_closes_only_emitted_frame :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) u_tail.finish |-> $past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rst_n [* TAIL_WRITER_LAG] ##1 u_tail.finish |-> $past(
       frame_out && tail_role, TAIL_WRITER_LAG
   ));
 
@@ -598,7 +599,9 @@ module ngp_top
       frame_out && link_role |=> u_link_tx.last);
 
   a_link_ends_only_emitted_frame :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) u_link_tx.last |-> $past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) && u_link_tx.last |-> $past(
       frame_out && link_role
   ));
 `endif

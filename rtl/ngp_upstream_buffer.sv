@@ -621,7 +621,7 @@ module ngp_upstream_buffer
   // of the window
   a_purge_caught_up :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_readout && head_out |-> count_r == QUEUE_COUNT_W'(1) && $past(
+      $past(i_rst_n) && i_readout && head_out |-> count_r == QUEUE_COUNT_W'(1) && $past(
       commit
   ));
 

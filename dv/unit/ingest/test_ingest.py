@@ -803,6 +803,16 @@ async def test_reset_mid_traffic(dut):
 
     The timebase is then loaded as before, so the ticks read the same stamps
     as before the reset, which must all be missing."""
+    await reset_mid_traffic(dut, 3)
+
+
+@cocotb.test(timeout_time=8000, timeout_unit="us")
+async def test_one_edge_reset_mid_traffic(dut):
+    """The same with the reset low for a single rising edge."""
+    await reset_mid_traffic(dut, 0)
+
+
+async def reset_mid_traffic(dut, cycles):
     delays = random_delays(random.Random(80), 0, 40)
     bench, t_start = await started(dut, 80, 0, delays, pwr=3)
     load = bench.chip.tb
@@ -819,7 +829,7 @@ async def test_reset_mid_traffic(dut):
 
     data = [bench.rng.getrandbits(512) for _ in range(3)]
     after = Frame(t_start + 5, [0, 0, 0], data, [1, 2, 3])
-    await bench.reset(3, beat_after=after)
+    await bench.reset(cycles, beat_after=after)
     bench.check_counts()
     await bench.run(10)
 

@@ -8,8 +8,8 @@ from cocotb.triggers import Combine, FallingEdge, ReadOnly
 from cocotbext.axi import AxiBurstType
 
 from engine_env import (CORE_PERIOD_PS, GAIN_BASE, MAP_END, MASK32, NUM_PAIR, RESP_DECERR,
-                        RESP_OKAY, RESP_SLVERR, WIDTH_4BIT, WIDTH_8BIT, EngineBench, gain_parts,
-                        random_table, read)
+                        RESP_OKAY, RESP_SLVERR, WIDTH_4BIT, WIDTH_8BIT, EngineBench, Reference,
+                        gain_parts, random_table, read)
 from ngp_model import engine, phasor
 
 TIMEOUT_US = 3000
@@ -462,6 +462,68 @@ async def test_epoch_lowers_mode(dut):
     assert len(before) == 64, f"{len(before)} pairs issued for the first block of mode 0"
     assert bench.ref.landings[-1][1] == epoch
     assert bench.skipped >= 448
+    bench.finish()
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_one_cycle_reset_after_landing(dut):
+    """A core reset of one clock edge with bank 1 active and valid, then a new table and switch.
+
+    The reset returns the bank to 0 and the table to not valid, keeps the
+    table contents, and the next switch lands as in any other run."""
+    mode = 0
+    length = 64 << mode
+    bench = await new_bench(dut, 90, base_mode=mode)
+    rng = bench.rng
+
+    # Bank 1 landed, datapath running, then stopped
+    bench.start_tag(0x0000_0040_0000_0000)
+    pairs, gains = random_table(rng, "physical")
+    await bench.write_table(pairs, gains)
+    now = bench.current_tick()
+    bench.arm_switch(now + 8, now + 64)
+    await settle(bench)
+    start_tick = block_after(bench.current_tick() + 1024, 512)
+    bench.set_start(start_tick)
+    await bench.until_tick(start_tick + 4 * length)
+    assert read(dut.active_bank) == 1 and read(dut.table_valid) == 1
+    assert bench.checked_valid > 0
+    dut.running.value = 0
+    await run_blocks(bench, 2, length)
+    bench.next_tick = None
+    await bench.cycles(32)
+    bench.finish()
+
+    # Reset low for exactly one rising edge
+    await FallingEdge(dut.clk)
+    dut.rst_n.value = 0
+    await FallingEdge(dut.clk)
+    dut.rst_n.value = 1
+    await bench.cycles(16)
+    assert read(dut.active_bank) == 0, "active bank not returned to 0 by the reset"
+    assert read(dut.table_valid) == 0, "table still valid after the reset"
+    assert read(dut.switch_pending) == 0 and read(dut.switch_late) == 0
+
+    # The kept contents read back from bank 1, now inactive
+    await bench.check_words(1, [0, 8, 32 * 100 + 16, GAIN_BASE, GAIN_BASE + 8 * 31])
+
+    # A following run from a new reference
+    bench.ref = Reference(bench.banks, mode)
+    bench.bank_seen = 0
+    bench.flips.clear()
+    bench.lates.clear()
+    bench.start_tag(0x0000_0041_0000_0000)
+    await bench.until_tick(0x0000_0041_0000_0000 + 2 * length)
+    assert bench.checked > 0 and read(dut.table_valid) == 0
+    pairs, gains = random_table(rng, "physical")
+    await bench.write_table(pairs, gains)
+    now = bench.current_tick()
+    bench.arm_switch(now + 8, now + 2 * length)
+    await settle(bench)
+    before = bench.checked_valid
+    await run_blocks(bench, 4, length)
+    assert read(dut.active_bank) == 1 and read(dut.table_valid) == 1
+    assert bench.ref.landings and bench.checked_valid - before > 3 * length
     bench.finish()
 
 
