@@ -1008,6 +1008,16 @@ async def test_response_backpressure(bench):
 
 @ctrl_test(cycles=40000)
 async def test_core_reset_mid_traffic(bench):
+    await core_reset_mid_traffic(bench, None)
+
+
+@ctrl_test(cycles=40000)
+async def test_one_edge_core_reset_mid_traffic(bench):
+    await core_reset_mid_traffic(bench, 1)
+
+
+async def core_reset_mid_traffic(bench, count):
+    """A core reset of count cycles, or of 4 to 10 for None, while events and accesses go on."""
     regs = REGS
     rng = bench.random
     table = full_register_table()
@@ -1042,7 +1052,12 @@ async def test_core_reset_mid_traffic(bench):
     def read():
         tasks["read"] = cocotb.start_soon(bench.read_access(regs.ID))
 
-    await bench.reset(rng.randint(4, 10), {3: write, 1: read})
+    def both():
+        write()
+        read()
+
+    count = count or rng.randint(4, 10)
+    await bench.reset(count, {3: write, 1: read} if count >= 3 else {1: both})
     read = await tasks["read"]
     write = await tasks["write"]
     release = max(bench.reset_cycles) + 1
