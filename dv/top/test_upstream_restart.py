@@ -202,7 +202,7 @@ async def test_far_future_burst_after_load(bench):
     # Every frame is in well before the hold has passed since the load
     while len(side.expected.frames) < len(burst):
         await bench.cycles(16)
-    await bench.cycles(40)
+    await bench.cycles(CROSSING[-1] + 16)
     early_tb = bench.tb
     early = await read_counters(bench, ["CNT_UP_STALE", "CNT_UP_FULL"])
     first_readout = config.model().readout_tb(run.t_start)
