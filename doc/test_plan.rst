@@ -799,6 +799,52 @@ new width that clears them are checked too. The SK cases take about 10 s
 (``python3 -m pytest dv/model/test_model.py -k sk``). ``make ci`` runs every
 model test through ``make model-test``.
 
+Restarts, epochs and short resets
+---------------------------------
+
+These tests hold cases where the chip once lost good data or counted events
+that never happened. Each compares the packets bit-exact with the model and
+reads its counters exactly.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it shows
+     - In CI
+   * - ``test_quick_restart_adds_upstream``,
+       ``test_timebase_load_adds_upstream``
+     - a tail at position 2 with upstream frames on the chain's schedule,
+       stopped and started again 30 cycles later, or loaded forward while
+       running: the new run's frames ``T_START`` and ``T_START + 64`` are
+       added, with ``CNT_UP_MISSING`` and ``CNT_UP_STALE`` at 0
+     - Verilator
+   * - ``test_far_future_burst_after_load``
+     - a tail at position 7 that gets ten good frames stamped about 10^8
+       ticks ahead right after its start: each is discarded as it commits,
+       long before the first readout, so ``CNT_UP_STALE`` reads 10 and
+       ``CNT_UP_FULL`` 0
+     - Verilator
+   * - ``test_far_beats_mode_3_to_0``, ``test_far_beats_other_lowerings``
+     - beats stamped from the epoch ``E`` of a change to a smaller ``N``,
+       presented with leads that only the epoch form of the lead rule keeps
+       under 256 entries (3 to 0, 3 to 1, 3 to 2 and 2 to 0): none is early,
+       and every sample is read at its tick
+     - Verilator
+   * - ``test_one_edge_core_reset_after_switch``
+     - a core reset of one ``i_clk`` edge with bank 1 active after a run and
+       a stop: no assertion fires and the next run is as specified
+     - Verilator
+   * - ``test_status_after_short_core_resets``
+     - core resets of 2 to 20 cycles with both link domains running: a
+       ``STATUS`` read in the first cycle after each returns 0
+     - Verilator
+   * - ``test_one_edge_rx_resets_count_nothing``
+     - ten receive resets of one ``i_rx_clk`` edge at drifting phases, each
+       after a frame with a corrupted data word: ``CNT_RX_CRC`` reads 10 and
+       nothing else is counted
+     - Verilator
+
 Spectral-kurtosis flagging
 --------------------------
 
@@ -1063,6 +1109,23 @@ cycle watchdog.
        the frames on both links equal the sum of each chip's model run alone,
        and every SK read equals its chip's model
      - Verilator
+   * - ``test_long_cable_align_fault``
+     - tail at position 2, lane delays of 29, 21, 3 and 0 link cycles and a
+       cable of 58 ticks on the middle-to-tail link, and the ALIGN word of one
+       frame on lane 2 failing its form: twelve clean frames first, all
+       added, then only the frame hit goes out local-only. The frames after
+       it are added, the tail's packets and both links' frames equal the sum
+       of each chip run alone, and the receive and upstream counters of the
+       middle and the tail are exact
+     - Verilator
+   * - ``test_quick_restart_every_chip``, ``test_timebase_load_while_running``
+     - every chip stopped and started again 30 cycles later with one
+       ``T_START``, or every chip loading the timebase at one sync while
+       running: the new run's first two frames are added at the middle and
+       the tail, and the packets, frames and counters (``CNT_UP_MISSING``,
+       ``CNT_UP_STALE``, ``CNT_UP_MATCH`` and ``IRQ_STATUS.UP_MISSING``) equal
+       the models
+     - Verilator
 
 Units
 =====
@@ -1229,7 +1292,31 @@ are taken from the exact sums of the samples the bench is about to send.
   overflow, bad CRC and header, a full crossing FIFO, resets of either side
   mid-frame, the roles that ignore the lanes, every counterexample of the
   search model at full size, and four random fault campaigns compared with a
-  word-level model of the search.
+  word-level model of the search. The ``test_lag_*`` tests send the same
+  frames twice at lane delays of 29, 21, 3 and 0, clean and with one word
+  fault on the third frame (an ALIGN word that fails its form on the middle,
+  latest and earliest lane, a dropped ALIGN word, and a dropped, inserted and
+  repeated data word), and require every later frame's verdict within
+  ``RX_FAULT_LAG`` of its clean twin. The ``test_link_rx_events`` tests reset
+  the receive domain for one link cycle sixteen times, with the reset's phase
+  stepped across the core period, after a frame that counts one CRC error or
+  one alignment loss, and require one event per frame and none per reset.
+* ``aligner``: ``test_quick_restart`` (stops of 20, 30 and 60 cycles with
+  rows of the old run arriving for 80 cycles), ``test_load_while_running``
+  (loads forward and backward) and ``test_far_future_in_hold`` (ten frames
+  about 10^8 ticks ahead after a start and after a load) check that the new
+  run's frames are added and that far-future frames are discarded as they
+  commit.
+* ``ingest``: ``test_lead_after_epoch_lowering_n`` (mode 3 to 0, 101 beats
+  sent 800 ticks ahead, all written and read) and
+  ``test_lead_across_epoch_all_modes`` (every pair of modes, leads of 255 and
+  256 entries and nearby, stamps before, at and after the epoch) check the
+  early limit across a pending epoch. ``test_one_edge_reset_mid_traffic``
+  resets the unit for one edge in traffic.
+* ``model_engine``: ``test_one_cycle_reset_after_landing`` resets the unit for
+  one edge with bank 1 landed and checks the reset values, the kept table and
+  the next run. ``ctrl``: ``test_one_edge_core_reset_mid_traffic`` does the
+  same for the control unit in traffic.
 
 Functional cover points
 =======================
@@ -1666,7 +1753,8 @@ counter to the column index during a frame. They are proved with the rest.
 
 The search harness gives the lane heads, the overflow, the hold and the
 enable free values in every cycle and makes no assumption, and the head data
-is zero, as it only passes through.
+is zero, as it only passes through. It also checks that a lane skips only
+while searching, only with a pop, and never on the column that aligns.
 
 The deframer's harness takes its columns as the search passes them on, which
 the search proof shows: data columns only inside a frame opened by an ALIGN
@@ -1741,7 +1829,9 @@ and the reset are free, so upstream frames may be missing, corrupt, late,
 early or repeated. The frames out are checked against the local rows alone,
 so one aligner is enough. A frame goes out only with its 64th row after 63
 rows with run and following ticks (``a_frame_whole``), each frame out is later
-than the one before (``a_frame_in_order``), and a frame whose 64 rows left
+than the one before (``a_frame_in_order``, whose twin compares frames within
+a run only, because a timebase load can move the ticks back and always stops
+the datapath for a cycle), and a frame whose 64 rows left
 the skew buffer with run while the aligner ran until its last row was added
 goes out five cycles after that row (``a_frame_due``). The helper assertions
 tie the skew buffer's output tick to the input tick, its hold and its run

@@ -10,6 +10,7 @@ module ngp_link_rx_sva
     input logic [NUM_LINK_LANE-1:0]       i_head_align,
     input logic [NUM_LINK_LANE-1:0][ 7:0] i_head_seq,
     input logic [NUM_LINK_LANE-1:0]       o_pop,
+    input logic [NUM_LINK_LANE-1:0]       o_skip,
     input logic                           o_column_valid,
     input logic                           o_column_align,
     input logic                           o_column_header,
@@ -32,6 +33,7 @@ module ngp_link_rx_sva
   logic       same_seq_r;
   logic [7:0] seq_r;
   logic       whole_pop_r;
+  logic       any_skip_r;
 
   assign all_align = &i_head_align;
   assign any_align = |i_head_align;
@@ -45,6 +47,7 @@ module ngp_link_rx_sva
     same_seq_r  <= same_seq;
     seq_r       <= i_head_seq[0];
     whole_pop_r <= o_pop == '1;
+    any_skip_r  <= o_skip != '0;
   end
 
   // Frame watch on the columns passed on
@@ -106,6 +109,10 @@ module ngp_link_rx_sva
   assert property (@(posedge i_clk) disable iff (!checks_on_r)
       past_rst_n_r && data_column |-> !any_align_r);
 
+  a_skip_not_on_lock :
+  assert property (@(posedge i_clk) disable iff (!checks_on_r)
+      past_rst_n_r && o_column_valid && o_column_align |-> !any_skip_r);
+
   a_aligned_pops_whole :
   assert property (@(posedge i_clk) disable iff (!checks_on_r)
       past_rst_n_r && o_aligned |-> o_pop == '0 || o_pop == '1);
@@ -138,6 +145,7 @@ bind ngp_link_rx_search ngp_link_rx_sva u_link_rx_sva (
     .i_head_align    (i_head_align),
     .i_head_seq      (i_head_seq),
     .o_pop           (o_pop),
+    .o_skip          (o_skip),
     .o_column_valid  (o_column_valid),
     .o_column_align  (o_column_align),
     .o_column_header (o_column_header),
