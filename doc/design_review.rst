@@ -140,6 +140,7 @@ Second review
      - Unit ``link_rx`` ``test_align_seq_corrupt_zero_skew``,
        ``test_align_seq_corrupt_late_lane`` (one lane 32 cycles late) and
        ``test_c3_late_lane_corrupt_align``. Each loses only the frame it hit.
+       Frames late in the skew window are V17.
    * - R4
      - Staged settings could be overwritten between the timebase passing an
        epoch and the tail of a long chain reaching it.
@@ -373,6 +374,84 @@ These faults were found in the RTL by the benches, the models and the proofs.
        trace with the simulator's jitter forced where the proof took bits
        late, and ``test_cdc_flops`` and the random reset tests run with the
        jitter.
+   * - V15
+     - After a stop of 20 to 90 cycles, or a timebase load while running, the
+       aligner took the upstream window's base from the first row with run,
+       which was a row of the old run still in the pipeline. The new run's
+       first two upstream frames lay more than 384 ticks past that base and
+       were discarded as far future.
+     - high
+     - The window starts at ``T_START`` from the control unit until the
+       run's first readout, and no row is taken for it.
+     - Unit ``aligner`` ``test_quick_restart`` and
+       ``test_load_while_running``. Top-level
+       ``test_quick_restart_adds_upstream`` and
+       ``test_timebase_load_adds_upstream``. Chain
+       ``test_quick_restart_every_chip`` and
+       ``test_timebase_load_while_running``.
+   * - V16
+     - While an epoch that lowers ``N`` was pending, the early check also
+       applied the plain limit in the new mode, which exceeds the epoch form
+       of the lead, so beats that the rule accepts were dropped as early.
+     - high
+     - Across a pending epoch the early check takes the epoch form of the
+       lead alone.
+     - Unit ``ingest`` ``test_lead_after_epoch_lowering_n`` and
+       ``test_lead_across_epoch_all_modes``. Top-level
+       ``test_far_beats_mode_3_to_0`` and ``test_far_beats_other_lowerings``.
+   * - V17
+     - One ALIGN word that failed its form cost the next good frame too when
+       frames arrived late in the skew window. The lanes that held ALIGN
+       ``n`` popped frame ``n``'s 50 data words one per link cycle before
+       they reached ALIGN ``n + 1``, about 47 link cycles late. This is the
+       second case of R3.
+     - high
+     - While searching, a lane skips to its next ALIGN word in one link
+       cycle. One word fault delays a later frame by at most
+       ``RX_FAULT_LAG``. The search model checks the new rule.
+     - Unit ``link_rx`` ``test_lag_*``. Chain ``test_long_cable_align_fault``.
+       ``make model`` (receiver search) and ``link_rx_search``.
+   * - V18
+     - A core reset of one cycle fired ``a_bank_flips_on_landing``, because
+       its ``$changed`` compared the bank before the reset with its reset
+       value. Other assertions that look back had the same form.
+     - low
+     - Every assertion that looks back is qualified by the reset over the
+       cycles it looks back.
+     - Unit ``model_engine`` ``test_one_cycle_reset_after_landing``.
+       Top-level ``test_one_edge_core_reset_after_switch``.
+   * - V19
+     - ``STATUS`` read 0x600 in the first cycle after a core reset with both
+       link domains running, because the link reset synchronizer reset to
+       "in reset".
+     - low
+     - The synchronizer resets to 0. Only ``STATUS`` reads it.
+     - Top-level ``test_status_after_short_core_resets``.
+   * - V20
+     - A receive reset of one link cycle could pass between two core edges,
+       so the core kept following the event counters as they jumped back to
+       0 and counted up to 15 phantom events.
+     - medium
+     - The receive side keeps its running flag low for three link cycles
+       after every reset, longer than two core periods.
+     - Unit ``link_rx`` ``test_link_rx_events``. Top-level
+       ``test_one_edge_rx_resets_count_nothing``.
+   * - V21
+     - For the hold after a timebase load the upstream buffer discarded
+       nothing, because its window followed the valid bit of the skew
+       buffer's output. Far-future frames arriving then filled it.
+     - medium
+     - The window follows the input tags, from which the skew buffer
+       rebuilds its output tick whether or not the row is valid.
+     - Unit ``aligner`` ``test_far_future_in_hold``. Top-level
+       ``test_far_future_burst_after_load``.
+   * - V22
+     - The constraints bounded each crossing by the period of the receiving
+       clock, 2,778 ps into the core, longer than the 2,560 ps steps of the
+       gray buses that the link clocks write.
+     - low
+     - Each crossing is bounded by the smaller of the two periods.
+     - ``make pnr`` of both link units.
 
 Review of the 4-bit input
 =========================

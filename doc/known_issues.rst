@@ -108,12 +108,34 @@ Tests and checks
 * The chain's SK tests arm no delay probe, because their reads aimed at one
   cycle need an idle register bus.
 
-* From a start until the run's first row reaches the aligner, about 30
-  cycles after the timebase passes ``T_START``, the upstream buffer still
-  compares its head with the schedule's frame, because the aligner takes
-  ``T_START`` from that row. A frame of the run can arrive that early only
-  from a source whose timebase runs ahead of the chip's, so no chain sees it,
-  and no test covers it.
+* Until a run's first readout the aligner's window starts at ``T_START``,
+  except in a cycle in which a row with run leaves the skew buffer, where it
+  takes that row's tick. After a quick restart rows of the old run do that for
+  about 80 cycles plus the hold, which is about 1,000 cycles before the new
+  run's first frames can commit, so no test shows a frame lost by it. Whether
+  such a row also starts a readout in the new run was not traced.
+* The twin of ``a_frame_in_order`` in the aligner's bound checker compares the
+  frames out within a run only, because a timebase load can move the ticks
+  back. A backward load fired it before.
+* ``RX_FAULT_LAG`` (12 link cycles) is derived from the search model's bound
+  of two cycles, the refill after a skip and the crossing into the core, and
+  is not model-checked at the receiver's sizes. The receiver bench measured at
+  most 0.9 link cycles. The lane-level model in ``dv/lib/ngp_lanes.py``, which
+  follows the specification's two cycles of refill after each skip, delays a
+  later frame by up to 7 link cycles at the lanes, so the RTL shows a refilled
+  head sooner than the text allows, and no test at the ports checks that
+  timing.
+* With skipping lanes the search model no longer finds the stale-ALIGN case
+  that the dark-lane flush prevents, at its sizes. The flush is kept, and the
+  case was not run again at full size.
+* The specification gives ``READOUT_LAG`` (35) and ``PKT_FIT_LAG`` (42), read
+  from the RTL. The model does not use them: its output FIFO decides at the
+  aligner lag (37) unless a test sets its own lag, and no test places a MAC
+  stall so that a packet's fate turns on the cycles between the two, or a
+  commit in the first cycle of a readout.
+* The statements of the specification on a load while a table switch is
+  pending, a load that ends a pending epoch which changes the mode, and a
+  link clock below its rated range have no test.
 * In CI the top-level and chain benches run on Verilator, with one short
   test each in the simulator, and the chain's full-rate runs in modes 1 and 2
   of either input width are left out, because the simulator takes about ten
@@ -239,7 +261,8 @@ Tests and checks
   running again would pass them.
 * A forged ALIGN word, in which both the sequence number and its inverted copy
   are wrong in a consistent way, costs the receiver two or three frames. The
-  search model does not cover it.
+  search model does not cover it, and the case was not run again with
+  skipping lanes.
 * The relock bound of 400 link cycles is checked in the receiver's bench. The
   RTL assertion bounds only a run of search cycles on ALIGN heads.
 
