@@ -7,6 +7,7 @@ from chain_env import CHIPS, ROLE_NAMES, SLACK, chain_frames, chain_test, chip_s
     send_traffic, tail_expectation
 from ngp_ctrl_write import WRITE_WINDOW, align_lag, busy_phases, clear_tb, window_clear, write_ctrl_at
 from ngp_env import REGS, compare_packet, random_bank
+from test_long_cable import read_between_readouts, readouts_before
 
 MODE = 1
 FRAMES_BEFORE = 8
@@ -14,11 +15,6 @@ FRAMES_AFTER = 5
 RESTART_GAP = 30
 COUNTERS = ["CNT_RX_CRC", "CNT_RX_ALIGN", "CNT_RX_LANE_OVF", "CNT_UP_MISSING", "CNT_UP_STALE", "CNT_UP_FULL",
             "CNT_UP_MODE", "CNT_UP_MATCH", "CNT_FRAMES"]
-
-
-def readouts_before(t_start, hold, tb):
-    """Readout starts of a run from T_START before TB tb, for a tb clear of the busy phases."""
-    return max(0, (tb - hold - align_lag() - t_start - 1) // 64 + 1)
 
 
 def frames_before(t_start, hold, tb):
@@ -76,26 +72,13 @@ def two_runs(chip, run, stop_tb, restart_tb, end, load=False):
     return first, second, local
 
 
-async def read_between_readouts(chip, hold):
-    """COUNTERS, each read in a TB window that holds no readout start and no frame end, with its first TB."""
-    phases = busy_phases(hold, True)
-    values = {}
-    for name in COUNTERS + ["IRQ_STATUS"]:
-        while not window_clear(chip.tb, phases):
-            await chip.cycles(1)
-        first = chip.tb
-        values[name] = (await chip.read(getattr(REGS, name)), first)
-        assert chip.tb - first < WRITE_WINDOW, f"read of {name} took TB {first} to {chip.tb}"
-    return values
-
-
 async def check_restart(bench, runs, t_start, stop_tb, restart_tb, load):
     """Frames and counters of every chip, from each chip's two model runs alone."""
     second_start = 512 * (restart_tb // 512 + 3)
     last = second_start + 64 * (FRAMES_AFTER - 1)
     await bench.wait_frames(last)
     holds = [256 * position for position in bench.positions]
-    counters = {index: await read_between_readouts(bench.chips[index], holds[index]) for index in (1, 2)}
+    counters = {index: await read_between_readouts(bench.chips[index], holds[index], COUNTERS + ["IRQ_STATUS"]) for index in (1, 2)}
 
     # the chain's invariant, each chip run alone and the frames summed
     end = last + 64
