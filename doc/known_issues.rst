@@ -34,7 +34,7 @@ Targets
   more than 330 s on the same model from run to run, because the PDR engine
   does not take the same path every time. Three PDR runs now race on it and
   the first answer counts, and each proof's time limit is 20 minutes.
-* The flop count is 694,630 (``make synth``), about twice the plan's figure
+* The flop count is 695,171 (``make synth``), about twice the plan's figure
   for the whole design, because of pipeline registers in the filters and
   lanes.
 
@@ -141,15 +141,15 @@ Tests and checks
   of either input width are left out, because the simulator takes about ten
   times as long over these benches and CI must fit in an hour on two cores.
   The test plan gives the lists. ``make regress`` runs every test in both
-  simulators, but it was not run to its end on this release, for the second
-  release running. Its parts are in the README's Regression section. The
-  chain bench in the simulator passed 16 of its 36 tests, with none failed,
-  before each of its three parts reached the limit of 3,600 s that a run of
-  a bench has, so ``make regress`` as it stands cannot finish that bench in
-  two parts. Its full-rate runs, its 4-bit tests and its other tests not
-  listed there have not been seen to pass in the simulator on this RTL. The
-  top-level bench whole in the simulator is given in the README as far as it
-  ran.
+  simulators, but it was not run to its end on this release. Its parts are
+  in the README's Regression section. The chain bench in the simulator was
+  not run on this RTL. On the RTL before this release's last mends it passed
+  16 of its 36 tests, with none failed, before each of its three parts
+  reached the limit of 3,600 s that a run of a bench has, so ``make
+  regress`` as it stands cannot finish that bench. Its full-rate runs, its
+  4-bit tests and its other tests have not been seen to pass in the
+  simulator on this RTL. The top-level bench whole in the simulator passed
+  107 of 107.
 * The chain's Verilator model is built without line and branch coverage. It
   is built as one hierarchical block for its three chips, and such a model
   crashed (signal 11) while writing its coverage data at the end of a run in
@@ -328,11 +328,13 @@ Layout
   cells it is far past what the stock flow takes in a working session. The
   units are laid out apart, so the wires between them and the top-level
   clock tree are not timed. On the synthesized chip with ideal clocks and
-  unbuffered nets, the worst such path misses the core clock by 311 ps
-  (195 ps in release 1.1). It runs from the control unit's epoch-pending
-  register into a tap-pair register of every branch filter, through an
-  inverter with 123 loads and a gate with 64 loads (``make synth``). Layout
-  of the whole chip would buffer this net, but no run here has done so.
+  unbuffered nets, the worst such path misses the core clock by 266 ps. It
+  runs from the control unit's epoch-pending register into a tap-pair
+  register of every branch filter (``make synth``). Layout of the whole chip
+  would buffer this net, but no run here has done so. The worst path of the
+  synthesized chip (-291 ps) lies inside the aligner, from the register that
+  marks a run before its first readout into the upstream window's base, and
+  the aligner's layout buffers it and meets the clock with 233 ps to spare.
 * The beam lane is laid out as lane 0 only, and the phasor with its default
   side channel of one bit, where the chip's engine gives it a wider one. The
   other lane variants differ in their constant antenna and slot only.

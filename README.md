@@ -89,7 +89,9 @@ synthesizes the whole chip and `make pnr` lays it out unit by unit.
 - The four-lane link: the transmitter's gearbox, store-and-forward framing
   with CRC-32, IDLE fill and ALIGN columns, and the receiver's lane FIFOs,
   alignment search, deskew of up to 32 link cycles, frame checks and commit
-  by verdict.
+  by verdict. While searching, a lane skips to its next ALIGN word in one
+  link cycle, so one word fault delays no later frame by more than
+  `RX_FAULT_LAG` (12 link cycles).
 - The tail with per-beam scaling, saturation counters, beam packets and a
   four-packet output FIFO that drops whole packets when the MAC is too slow.
 - The register map of the specification, interrupts and the delay probe, with
@@ -125,19 +127,22 @@ The design review and the tests that cover each of its cases are in
 ## Measured results
 
 Each figure names the make target that measured it. The CI figures come from
-one run of `.ci/run` on a clean clone of commit 592f1c3 with an empty home
-folder, on the machine's eight cores while other work used some of them.
-The commits after it change only documents and how the list of known failures names the simulator. The regression figures are in
-Regression below.
+one run of `.ci/run` on a clean clone of commit f65e65b with an empty home
+folder, on the machine's eight cores while layouts used four of them. The
+commits after it change only documents and the synthesis excerpts kept with
+the tools. The regression figures are in Regression below.
 
 | Result | Figure | Target | Measured by |
 |---|---|---|---|
-| Tests: every unit bench in both simulators, the top-level and chain benches on Verilator with one test each in the simulator | 516 passed, 0 failed, and 2 known failures (the SK unit bench's `test_capture_timing` in both simulators, see the known issues) | all pass | `make test` |
+| Tests: every unit bench in both simulators, the top-level and chain benches on Verilator with one test each in the simulator | 561 passed, 0 failed, and 2 known failures (the SK unit bench's `test_capture_timing` in both simulators, see the known issues) | all pass | `make test` |
 | The model's own tests, against float64 statistics and the specification's cases | 131 passed | all pass | `make model-test` |
 | Throughput and exactness, single role, modes 0 to 3, 20,000 cycles | every frame bit-exact, input ready never low | bit-exact, nothing lost | `make test`, top-level `test_full_rate_bitexact` and `test_full_rate_mode1` to `test_full_rate_mode3` |
 | Throughput and exactness, chain of three (head, middle, tail) at positions 0 to 2, 20,000 cycles, random lane skew and jitter | every frame summed and bit-exact in modes 0 to 3, input ready never low on any chip | bit-exact, nothing lost | `make test`, chain `test_full_rate_mode0` and `test_full_rate_mode3`; `make regress`, chain `test_full_rate_mode1` and `test_full_rate_mode2` |
 | The same at positions 13 to 15 | modes 0 and 3, every frame bit-exact | bit-exact, nothing lost | `make test`, chain `test_full_rate_far_mode0`, `test_full_rate_far_mode3` |
 | Robustness, a CRC error, a slipped word and a lane losing alignment mid-frame | only the frame hit loses its upstream part, no local sample lost | only that frame | `make test`, chain `test_crc_error`, `test_slipped_word`, `test_lane_alignment_loss` |
+| Robustness, one ALIGN word failing its form on a link of 58 ticks with lane delays of 29, 21, 3 and 0 link cycles | only the frame hit loses its upstream part, every packet bit-exact | only that frame | `make test`, chain `test_long_cable_align_fault` |
+| Delay of later frames after one word fault (ALIGN word failing its form on the middle, latest and earliest lane, dropped ALIGN word, dropped, inserted and repeated data word), lane delays 29, 21, 3 and 0 | at most 0.9 link cycles later than on a clean link | `RX_FAULT_LAG`, 12 link cycles | `make test`, unit `link_rx` `test_lag_*` |
+| A quick restart (30 cycles) or a timebase load while running, with upstream frames | the new run's first two frames added at the middle and the tail, counters equal to the model | no frame of the new run lost | `make test`, chain `test_quick_restart_every_chip`, `test_timebase_load_while_running`; top-level `test_quick_restart_adds_upstream`, `test_timebase_load_adds_upstream` |
 | Fractional-delay error over 0.9 of Nyquist, SciPy-designed cubic set | chip -24.05 dB, float64 -24.14 dB (the same through the chain) | within 1 dB | `make test`, top-level `test_fractional_delay_accuracy`, chain `test_chain_fractional_delay_accuracy` |
 | Beam SNR of a noise-like point source, one chip | chip 12.388 dB, float64 12.418 dB | within 0.1 dB | `make test`, top-level `test_beam_snr` |
 | Beam SNR through the chain of three | chips 17.445 dB, float64 17.477 dB | within 0.1 dB | `make test`, chain `test_chain_beam_snr` |
@@ -156,21 +161,21 @@ Regression below.
 | Accuracy with SK enabled and bounds that flag nothing | the figures of the accuracy rows above, both widths | within 1 dB and 0.1 dB | `make test`, top-level `test_sk_fractional_delay_accuracy`, `test_sk_beam_snr` and their 4-bit twins |
 | Chain of three with SK on and different antennas flagged on each chip, both widths | flags land on the same tick in every chip, the chain's output equals the sum of each chip alone | bit-exact | `make test`, chain `test_sk_chain_flags`, `test_sk_width4_chain_flags` |
 | Crossing FIFO reset stress with synchronizer jitter, flops and RAM forms, at the chip's clock ratio and 2:1 both ways | about 3,250 resets a test on Verilator and 1,300 in the simulator, every word in order with none lost, repeated or unwritten | no word lost, repeated, reordered or taken in reset | `make test`, unit `wrappers` `test_cdc_flops_reset_stress`, `test_cdc_ram_reset_stress` |
-| Line coverage of the shipped RTL, every bench but the chain | 99.8% of 3,273 lines with the exclusions, 96.7% of 3,601 without | 90% in every file | `make coverage` |
-| Branch coverage of the shipped RTL, every bench but the chain | 99.9% of 1,011 branches with the exclusions, 99.0% of 1,094 without | 90% in every file | `make coverage` |
+| Line coverage of the shipped RTL, every bench but the chain | 99.8% of 3,314 lines with the exclusions, 96.8% of 3,642 without | 90% in every file | `make coverage` |
+| Branch coverage of the shipped RTL, every bench but the chain | 99.9% of 1,027 branches with the exclusions, 99.0% of 1,110 without | 90% in every file | `make coverage` |
 | Functional cover points of the test plan | 225 of 225 bins hit | every bin hit | `make coverage` |
-| Proofs | 25 of 25 proved, 14 unbounded and 11 bounded (the crossing FIFO at 40 to 100 steps, see the test plan, and 12, 14 and 25 steps), 1,682 s of CPU | every property of the test plan | `make formal` |
+| Proofs | 25 of 25 proved, 14 unbounded and 11 bounded (the crossing FIFO at 40 to 100 steps, see the test plan, and 12, 14 and 25 steps), 982 s of CPU | every property of the test plan | `make formal` |
 | Deliberate test bugs (mutants), the whole table of 66 rows | 62 killed, 2 proved equal to the product (rows 42 and 43), 2 surviving with waivers (cdc3 and cdc4) | every survivor killed by a test or proved equivalent, at most two waived, each with a reason | `make mutants-ci` |
-| Murphi states: aligner messages, aligner readout, receiver search | 1,877, 698,121 and 942,274, each under 130 s (last run before this release, the models are unchanged) | under five minutes | `make model` |
-| Core clock at the slow corner, layout estimate by unit, with the 4-bit input and the SK unit | meets 2,778 ps with 183 ps to spare in every unit (191 ps before the SK unit), paths across unit borders not timed (147 ps for the whole chip before the 4-bit input) | met (routed slack by unit is the sign-off measure, see Layout) | `make synth` |
+| Murphi states: aligner messages, aligner readout, receiver search | 1,877 and 698,121 (last run before this release, the aligner models are unchanged), and 722,219 for the receiver search with skipping lanes in 28 s | under five minutes | `make model`, receiver search `make build/model/link_rx_search.ok` |
+| Core clock at the slow corner, layout estimate by unit | meets 2,778 ps with 132 ps to spare in every unit, paths across unit borders not timed | met (routed slack by unit is the sign-off measure, see Layout) | `make synth` |
 | Spectral-kurtosis unit alone at the slow corner | 64,284 cells, 12,981 flops, 9,371 um2, core clock met with 92 ps to spare on the netlist and 315 ps by the layout estimate | met | `make synth SYNTH_TOP=ngp_sk` |
 | SK flagging disabled (reset value of `SK_CTRL`), single role, both input widths | `test_full_rate_bitexact` and `test_width4_full_rate_mode0` pass with the SK unit in the chip | every latency and output as without the unit | `make test BENCH=top SIM=verilator COCOTB_TEST_FILTER='test_full_rate_bitexact\|test_width4_full_rate_mode0'` |
-| Link clocks at the slow corner, netlist before buffering | receive +632 ps, transmit +575 ps against 2,560 ps | met | `make synth` |
-| Cells, flops, area of the whole chip, with the 4-bit input and the SK unit | 3,670,358 cells, 694,630 flops, 687,092 um2 with 272 macros, of which the SK unit has 64,876 cells, 12,981 flops and 9,439 um2 (before the SK unit 3,593,725, 680,088 and 676,686; before the 4-bit input 3,342,601, 661,968 and 624,052 with 208); the branch filters grew by 13.8% in area with the 4-bit input, the ingest's macros doubled (see the design review) | | `make synth` |
-| Layout by unit | every unit routes with no violation, has no negative slack at WC and BC, is proved equal to its RTL and passes gate level; the units this release changed (the control unit, the tail, the ingest, both link units and the new SK unit) were laid out on its RTL, the others keep their runs of the releases before (see Layout) | every unit routed, no DRC, no negative slack at WC and BC | `make pnr` |
+| Link clocks at the slow corner, netlist before buffering, every crossing bounded by 2,560 ps | receive +102 ps (lane FIFO write pointer to its word count, through the skip's ALIGN search), transmit +792 ps | met | `make synth` |
+| Cells, flops, area of the whole chip | 3,677,084 cells, 695,171 flops, 687,816 um2 with 272 macros, of which the SK unit has 64,846 cells, 12,981 flops and 9,441 um2 and the receiver 27,137 cells (20,763 before its lanes could skip) | | `make synth` |
+| Layout by unit | every unit routes with no violation, has no negative slack at WC and BC, is proved equal to its RTL and passes gate level; every unit but the adder tree and the phasor was laid out on the RTL of this release with every crossing bounded by 2,560 ps (see Layout) | every unit routed, no DRC, no negative slack at WC and BC | `make pnr` |
 | Gate level of the chip with the 64 lane pairs at RTL, with the 4-bit input, on the RTL before this release's stop and epoch fixes: netlist of 1,666,927 cells and 335,427 flops | reset check from X in the simulator: all 23 control outputs known, 150 s, peak 12.8 GB | every control output known after reset from X | `make pnr-gate-top PNR_TOP_GATE_SECONDS=1200` |
 | Gate level of the chip with the 64 lane pairs at RTL, on commit 0b7e646: netlist of 1,697,911 cells and 335,278 flops, on Verilator with the cells as their Liberty functions | `test_full_rate_bitexact` passes, 314 frames bit-exact with the model, 1,404 s at 16 core cycles a second, peak 0.40 GB; model built in 51.7 minutes, largest process 4.97 GB | one bit-exact top-level test passes | `make pnr-gate-top` |
-| `make ci` on 8 cores | exit 0 in 1,354 s (22.6 minutes) on commit 592f1c3, clean clone, empty home folder | about half an hour on 8 cores | `.ci/run` |
+| `make ci` on 8 cores | exit 0 in 953 s (15.9 minutes) on commit f65e65b, clean clone, empty home folder, with layouts on four of the cores | about half an hour on 8 cores | `.ci/run` |
 | `make ci` on 2 cores, clean clone, empty home folder | not met: a run of commit dfe94cd held to two cores reached the end of `make test` and the proofs in 2,848 s and stopped there on the SK unit bench's capture test, now a known failure, so coverage and the mutant rows did not run; with the mutant rows' 2,283 s of the eight-core run spread over two cores, the whole run comes to about 4,000 s (see the known issues) | 60 minutes | `.ci/run` under `taskset` on two cores |
 
 The synthesis figures are by unit in the output of `make synth`, and the
@@ -182,18 +187,17 @@ tools.
 `make regress` was not run to its end on this release. Its parts were run
 as the table shows, and the chain bench in the simulator stops at the limit
 of 3,600 s that a run of a bench has, so with two or three parts it cannot
-finish the bench's 36 tests. The chain's part ran on commit 67914c0, whose RTL
-differs from this release only in simulation-only assertions of the crossing
-FIFO and in the control unit's `SK_CAP_STATE.done` at a capture arm, which no
-chain test reaches. The other parts ran on this release's RTL.
+finish the bench's tests. The top-level and chain parts ran on commit
+7201868, whose RTL and tests are this release's.
 
 | Part | Result | Measured by |
 |---|---|---|
 | Every unit bench in both simulators, the top-level and chain benches on Verilator, one test each in the simulator | see Measured results | `make test` (in `.ci/run`) |
-| The chain's full-rate runs held back from CI, modes 1 and 2 of both input widths, on Verilator | 4 passed, 532 s | `make test REGRESS=1 BENCH=chain SIM=verilator` with those four tests |
-| The top-level bench whole in the simulator, in four parts | 99 passed, 0 failed, every test of the bench, `test_sk_largest_m_mode3` included, 7,648 s of CPU | `make test REGRESS=1 BENCH=top` with `SIM` set to the simulator |
-| The SK unit bench whole in the simulator, with `test_random_long` | 9 passed, and `test_capture_timing` failed as in CI (a known failure) | `make test REGRESS=1 BENCH=sk` with `SIM` set to the simulator |
-| The chain bench whole in the simulator, in three parts | 16 of 36 passed and none failed before each part reached the limit of 3,600 s: the accuracy, corner, mode-change, link-reset, robustness and SK tests that the parts reached first. The full-rate runs, the 4-bit chain tests and the rest were not reached | `make test REGRESS=1 BENCH=chain` with `SIM` set to the simulator and three parts |
+| The chain's full-rate runs held back from CI, modes 1 and 2 of both input widths, on Verilator | 4 passed, 252 s | `make test REGRESS=1 BENCH=chain SIM=verilator` with those four tests |
+| The top-level bench whole in the simulator, in four parts | 107 passed, 0 failed, every test of the bench, `test_sk_largest_m_mode3` included, 3,681 s of CPU | `make test REGRESS=1 BENCH=top` with `SIM` set to the simulator |
+| The SK unit bench whole in the simulator, with `test_random_long` | not run on this RTL, whose SK unit differs from the last run only in assertions; that run gave 9 passed and `test_capture_timing` failing as in CI (a known failure) | `make test REGRESS=1 BENCH=sk` with `SIM` set to the simulator |
+| The chain bench whole in the simulator | not run on this RTL; the last run, on the RTL before this round's mends, passed 16 of 36 tests and failed none before each of its three parts reached the limit of 3,600 s | `make test REGRESS=1 BENCH=chain` with `SIM` set to the simulator |
+
 ## Layout
 
 The whole chip is 3.6M cells, far past what the stock flow lays out whole in
@@ -218,68 +222,53 @@ known after reset. One bit-exact test of the bench then runs with the netlist
 started from random values. The beam lane is laid out as lane 0 (antenna 0,
 slot 0), the variant that its bench holds first.
 
-The rows of the control unit, the tail, the ingest, both link units and the
-SK unit are from runs on the RTL of this release, made on a shared machine
-with `make pnr UNIT=name` and 2 to 4 cores for the router, with the settings
-of the config left as they were. The control unit's equivalence and
-gate-level times were not kept. The branch filter's row is from release 1.1,
-whose logic this release did not change (its staged-tick guard changed only
-in a comment and an assertion). The rows of the model engine and the aligner
-are from runs on the RTL with the 4-bit input. The other rows are from runs on the RTL of release 1.0 with
-the RAM wrappers' resets, with 3 cores for the router. Slacks are in ps at
-the WC and BC corners, and times are wall seconds of synthesis, layout,
-equivalence and gate level. With the 4-bit input the beam lane (5,736 um2,
-setup +565 ps and +1,267 ps, hold +41 ps and +11 ps) was laid out again and
-passes every step too.
+Every row but the adder tree's and the phasor's is from a run on the RTL of
+this release, with every clock crossing bounded by 2,560 ps, made with
+`make pnr UNIT=name PNR_CORES=4 PNR_THREADS=4` (2 cores for the
+transmitter) on an eight-core machine, with the settings of the config left
+as they were. The aligner and the receiver were laid out at commits 22c2229
+and 74b8efc, the transmitter at 6bbc404 and the other units at 1db9162. The
+RTL of the release differs from those commits only in assertions, which are
+not synthesized. The adder tree and the phasor keep their runs on the RTL of
+release 1.0, whose logic is unchanged. Slacks are in ps at the WC and BC
+corners, and times are wall seconds of synthesis, layout, equivalence and
+gate level.
 
-The spectral-kurtosis unit (`ngp_sk`) was laid out on its final RTL with
-`make pnr UNIT=ngp_sk PNR_CORES=4 PNR_THREADS=4`, at the default utilization
-of the config, and passes every step. It holds no memory macro. Its gate-level
-test is `test_bound_edges`, whose blocks sit on and next to each bound and the
-floor. The flagging also changed the ingest, which now exports its raw read
-flags and ORs the SK flags into its read stage D (64 more flops). Its row
-below is from a run on that RTL, made the same way, and it passes every step.
-Hold at BC came out at +3 ps against +9 ps before, and setup at WC at +274 ps
-against +267 ps. The ingest's cell counts and paths in the paragraphs below
-are from the run before that change.
+The SK unit holds no memory macro, and its gate-level test is
+`test_bound_edges`, whose blocks sit on and next to each bound and the floor.
 
-Setup at WC came out lower than before the fixes in the ingest (+267 ps
-against +364 ps) and the branch filter (+418 ps against +481 ps). Neither
-worst path passes through the new guard. The ingest's runs from the
-epoch-pending input through the bypass of the active offset and the read
-index adders of the coarse delay into a RAM read address register, and about
-830 ps of it are 25 hold buffers, 8 behind the input, 2 among the adders and
-15 in front of the register. The branch filter's runs from a coefficient
-input into a register of tap pair products.
+The receiver's lanes now find their next ALIGN word with a masked priority
+encoder over one mark per lane FIFO entry, and the receiver grew from 34,135
+to 41,344 cells. Its setup slack on the link clock is +909 ps at WC, and the
+worst link path of the synthesized netlist runs from a lane FIFO's write
+pointer through that search into its word count (+102 ps before buffering).
+The aligner's worst setup path at WC (+233 ps) feeds the upstream window's
+base register, which now selects `T_START` from the control unit until a
+run's first readout.
 
-With the 4-bit input the ingest holds 128 register files, twice as many as
-before, because each antenna buffer is split into two halves with their own
-macros. We kept its settings. At 30 % utilization the core is 391 um wide,
-and the 128 macros fit in 12 columns with channels of 48 um, which route
-with no violation. On the final RTL it has 136,674 cells (80,427 in release
-1.0). Of these, 20,357 are hold buffers (about 8,000 before the 4-bit
-input), 21,972 are tap and end cells, and 10,496 are tie cells on the
-macros' constant pins, 82 for each macro. Hold at BC is the tightest figure,
-+9 ps from a write flag register to a write-data pin of a coarse-delay
-macro. The ingest's gate-level test runs in 8-bit mode only, so its 4-bit
-test of the split halves was also run on the routed netlist of the final RTL,
-and it passes in 529 s
+The ingest holds 128 register files, because each antenna buffer is split
+into two halves with their own macros for the 4-bit input. At 30 %
+utilization the core is 391 um wide, and the 128 macros fit in 12 columns
+with channels of 48 um, which route with no violation. Hold at BC is the
+tightest figure (+8 ps). The ingest's gate-level test runs in 8-bit mode
+only, so its 4-bit test of the split halves was also run on the routed
+netlist, and it passes in 339 s
 (`make build/pnr/ngp_ingest/gate.done ngp_ingest.gate_test=test_ingest.test_4bit_half_delays`).
 
 | Unit | Cells | Area um2 | Util. | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Unrouted | Equivalence | Gate level | Times s |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|
 | ngp_adder_tree | 1,922 | 231 | 0.64 | +854 | +84 | +1,396 | +36 | 0 | 0 | proved | pass | 1, 133, 4, 15 |
 | ngp_phasor | 11,795 | 1,710 | 0.53 | +710 | +41 | +1,756 | +12 | 0 | 0 | proved | pass | 5, 179, 16, 79 |
-| ngp_ctrl | 50,382 | 5,962 | 0.32 | +731 | +57 | +934 | +18 | 0 | 0 | proved | pass | 15, 468, -, - |
-| ngp_branch_filter | 56,175 | 7,210 | 0.57 | +418 | +45 | +1,194 | +14 | 0 | 0 | proved | pass | 10, 285, 123, 35 |
-| ngp_beam_lane | 46,983 | 5,718 | 0.28 | +575 | +41 | +1,287 | +9 | 0 | 0 | proved | pass | 11, 282, 73, 115 |
-| ngp_model_engine | 61,608 | 18,308 | 0.38 | +323 | +5 | +737 | +9 | 0 | 0 | proved | pass | 15, 271, 37, 67 |
-| ngp_tail | 60,590 | 9,698 | 0.56 | +458 | +41 | +1,229 | +11 | 0 | 0 | proved | pass | 26, 1,580, 93, 263 |
-| ngp_ingest | 132,878 | 49,941 | 0.33 | +274 | +42 | +760 | +3 | 0 | 0 | proved | pass | 22, 787, 41, 709 |
-| ngp_aligner | 110,242 | 85,765 | 0.32 | +365 | +30 | +1,194 | +12 | 0 | 0 | proved | pass | 9, 768, 16, 110 |
-| ngp_link_tx | 27,900 | 7,778 | 0.54 | +1,344 | +27 | +1,537 | +8 | 0 | 0 | proved | pass | 11, 342, 29, 81 |
-| ngp_link_rx | 34,135 | 9,914 | 0.55 | +1,182 | +35 | +1,495 | +12 | 0 | 0 | proved | pass | 9, 275, 20, 32 |
-| ngp_sk | 72,047 | 9,911 | 0.53 | +539 | +35 | +1,019 | +6 | 0 | 0 | proved | pass | 23, 588, 202, 625 |
+| ngp_ctrl | 51,034 | 6,012 | 0.32 | +678 | +45 | +918 | +16 | 0 | 0 | proved | pass | 5, 122, 11, 113 |
+| ngp_branch_filter | 56,175 | 7,210 | 0.57 | +418 | +45 | +1,194 | +14 | 0 | 0 | proved | pass | 3, 98, 23, 13 |
+| ngp_beam_lane | 47,102 | 5,736 | 0.27 | +565 | +41 | +1,267 | +11 | 0 | 0 | proved | pass | 3, 99, 15, 37 |
+| ngp_model_engine | 61,608 | 18,308 | 0.38 | +323 | +5 | +737 | +9 | 0 | 0 | proved | pass | 10, 122, 15, 26 |
+| ngp_tail | 60,590 | 9,698 | 0.56 | +458 | +41 | +1,229 | +11 | 0 | 0 | proved | pass | 6, 127, 14, 34 |
+| ngp_ingest | 142,826 | 50,707 | 0.33 | +408 | +19 | +788 | +8 | 0 | 0 | proved | pass | 7, 265, 19, 507 |
+| ngp_aligner | 93,020 | 84,445 | 0.32 | +233 | +12 | +1,166 | +11 | 0 | 0 | proved | pass | 3, 161, 3, 39 |
+| ngp_link_tx | 27,945 | 7,777 | 0.54 | +1,302 | +22 | +1,525 | +9 | 0 | 0 | proved | pass | 2, 84, 4, 24 |
+| ngp_link_rx | 41,344 | 10,702 | 0.55 | +909 | +29 | +1,497 | +15 | 0 | 0 | proved | pass | 4, 113, 11, 13 |
+| ngp_sk | 72,047 | 9,911 | 0.53 | +539 | +35 | +1,019 | +6 | 0 | 0 | proved | pass | 9, 138, 23, 109 |
 
 The gate-level runs take each unit's own bench. The phasor's test reads the
 side channel's width from the port, the beam lane's bench holds lane 0 alone,
