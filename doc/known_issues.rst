@@ -14,22 +14,9 @@ Targets
 
 * The chip's netlist must pass one top-level test. ``make pnr-gate-top`` runs
   ``test_full_rate_bitexact`` on the synthesized netlist of the chip, with the
-  beam lanes at RTL, on Verilator, where it passes (see Layout below). The
-  reset check from X of the same target runs in the simulator and was not
-  run for this release, because it peaks at 12.8 GB.
-* ``make ci`` held to two cores misses its 60 minutes. A clean-clone run of
-  commit dfe94cd on two cores reached the end of ``make test`` and the proofs
-  in 2,848 s and stopped there on the SK unit bench's capture test (now a
-  known failure), so coverage and the mutant rows did not run. The mutant
-  rows took 2,283 s of their own time in the eight-core run, about 1,150 s
-  on two cores, so the whole run on two cores comes to about 4,000 s. The
-  eight-core run of commit 592f1c3 passed in 1,354 s. This release added the
-  SK benches (about 10 minutes of CPU in the top-level bench and 2 in the
-  chain's), the crossing FIFO's stress tests and proofs (1,220 s of CPU in
-  all for its eight proofs, against 480 s before), 11 mutant rows and the
-  model's own tests. Moving the 4-bit twins of the SK tests and the
-  crossing FIFO's fixed-ratio proofs to ``make regress`` would bring it back
-  under the hour, and was not done in this release.
+  beam lanes at RTL, on Verilator, where it passed on an earlier RTL (see
+  Layout below). Neither it nor the reset check from X of the same target,
+  which peaks at 12.8 GB in the simulator, was run on this release's RTL.
 * The proof of the link transmitter (``link_tx``, PDR) took from 20 s to
   more than 330 s on the same model from run to run, because the PDR engine
   does not take the same path every time. Three PDR runs now race on it and

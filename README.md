@@ -176,7 +176,7 @@ the tools. The regression figures are in Regression below.
 | Gate level of the chip with the 64 lane pairs at RTL, with the 4-bit input, on the RTL before this release's stop and epoch fixes: netlist of 1,666,927 cells and 335,427 flops | reset check from X in the simulator: all 23 control outputs known, 150 s, peak 12.8 GB | every control output known after reset from X | `make pnr-gate-top PNR_TOP_GATE_SECONDS=1200` |
 | Gate level of the chip with the 64 lane pairs at RTL, on commit 0b7e646: netlist of 1,697,911 cells and 335,278 flops, on Verilator with the cells as their Liberty functions | `test_full_rate_bitexact` passes, 314 frames bit-exact with the model, 1,404 s at 16 core cycles a second, peak 0.40 GB; model built in 51.7 minutes, largest process 4.97 GB | one bit-exact top-level test passes | `make pnr-gate-top` |
 | `make ci` on 8 cores | exit 0 in 953 s (15.9 minutes) on commit f65e65b, clean clone, empty home folder, with layouts on four of the cores | about half an hour on 8 cores | `.ci/run` |
-| `make ci` on 2 cores, clean clone, empty home folder | not met: a run of commit dfe94cd held to two cores reached the end of `make test` and the proofs in 2,848 s and stopped there on the SK unit bench's capture test, now a known failure, so coverage and the mutant rows did not run; with the mutant rows' 2,283 s of the eight-core run spread over two cores, the whole run comes to about 4,000 s (see the known issues) | 60 minutes | `.ci/run` under `taskset` on two cores |
+| `make ci` on 2 cores, clean clone, empty home folder | exit 0 in 2,488 s (41.5 minutes) on commit 7201868, held to two cores while other work used the other six; 561 tests passed, 25 proofs, 66 mutant rows as on eight cores | 60 minutes | `.ci/run` under `taskset` on two cores |
 
 The synthesis figures are by unit in the output of `make synth`, and the
 excerpts of the last full run, made with the SK unit, are kept with the
