@@ -1105,17 +1105,26 @@ class Bench:
         await self.write64(REGS.TB_LOAD_LO, REGS.TB_LOAD_HI, value)
         await self.write(REGS.TB_ARM, REGS.ARM)
         await self.cycles(2)
-        self.load_value = value
-        self.sync_request = True
-        from cocotb.triggers import FallingEdge
-        while self.sync_request:
-            await FallingEdge(self.dut.clk)
-        self.load_cycle = self.sync_cycle
+        await self.pulse_sync(value)
         await self.cycles(3)
         status = await self.read(REGS.STATUS)
         assert status & REGS.STATUS_TB_RUNNING, f"STATUS {status:#x}: timebase not running after the load"
         assert not status & REGS.STATUS_TB_ARMED, f"STATUS {status:#x}: load still armed after i_sync"
         return 512 * (value // 512 + 3)
+
+    async def pulse_sync(self, value):
+        """Drives i_sync for a load of value armed before, and returns what the old timebase would have
+        read in the load cycle (None before the first load)."""
+        from cocotb.triggers import FallingEdge
+        old_value, old_cycle = self.load_value, self.load_cycle
+        self.load_value = value
+        self.sync_request = True
+        while self.sync_request:
+            await FallingEdge(self.dut.clk)
+        self.load_cycle = self.sync_cycle
+        if old_value is None:
+            return None
+        return old_value + self.load_cycle - old_cycle
 
     async def arm_switch(self, tick):
         await self.write64(REGS.SWITCH_LO, REGS.SWITCH_HI, tick)

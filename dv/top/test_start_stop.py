@@ -4,7 +4,6 @@ from dataclasses import replace
 from types import SimpleNamespace
 
 import numpy as np
-from cocotb.triggers import FallingEdge
 
 from ngp_ctrl_write import busy_phases, clear_tb, write_ctrl_at
 from ngp_env import ANTENNAS, APS, BEAMS, REGS, Config, InBeat, check_stream, random_bank, random_coefs, \
@@ -328,13 +327,7 @@ async def test_timebase_load_while_running(bench):
     phases = busy_phases(0, False)
     while any((bench.tb + 2 + k) % 64 in phases for k in range(-6, 7)):
         await bench.cycles(1)
-    old_value, old_cycle = bench.load_value, bench.load_cycle
-    bench.load_value = new_load
-    bench.sync_request = True
-    while bench.sync_request:
-        await FallingEdge(bench.dut.clk)
-    bench.load_cycle = bench.sync_cycle
-    stop = old_value + bench.load_cycle - old_cycle
+    stop = await bench.pulse_sync(new_load)
     t_start = 512 * (new_load // 512 + 3)
     bench.log.info("timebase loaded with %d in the cycle after old TB %d", new_load, stop - 1)
     await bench.cycles(3)
@@ -471,12 +464,7 @@ async def test_timebase_load_stop_cycle(bench):
     await bench.write64(regs.TB_LOAD_LO, regs.TB_LOAD_HI, new_load)
     await bench.write(regs.TB_ARM, regs.ARM)
     await bench.until_tb(planned - 3)
-    bench.load_value = new_load
-    bench.sync_request = True
-    while bench.sync_request:
-        await FallingEdge(bench.dut.clk)
-    bench.load_cycle = bench.sync_cycle
-    stop = old_tb(bench.sync_cycle) + 1
+    stop = await bench.pulse_sync(new_load)
     assert abs(stop - planned) <= 3 and hole[0] + 8 < bench.sync_cycle < hole[-1] - 8, \
         f"stimulus: sync in cycle {bench.sync_cycle}, late beats from cycle {hole[0]} to {hole[-1]}"
     bench.log.info("timebase loaded with %d, i_sync in the cycle of old TB %d (T_START + %d)", new_load, stop - 1,
@@ -572,13 +560,7 @@ async def test_timebase_load_with_staged_ticks_in_flight(bench):
     phases = busy_phases(hold, True)
     while any((bench.tb + 2 + k) % 64 in phases for k in range(-6, 7)):
         await bench.cycles(1)
-    old_value, old_cycle = bench.load_value, bench.load_cycle
-    bench.load_value = new_load
-    bench.sync_request = True
-    while bench.sync_request:
-        await FallingEdge(bench.dut.clk)
-    bench.load_cycle = bench.sync_cycle
-    stop = old_value + bench.load_cycle - old_cycle
+    stop = await bench.pulse_sync(new_load)
     bench.log.info("epoch %d seen ended at TB %d (E + H + %d), epoch %d armed at TB %d, timebase loaded in the "
                    "cycle after old TB %d (E + H + %d)", epoch, ended, ended - epoch - hold, following, arm_tb,
                    stop - 1, stop - 1 - epoch - hold)

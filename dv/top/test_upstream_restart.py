@@ -3,7 +3,6 @@
 from dataclasses import replace
 
 import numpy as np
-from cocotb.triggers import FallingEdge
 
 from ngp_ctrl_write import WRITE_WINDOW, busy_phases, clear_tb, write_ctrl_at
 from ngp_env import REGS, check_stream, random_bank, random_samples, read_counters, stream
@@ -94,14 +93,8 @@ async def restart_with_upstream(bench, reload):
         await bench.write64(REGS.TB_LOAD_LO, REGS.TB_LOAD_HI, new_load)
         await bench.write(REGS.TB_ARM, REGS.ARM)
         await bench.until_tb(stop + 4)
-        old_value, old_cycle = bench.load_value, bench.load_cycle
-        bench.load_value = new_load
-        bench.sync_request = True
-        while bench.sync_request:
-            await FallingEdge(bench.dut.clk)
-        bench.load_cycle = bench.sync_cycle
+        stop_tb = await bench.pulse_sync(new_load)
         await bench.cycles(3)
-        stop_tb = old_value + bench.load_cycle - old_cycle
         assert stop + 4 <= stop_tb <= stop + WRITE_WINDOW, f"stimulus: load in the cycle after old TB {stop_tb - 1}"
         enable_tb = new_load
         bench.log.info("timebase loaded with %d in the cycle after old TB %d", new_load, stop_tb - 1)
