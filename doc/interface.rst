@@ -1860,9 +1860,10 @@ both set, from the first cycle in which both hold, well before ``T_START``. It
 reads 0 in the stop cycle of a timebase load while running, the cycle after
 the load. A read shows the state of the cycle of its ``ar`` handshake.
 
-A ``PWR_SAMPLES`` write applies to the integration in progress. That
-integration completes at the first written beat that brings its count to the
-new value or past it.
+A ``PWR_SAMPLES`` write applies to the integration in progress from the beat
+accepted four cycles before the write's ``aw`` and ``w`` handshake. That
+integration completes at the first written beat from there on that brings its
+count to the new value or past it.
 
 Counters
 --------

@@ -105,13 +105,13 @@ Tests and checks
   frames out within a run only, because a timebase load can move the ticks
   back. A backward load fired it before.
 * ``RX_FAULT_LAG`` (12 link cycles) is derived from the search model's bound
-  of two cycles, the refill after a skip and the crossing into the core, and
-  is not model-checked at the receiver's sizes. The receiver bench measured at
-  most 0.9 link cycles. The lane-level model in ``dv/lib/ngp_lanes.py``, which
-  follows the specification's two cycles of refill after each skip, delays a
-  later frame by up to 7 link cycles at the lanes, so the RTL shows a refilled
-  head sooner than the text allows, and no test at the ports checks that
-  timing.
+  of two cycles, the two link cycles of refill after a skip and the crossing
+  into the core, and is not model-checked at the receiver's sizes. The
+  receiver bench measured at most 0.9 link cycles. No test at the ports
+  checks the refill on its own. The lane-level model in ``dv/lib/ngp_lanes.py``
+  blanks a lane's head for the same two cycles after a skip, but shows a word
+  at the head in the link cycle after it arrives, which the receiver does
+  later.
 * With skipping lanes the search model no longer finds the stale-ALIGN case
   that the dark-lane flush prevents, at its sizes. The flush is kept, and the
   case was not run again at full size.

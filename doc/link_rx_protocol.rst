@@ -56,8 +56,7 @@ window.
 
 In the RTL a skip moves the lane FIFO's read pointer to the next ALIGN word,
 which a per-entry ALIGN mark and a priority encoder from the head find in the
-same cycle. The head queue is then refilled from the RAM, so the lane shows
-no head in the two cycles after the skip.
+same cycle. The head queue is then refilled from the RAM.
 
 Loss and recovery
 -----------------
