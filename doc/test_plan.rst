@@ -2044,6 +2044,10 @@ Properties
      - ``ngp_aligner``
      - ``aligner_frames``
      - ``a_frame_whole``, ``a_frame_in_order``, ``a_frame_due``
+   * - no readout starts in the stop cycle or while the datapath is stopped
+     - ``ngp_aligner``
+     - ``aligner_frames``
+     - ``a_readout_running``
    * - the CRC unit's output, two cycles after each column, is the CRC-32 of
        the columns since the last first one
      - ``ngp_crc32``

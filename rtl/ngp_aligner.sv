@@ -60,6 +60,7 @@ module ngp_aligner
   logic        [NUM_BEAM-1:0][COUNT_SUM_W-1:0] local_count_sum;
 
   // Upstream buffer
+  logic                                        readout_stage_r;
   logic                                        readout;
   logic                                        readout_r;
   logic                                        up_match;
@@ -147,9 +148,19 @@ module ngp_aligner
     end
   end
 
-  // Readout start
-  assign readout = up_role && tag_r[READOUT_STAGE].valid && tag_r[READOUT_STAGE].run &&
-      tag_r[READOUT_STAGE].tick[5:0] == 6'd0;
+  // Readout start. We gate it with i_running because the stage's run bit was
+  // registered before the stop cycle. The stage term is registered a stage
+  // early, so that this gate is all the logic in front of the buffer.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      readout_stage_r <= 1'b0;
+    end else begin
+      readout_stage_r <= up_role && tag_r[READOUT_STAGE-1].valid &&
+          tag_r[READOUT_STAGE-1].run && i_running && tag_r[READOUT_STAGE-1].tick[5:0] == 6'd0;
+    end
+  end
+
+  assign readout = readout_stage_r && i_running;
 
   // Window of the next readout. Until the run's first readout it starts at
   // T_START, which control gives a cycle after the start, so the window is
@@ -340,6 +351,17 @@ module ngp_aligner
 
   a_missing_only_emitted :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_up_missing |-> o_frame_out);
+
+  // Readouts start only while running, and then at every first row with run
+  // in the readout stage
+  a_no_readout_stopped :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_running |-> !readout);
+
+  a_readout_stage :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      $past(i_rst_n) && i_running && up_role == $past(up_role) |->
+      readout == (tag_r[READOUT_STAGE].valid && tag_r[READOUT_STAGE].run &&
+      tag_r[READOUT_STAGE].tick[5:0] == 6'd0 && up_role));
 
   // A window starting past the first readout's frame would discard its match
   a_first_readout_from_start :

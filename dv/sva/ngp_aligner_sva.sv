@@ -292,6 +292,10 @@ module ngp_aligner_sva
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_readout |=> !i_readout [* (FRAME_TICKS - 1)]);
 
+  // Nothing is read out in the stop cycle or later
+  a_readout_running :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_readout |-> i_running);
+
 endmodule
 
 bind ngp_aligner ngp_aligner_sva u_aligner_sva (

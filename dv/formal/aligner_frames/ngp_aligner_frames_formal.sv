@@ -237,6 +237,9 @@ module ngp_aligner_frames_formal
 
       // A frame that came whole out of the skew buffer goes out
       a_frame_due : assert (!due_r[4] || (frame_out && row_tag.tick == due_tick_r));
+
+      // Nothing is read out in the stop cycle or later
+      a_readout_running : assert (!u_dut.readout || i_running);
     end
   end
 
