@@ -110,8 +110,8 @@ endif
 # holds that lane alone. The model engine's test writes the pairs of context 0
 # alone, because writing a whole table took minutes on the netlist. The
 # aligner's bench leaves out its readout check at gate level, as it looks
-# inside the upstream buffer, and its test still compares every emitted frame
-# with the model at the ports.
+# inside the aligner, and its test still compares every emitted frame with the
+# model at the ports.
 ngp_adder_tree.gate_bench := beam_lane
 ngp_adder_tree.gate_instance := u_tree
 ngp_adder_tree.gate_test := test_beam_lane.test_adder_tree

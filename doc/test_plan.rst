@@ -1306,7 +1306,15 @@ are taken from the exact sums of the samples the bench is about to send.
   (loads forward and backward) and ``test_far_future_in_hold`` (ten frames
   about 10^8 ticks ahead after a start and after a load) check that the new
   run's frames are added and that far-future frames are discarded as they
-  commit.
+  commit. ``test_stop_at_readout_start`` stops a tail at position 3 with the
+  stop cycle 4, 3, 2 and 1 cycles before the readout start of frame ``g``,
+  in that cycle and one cycle after it, and a middle at position 1 in that
+  cycle. Frames ``g`` and the two after it are committed by then, and every
+  frame of the run is sent 150 cycles ahead of its readout. No readout may
+  start in the stop cycle or later, and the counters read after the last
+  frame sent has been discarded must equal the model's. So ``g`` is counted
+  in ``CNT_UP_STALE`` for the stop in its readout cycle and every earlier
+  one, and in ``CNT_UP_MATCH`` for the stop a cycle later.
 * ``ingest``: ``test_lead_after_epoch_lowering_n`` (mode 3 to 0, 101 beats
   sent 800 ticks ahead, all written and read) and
   ``test_lead_across_epoch_all_modes`` (every pair of modes, leads of 255 and

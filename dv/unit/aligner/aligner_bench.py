@@ -31,7 +31,7 @@ LINK_WIDTH_BIT = 77
 COUNT_SUM_BITS = 15
 
 # A netlist keeps its ports only, so at gate level the bench leaves out the
-# readout record and the protocol switch, which look inside the upstream buffer
+# readout record and the protocol switch, which look inside the aligner
 GATE_LEVEL = os.environ.get("NGP_GATE_UNIT") == "ngp_aligner"
 
 
@@ -364,8 +364,10 @@ class AlignerBench:
                 self.events[name] += 1
                 self.event_cycles[name].append(self.cycle)
         self.stale_status.append(read(dut.o_up_stale_status))
-        if not GATE_LEVEL and read(dut.u_upstream.i_readout):
-            self.readouts.append(self.cycle)
+        # The readout start depends on i_running, which the bench drives after this
+        # sample, so it is taken from its register a cycle later
+        if not GATE_LEVEL and read(dut.readout_r):
+            self.readouts.append(self.cycle - 1)
         ready = read(dut.o_up_ready)
         assert ready == int(not self.in_reset), f"o_up_ready {ready} at cycle {self.cycle}"
         tag = unpack_tag(read(dut.o_row_tag))
@@ -501,7 +503,7 @@ class AlignerBench:
         after = item.commit_cycle if item.done else self.cycle
         return min((cycle for cycle in self.flush_at if cycle > after), default=NEVER)
 
-    def reference(self, segment, frames, slot_at_verdict=False):
+    def reference(self, segment, frames, slot_at_verdict=False, stop=None, idle_until=None):
         """Expected frames and counters from the chip model's aligner, for one segment.
 
         Each frame takes its slot at its first column and holds it to its verdict, and a
@@ -510,11 +512,18 @@ class AlignerBench:
         specification, and serves only to show that a random draw tells the two apart.
 
         A frame of the other input width is handled as one of another mode, so the model
-        is given the pair of mode and width where it compares modes."""
+        is given the pair of mode and width where it compares modes.
+
+        With stop, the datapath stops in that cycle and no readout starts from then on,
+        and the upstream buffer goes on discarding by the schedule up to idle_until. The
+        model counts CNT_UP_MISSING at the readout, so there a frame that the stop cuts
+        counts too if nothing was added to it."""
         model = chip.ChipModel(role=self.role, position=self.position,
                                readout_lag=segment.offset + READOUT_LAG)
         model.local_frames = [replace(frame, mode=(frame.mode, self.width))
                               for frame in (self.local_frame(tick, segment) for tick in frames)]
+        if stop is not None:
+            model.stop(stop, idle_until=idle_until)
         last = segment.last_cycle if segment.last_cycle is not None else NEVER
         items = [item for item in self.sent + list(self.upstream) if item.first_cycle is not None]
         if slot_at_verdict:

@@ -949,3 +949,67 @@ async def test_far_future_in_hold(dut):
     await run_frames(bench, restart, 3)
     counters = check_run(bench, frames, load)
     assert counters["CNT_UP_STALE"] == 10 and counters["CNT_UP_FULL"] == 0
+
+
+# Upstream frames sent on the chain's schedule commit this many cycles before their
+# readouts, so three are queued at every readout start
+CHAIN_LEAD = 150
+
+
+async def stop_near_readout(dut, role, position, shift, seed, clock):
+    """Stop shift cycles after the readout start of frame g, the fifth of the run, with
+    every frame of the run sent on the chain's schedule, and stay stopped until the last
+    frame sent has been discarded. Checks the counters against the model's and returns
+    them."""
+    bench = await started(dut, role, position, seed=seed, clock=clock)
+    start = begin(bench)
+    frames = frames_from(start, 12)
+    send_on_schedule(bench, frames, lead=CHAIN_LEAD)
+    stop = bench.readout_cycle(frames[4]) + shift
+    await bench.run_until(stop)
+    dut.i_running.value = 0
+
+    # Rows tagged before the stop still come with run set for a while
+    old_end = bench.tick + OLD_ROWS
+    bench.run_pattern = lambda tick: start <= tick < old_end
+    read_at = bench.readout_cycle(frames[-1]) + 32
+    await bench.run_until(read_at)
+
+    late = [cycle for cycle in bench.readouts if cycle >= stop]
+    assert not late, f"readout starts at {late} on or after the stop cycle {stop}"
+    # A frame goes out if its last row left the aligner, 65 cycles after the readout
+    # start, before the stop cycle
+    emitted, _ = bench.check_against_model()
+    assert [frame.tick for frame in emitted] == [
+        tick for tick in frames if bench.readout_cycle(tick) + 65 < stop]
+    _, counters = bench.reference(bench.segments[-1], frames, stop=stop, idle_until=read_at)
+    names = {"o_up_match": "CNT_UP_MATCH", "o_up_stale": "CNT_UP_STALE",
+             "o_up_missing": "CNT_UP_MISSING", "o_up_mode": "CNT_UP_MODE",
+             "o_up_full": "CNT_UP_FULL"}
+    got = {counter: bench.count(event, read_at) for event, counter in names.items()}
+    want = {counter: counters[counter] for counter in names.values()}
+    assert got == want, f"stop {shift:+d} cycles from readout g: counters {got}, expected {want}"
+    return want
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_stop_at_readout_start(dut):
+    """A stop whose stop cycle is the readout start of frame g, with g and two later frames
+    already committed. The readout is not made, and g stays at the head of the queue until
+    the stopped schedule passes it and it is discarded as stale, as with a stop one to four
+    cycles earlier. A stop one cycle later lets the readout add g."""
+    cases = [(ROLE_TAIL, 3, shift) for shift in (-4, -3, -2, -1, 0, 1)] + [(ROLE_MIDDLE, 1, 0)]
+    results = {}
+    for index, (role, position, shift) in enumerate(cases):
+        results[(role, shift)] = await stop_near_readout(dut, role, position, shift,
+                                                         seed=110 + index, clock=index == 0)
+        dut._log.info("role %d position %d, stop %+d cycles from readout g: %s", role,
+                      position, shift, results[(role, shift)])
+
+    # The model's own outcome: g is read only by the later stop
+    earlier = [results[(ROLE_TAIL, shift)] for shift in (-4, -3, -2, -1)]
+    assert all(counters == results[(ROLE_TAIL, 0)] for counters in earlier)
+    assert results[(ROLE_MIDDLE, 0)] == results[(ROLE_TAIL, 0)]
+    later = results[(ROLE_TAIL, 1)]
+    assert later["CNT_UP_MATCH"] == results[(ROLE_TAIL, 0)]["CNT_UP_MATCH"] + 1
+    assert later["CNT_UP_STALE"] == results[(ROLE_TAIL, 0)]["CNT_UP_STALE"] - 1
