@@ -1270,6 +1270,23 @@ def test_buffer_discards_by_the_schedule_while_stopped():
     assert quiet.counters["CNT_UP_STALE"] == 0
 
 
+def test_stop_cut_frame_with_upstream_sums_is_not_uncounted():
+    chip = ChipModel(role=ROLE_TAIL, position=1, mode=0, readout_lag=26, align_lag=28)
+    t_start = chip.enable(0)
+    f = t_start + 64 * 4
+    flagged = upstream_frame(f)
+    flagged.up_missing = True
+    chip.add_upstream(flagged, chip.readout_tb(f) - 100)
+    # the last row of f leaves in the stop cycle, after the readout of f + 64
+    chip.stop(f + 63 + chip.hold + 28)
+    chip.run(f + 64 * 4)
+    assert chip.cut_frame.tick == f and chip.cut_frame.chips == 2 and chip.cut_frame.up_missing
+    # f carries the upstream's flag but was added, so only the four local-only frames sent
+    # before it count
+    assert [frame.chips for frame in chip.frames] == [1] * 4
+    assert chip.counters["CNT_UP_MISSING"] == 4
+
+
 def test_buffer_discard_while_stopped_follows_the_readout_grid():
     chip = ChipModel(role=ROLE_TAIL, position=1, mode=0, readout_lag=26)
     t_start = chip.enable(0)

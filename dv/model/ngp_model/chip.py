@@ -996,8 +996,10 @@ class ChipModel:
             emitted = [f for f in self.frames if f.tick + 63 + self.hold + self.align_lag < self.stop_tb]
             cut = self.frames[len(emitted):len(emitted) + 1]
             self.cut_frame = cut[0] if cut and cut[0].tick + self.hold + self.align_lag < self.stop_tb else None
-            # CNT_UP_MISSING counts local-only frames sent, and a frame cut by the stop is never sent
-            counters["CNT_UP_MISSING"] -= sum(1 for frame in self.frames[len(emitted):] if frame.up_missing)
+            # CNT_UP_MISSING counts local-only frames sent, and a frame cut by the stop is never sent. A
+            # frame with upstream sums carries the upstream's flag, and was never counted.
+            counters["CNT_UP_MISSING"] -= sum(1 for frame in self.frames[len(emitted):]
+                                              if frame.up_missing and frame.chips == 1)
             self.frames = emitted
         self.sat_cnt = np.zeros(64, dtype=np.int64)
         self.packets = []
