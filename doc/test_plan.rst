@@ -605,6 +605,81 @@ reach the tail's packet writer whole, where it is closed or was refused a slot
 at its first row, or must be ended by the link transmitter in the head and
 middle roles. Neither may take a frame that the aligner did not count.
 
+``dv/top/test_stop_boundaries.py`` places a stop on the cycle at which the
+work of one stage is cut, and a cycle either side, for the stages that the
+tests above do not pin to the cycle. Each test stops and starts the chip several times in one run
+and reads the counters, ``SAT_CNT`` and the packets or link frames while it
+is stopped. The bench watches the register bus, and the ``CTRL`` write that
+clears ``ENABLE`` is placed by its ``aw`` and ``w`` handshake, so the stop
+cycle is the cycle after it. A handshake in any other cycle fails the test as
+a stimulus error. ``ENABLE`` is set again at once, and its handshake gives the
+next ``T_START``. The model of each run starts from the model of the run
+before, with the cycles that the specification gives (the readout of frame
+``f`` at ``TB = f + H + 35``, the coarse delay read of tick ``t`` at
+``t + 6`` and its lane check at ``t + 15``), and each read is compared with
+what the model counts since the read before.
+
+Except in the 4-bit test the input of a run ends 40 ticks before its stop,
+so the samples read around the stop are missing. Lane pair (0, 0) has an
+offset of 20 samples and is clamped in every cycle, and in the tail the gains
+saturate nearly every output sample. ``CNT_UNDERRUN``, ``CNT_CLAMP`` and, in
+the tail, ``SAT_CNT`` then move in every cycle, and the model must give other
+values for a stop a cycle earlier or later. In the middle and tail roles the lane-level link sends an
+upstream frame on the chain's schedule for every frame from the first
+``T_START`` on, while stopped too, so each commits about 100 cycles before
+its readout and the frames that arrive while stopped are discarded as stale.
+The model must give the same counts for crossing latencies of 0 and 48
+cycles. Frame ``g`` below is the third frame of a run, ``T_START + 128``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stops
+     - In CI
+   * - ``test_stop_at_readout_start_tail``
+     - a tail at position 1 in mode 0, stopped from four cycles before to two
+       after the readout start of ``g``. Up to the stop in that cycle, ``g``
+       must stay at the head of the queue and be discarded as stale while
+       stopped, and at the two later stops it must be added. Frame ``g - 64``,
+       whose last row leaves the aligner a cycle after the readout start of
+       ``g``, goes out only at the last stop
+     - Verilator
+   * - ``test_stop_at_readout_start_tail_position4``
+     - the same at position 4, a cycle either side of the readout start
+     - Verilator
+   * - ``test_stop_at_readout_start_middle``
+     - a middle chip at position 2, from a cycle before to two after the
+       readout start, with ``g - 64`` on the lanes only at the last stop and
+       never counted in ``CNT_TX_DROP``
+     - Verilator
+   * - ``test_load_at_readout_start_tail``
+     - a tail at position 3, stopped by timebase loads whose stop cycle falls
+       from a cycle before to two after the readout start. Each new run is
+       stopped by ``ENABLE`` soon after the load, long before its
+       ``T_START``, and read while stopped
+     - Verilator
+   * - ``test_stop_at_frame_end_head``
+     - a head chip, stopped in the cycle in which the last row of frame
+       ``T_START + 64`` leaves the aligner and one and two cycles after. Only
+       the last two stops send that frame on the lanes
+     - Verilator
+   * - ``test_stop_cuts_bf_sat_width4``
+     - 4-bit input in mode 0 under a coefficient set that saturates every
+       4-bit output of branch 1, with the input running on past each stop.
+       Three stops a cycle apart must each give the model's ``CNT_BF_SAT``,
+       which counts the outputs of every tick whose coarse delay read came
+       before the stop
+     - Verilator
+   * - ``test_stop_at_sk_landing``
+     - SK flagging with ``m = 8`` and one antenna stuck, stopped a cycle
+       before, in and after the cycle in which the decision of the run's
+       first block reaches its landing read. Only the last stop lands it, and
+       ``SK_CNT`` and ``SK_FLAGGED`` must equal the model's
+     - Verilator
+
+The seven tests take about three CPU minutes on Verilator.
+
 ``dv/top/test_limits.py`` holds four short tests. ``test_link_lane_skew_steps``
 steps the skew of each lane through seven settings between frames, so that
 every lane sits in every skew bin of the cover points below while frames are
