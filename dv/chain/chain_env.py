@@ -146,6 +146,7 @@ class ChainBench:
         self.probes = []
         self.probing = True
         self.last_models = None
+        self.clocks = {}
 
     def finding(self, message):
         """Records a failed check, so that the test goes on and reports every mismatch."""
@@ -183,16 +184,19 @@ class ChainBench:
             chip.drive_idle()
         dut.sync.value = 0
 
-        async def clock(signal, period, phase):
+        # kept by chip and name, so that a test can stop a link clock
+        async def clock(key, signal, period, phase):
             await Timer(phase, "ps")
-            Clock(signal, period, "ps", period_high=period // 2).start(start_high=False)
+            self.clocks[key] = Clock(signal, period, "ps", period_high=period // 2)
+            self.clocks[key].start(start_high=False)
 
-        cocotb.start_soon(clock(dut.clk, CORE_PERIOD_PS, self.random.randrange(1, CORE_PERIOD_PS)))
+        cocotb.start_soon(clock("clk", dut.clk, CORE_PERIOD_PS, self.random.randrange(1, CORE_PERIOD_PS)))
         for index, chip in enumerate(self.chips):
             for name in ("rx_clk", "tx_clk"):
                 period = self.random.choice(LINK_PERIODS_PS)
                 self.periods[(index, name)] = period
-                cocotb.start_soon(clock(getattr(chip.dut, name), period, self.random.randrange(1, period)))
+                cocotb.start_soon(clock((index, name), getattr(chip.dut, name), period,
+                                        self.random.randrange(1, period)))
         self.log.info("link clock periods: %s", ", ".join(f"{ROLE_NAMES[i]} {n} {p} ps"
                                                          for (i, n), p in sorted(self.periods.items())))
         for chip in self.chips:
