@@ -1009,8 +1009,9 @@ clock and one sync, each with its own input stream, tables, settings and MAC
 port. The lanes of each chip reach the next chip through the lane channel
 model of ``dv/lib/ngp_lanes.py``, with a random skew of 0 to 32 link cycles
 per lane, idle and bubble jitter, and link clocks one picosecond (about 390
-ppm) off the nominal period either way. The chips sit at positions 0, 1 and
-2, or at 13, 14 and 15, where the first chip is a middle chip with no
+ppm) off the nominal period either way. A test can stop a link clock for
+good, as the specification allows for a clock that the role does not use.
+The chips sit at positions 0, 1 and 2, or at 13, 14 and 15, where the first chip is a middle chip with no
 upstream (the head role needs position 0) and the tail holds its rows for
 3,840 cycles.
 
@@ -1125,6 +1126,30 @@ cycle watchdog.
        the tail, and the packets, frames and counters (``CNT_UP_MISSING``,
        ``CNT_UP_STALE``, ``CNT_UP_MATCH`` and ``IRQ_STATUS.UP_MISSING``) equal
        the models
+     - Verilator
+   * - ``test_idle_link_clocks``
+     - the head's ``i_rx_clk`` and the tail's ``i_tx_clk`` stopped for good
+       with their resets released. Before that the head's receiver is
+       aligned in the middle role and taken into a frame, and the tail runs
+       as a head until its transmitter is inside its first frame. After a
+       core reset the chain runs in mode 2 with input. Every chip's
+       ``STATUS`` after the reset, while running and after the stop, and its
+       counters, ``IRQ_STATUS`` and ``o_irq`` after the stop equal the
+       models, with ``RX_ALIGNED`` 0 on the head. The links' frames and the
+       tail's packets are bit-exact
+     - Verilator
+   * - ``test_stop_at_readout_start``
+     - every chip stopped in mode 0 by a ``CTRL`` write whose handshake comes
+       one cycle before the tail's readout start of frame ``g``, then started
+       again and stopped with the handshake in the cycle before it, so that
+       the tail's stop cycle is that readout start and the middle's is its
+       own for ``g + 256``. Each handshake is aimed by a measured lead and
+       seen on the ports, and a read of the head's ``CTRL`` in the handshake
+       cycle and in the next one shows the stop cycle. In both cases frame
+       ``g`` is not read out and is counted in ``CNT_UP_STALE`` as the
+       stopped schedule passes it. ``CNT_UP_MATCH``, ``CNT_UP_STALE`` and
+       ``CNT_FRAMES`` of the middle and the tail are checked by the rules of
+       the specification
      - Verilator
 
 Units
