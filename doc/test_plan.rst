@@ -525,6 +525,68 @@ the same counts for every cycle of the stop write and of the reads and for
 crossing latencies from 0 to 48 cycles, and a buffer that stopped discarding
 at the stop must read fewer.
 
+Idle link clocks
+----------------
+
+The interface specification (section Clocks, resets and ports) lets a link
+clock that the role does not use stay idle from power-up.
+``dv/top/test_idle_link_clock.py`` holds such a clock low with its reset
+released and runs the role that leaves it idle: head without ``i_rx_clk``,
+single without either link clock and tail without ``i_tx_clk``. Each test
+resets the core and then runs mode 2 with a bank written and switched in, the
+timebase loaded, ``ENABLE`` set and input flowing. ``STATUS`` must read 0
+after the core reset, ``0x63`` at four reads while running and ``0x61`` after
+the stop, with ``RX_ALIGNED`` added in the tail while the lane-level receiver
+is aligned. The counters fed by the link domains (``CNT_RX_CRC``,
+``CNT_RX_ALIGN``, ``CNT_RX_LANE_OVF``, the five upstream counters and
+``CNT_TX_DROP``), ``IRQ_STATUS`` and ``o_irq`` must read 0 after the reset and
+equal the model after the run. The head's frames are checked on the lanes, and
+the single and tail packets bit-exact.
+
+A clock that is idle from power-up leaves its domain in the random state of
+the simulator's seed, and only the first test of a process sees it. To see the
+state of one seed, run a power-up test alone, for example
+``make test BENCH=top SIM=verilator SEED=6
+COCOTB_TEST_FILTER=test_head_rx_clock_idle_from_power_up``. The other tests
+make the adverse state themselves. They run the clock, bring its domain into a
+state that a reset would clear and then stop the clock for good, and we treat
+that domain as one that powered up in that state. The specification says
+nothing of a clock that stops.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Idle clock and the state of its domain
+     - In CI
+   * - ``test_head_rx_clock_idle_from_power_up``
+     - ``i_rx_clk`` from the start of the test
+     - Verilator
+   * - ``test_single_link_clocks_idle_from_power_up``
+     - both link clocks from the start of the test
+     - Verilator
+   * - ``test_tail_tx_clock_idle_from_power_up``
+     - ``i_tx_clk`` from the start of the test
+     - Verilator
+   * - ``test_tail_tx_clock_stopped_mid_frame``
+     - ``i_tx_clk`` stopped 10 to 24 data columns into a frame of a running
+       head, while the next frame's rows go into the crossing FIFO
+     - Verilator
+   * - ``test_head_rx_clock_stopped_aligned``
+     - ``i_rx_clk`` stopped in a middle chip at position 1, aligned on a
+       clean stream after an alignment loss, lane overflows and a CRC error,
+       3 to 6 link cycles after that error's verdict and a few data columns
+       into the next frame
+     - Verilator
+   * - ``test_single_link_clocks_stopped``
+     - both, in a running middle chip at position 1, the receive domain as
+       above and then the transmit domain as in the tail test
+     - Verilator
+
+A transmitter that a running head or middle chip still feeds is below the
+rated link clock, so the tests reset the core before the next frame's last row
+leaves the aligner.
+
 Stops and limits
 ----------------
 
