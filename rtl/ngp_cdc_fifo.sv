@@ -660,10 +660,13 @@ module ngp_cdc_fifo #(
   a_rd_idle_in_reset :
   assert property (@(posedge i_rd_clk) !i_rd_rst_n |=> !o_rd_valid && !o_rd_flush);
 
+  // The bound holds once each side has seen the other's last reset. A write
+  // clock that stopped before a read reset leaves an old count standing.
   a_restart_bound :
   assert property (@(posedge i_rd_clk) disable iff (!wr_checks_on_r || !rd_checks_on_r)
                    restart_wr_edges == RESTART_CYCLES && restart_rd_edges == RESTART_CYCLES &&
-                   wr_resets == rd_seen_wr_resets |-> restart_wr_ran && restart_rd_ran);
+                   wr_resets == rd_seen_wr_resets && rd_resets == wr_seen_rd_resets |->
+                   restart_wr_ran && restart_rd_ran);
 
   // Tag cycle
   // Every step from zero around the cycle changes one bit and never returns
