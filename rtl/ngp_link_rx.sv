@@ -304,7 +304,12 @@ module ngp_link_rx
       .o_sync (aligned_sync)
   );
 
-  assign o_aligned = aligned_sync;
+  // The search state is masked in the roles that may leave the receive clock
+  // idle, because that domain then keeps its power-up state. The words and
+  // events need no mask. The crossing never restarts against a receive side
+  // that stands still, and the core takes the event counts as it finds them
+  // after its reset.
+  assign o_aligned = aligned_sync && core_enable;
 
   ngp_link_rx_events #(
       .NUM_EVENTS(NUM_EVENTS)
@@ -372,6 +377,34 @@ module ngp_link_rx
       o_up_valid && !i_up_ready && !o_up_flush |=> o_up_valid && $stable(
       o_up_word
   ));
+
+  // Receive clock still since the last core reset
+  int   rx_edges;
+  int   rx_edges_at_reset;
+  logic rx_still;
+
+  initial rx_edges = 0;
+
+  always @(posedge i_rx_clk) begin
+    rx_edges <= rx_edges + 1;
+  end
+
+  always @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rx_edges_at_reset <= rx_edges;
+    end
+  end
+
+  assign rx_still = rx_edges == rx_edges_at_reset;
+
+  // Roles without the receive clock
+  a_unaligned_outside_role :
+  assert property (@(posedge i_clk) disable iff (core_checks_off) !core_enable |-> !o_aligned);
+
+  a_still_domain_unseen :
+  assert property (@(posedge i_clk) disable iff (core_checks_off)
+      !core_enable && rx_still |-> !o_up_valid && !o_up_flush && !o_aligned &&
+      !o_event_crc && !o_event_align && o_event_lane_ovf == '0);
 `endif
 
 endmodule

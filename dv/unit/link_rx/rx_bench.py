@@ -316,25 +316,30 @@ class RxBench:
         self.core_reset_cycles = 0
         self.rx_reset_cycles = 0
         self.core_cycle = 0
+        self.rx_clock = None
         self.stamp = 0
         self.frames = []
 
-    async def start(self, core_reset=4, rx_reset=4):
+    async def start(self, core_reset=4, rx_reset=4, rx_clock=True):
+        """Starts the clocks and resets. Without rx_clock the receive clock stays low and
+        the receive domain keeps the state it has, as a chip whose role leaves it idle."""
         dut = self.dut
         dut.rst_n.value = 0
-        dut.rx_rst_n.value = 0
+        dut.rx_rst_n.value = 0 if rx_clock else 1
         dut.role.value = self.role
         dut.position.value = self.position
         dut.up_ready.value = 0
         dut.rx_valid.value = 0
         dut.rx_ctrl.value = 0
         dut.rx_data.value = 0
+        dut.rx_clk.value = 0
         await Timer(1, unit="ns")
-        cocotb.start_soon(Clock(dut.rx_clk, RX_PERIOD_PS, unit="ps").start())
+        if rx_clock:
+            self.start_rx_clock()
         await Timer(1, unit="ns")
         cocotb.start_soon(Clock(dut.clk, CORE_PERIOD_PS, unit="ps").start())
         self.core_reset_cycles = core_reset
-        self.rx_reset_cycles = rx_reset
+        self.rx_reset_cycles = rx_reset if rx_clock else 0
         cocotb.start_soon(self._core_side())
         cocotb.start_soon(self._rx_reset())
         # The link runs on through a receive reset, whose words are lost
@@ -352,6 +357,15 @@ class RxBench:
                 self.rx_reset_cycles -= 1
             elif self.rx_reset_cycles == 0:
                 dut.rx_rst_n.value = 1
+
+    def start_rx_clock(self):
+        self.rx_clock = Clock(self.dut.rx_clk, RX_PERIOD_PS, unit="ps")
+        self.rx_clock.start()
+
+    def stop_rx_clock(self):
+        """Stops the receive clock low, for good or until start_rx_clock."""
+        self.rx_clock.stop()
+        self.dut.rx_clk.value = 0
 
     def set_rx_reset(self, active):
         """Drives the receive reset now, for a caller at the falling edge, and holds it."""
