@@ -341,6 +341,31 @@ module ngp_link_tx
   a_drop_pulse :
   assert property (@(posedge i_clk) disable iff (checks_off) o_tx_drop |=> !o_tx_drop);
 
+  // Transmit clock still since the last core reset
+  int   tx_edges;
+  int   tx_edges_at_reset;
+  logic tx_still;
+
+  initial tx_edges = 0;
+
+  always @(posedge i_tx_clk) begin
+    tx_edges <= tx_edges + 1;
+  end
+
+  always @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tx_edges_at_reset <= tx_edges;
+    end
+  end
+
+  assign tx_still = tx_edges == tx_edges_at_reset;
+
+  // Neither crossing runs against a transmit domain that stands still, so in
+  // the roles that leave its clock idle nothing of it reaches the core
+  a_still_domain_unseen :
+  assert property (@(posedge i_clk) disable iff (checks_off)
+      tx_still |-> !data_wr_ready && !desc_wr_ready && !data_wr_flush && !desc_wr_flush);
+
 `endif
 
 endmodule

@@ -738,3 +738,58 @@ async def test_core_reset_while_discarding(dut):
     assert not set(stopped) & set(sent)
     assert len(clear) >= 12
     dut._log.info(f"{len(sent)} sent, {len(dropped)} dropped, {len(clear)} clear of the resets")
+
+
+def pad_to_now(bench):
+    """Idle slots up to the next frame period boundary, so that frames added next start
+    after the current core cycle."""
+    bench.add_idle(max(0, -(-bench.core_cycle // ROWS) - len(bench.slots)))
+
+
+async def run_to_end(bench, extra=ROWS, **resets):
+    await bench.run(cycles=ROWS * len(bench.slots) + extra - bench.core_cycle, **resets)
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_idle_tx_clock_tail(dut):
+    """The transmit clock stops for good in the head role while one frame is on the lanes
+    and the next is written into the crossing, with no reset of its domain. After a core
+    reset into the tail role, and another into the single role, frames from the aligner
+    count no drop. Once the clock runs again and its domain is reset, the head role sends
+    frames whole."""
+    bench = LinkTxBench(dut, SEED + 14, role=ROLE_HEAD, position=0)
+    await bench.start()
+    bench.add_frames(4)
+    await bench.run(cycles=5 * ROWS + 40)
+    assert len(bench.monitor.frames) >= 2 and not bench.drops
+    bench.tx_thread.cancel()
+    bench.clocks[1].stop()
+    dut.tx_clk.value = 0
+
+    for role in (ROLE_TAIL, ROLE_SINGLE):
+        dut.role.value = role
+        pad_to_now(bench)
+        bench.add_frames(4)
+        await run_to_end(bench, core_resets=[(bench.core_cycle, 6)])
+    assert not bench.drops, f"drops at core cycles {bench.drops} with the transmit clock idle"
+
+    # Clock and reset first, then the role that uses them
+    dut.tx_rst_n.value = 0
+    bench.tx_rst_n = bench.driven_tx_rst_n = 0
+    await Timer(1, unit="ns")
+    bench.clocks[1] = Clock(dut.tx_clk, bench.link_period, unit="ps",
+                            period_high=bench.link_period // 2)
+    bench.clocks[1].start()
+    bench.tx_thread = cocotb.start_soon(bench.tx_loop())
+    await bench.run(cycles=16, tx_resets=[(bench.core_cycle, 16)])
+    dut.role.value = ROLE_HEAD
+    pad_to_now(bench)
+    bench.add_idle(2)
+    bench.add_frames(3)
+    frames = [slot.frame for slot in bench.slots[-3:]]
+    await run_to_end(bench, extra=4 * ROWS)
+    sent = {columns[0] & TICK_MASK: columns for _, columns in bench.monitor.frames}
+    for frame in frames:
+        assert sent.get(frame.tick) == frame.columns, f"frame {frame.tick:#x} not sent whole"
+    assert not bench.drops
+    assert not bench.monitor.errors, "\n".join(bench.monitor.errors)
