@@ -1284,7 +1284,11 @@ are taken from the exact sums of the samples the bench is about to send.
   the other roles, 120 frames at full rate with no drop, resets of either
   side mid-frame with a row in the first cycle after a core reset, and core
   resets that flush the crossing FIFOs while the framer drops the columns of a
-  frame stopped at the aligner.
+  frame stopped at the aligner. ``test_idle_tx_clock_tail`` stops the transmit
+  clock for good while one frame is on the lanes and the next is written, with
+  no reset of its domain. Core resets into the tail and then the single role
+  must count no drop under traffic, and once the clock runs and its domain is
+  reset the head role must send frames whole again.
 * ``link_rx``: a clean link, skew and jitter with either clock faster, a
   corrupted ALIGN sequence number with zero skew and with one lane 32 link
   cycles late or early, a flipped control bit, dropped, inserted and repeated
@@ -1301,6 +1305,14 @@ are taken from the exact sums of the samples the bench is about to send.
   the receive domain for one link cycle sixteen times, with the reset's phase
   stepped across the core period, after a frame that counts one CRC error or
   one alignment loss, and require one event per frame and none per reset.
+  The ``test_idle_rx_clock`` tests leave the receive clock idle with no reset
+  of its domain: from the start of the simulation (the first test of the
+  bench, so it sees the random start state), after the clock stopped while
+  aligned on a quiet link, and after it stopped in a frame with words waiting
+  in the crossing and a CRC event not yet counted. Through a core reset into
+  the head role and another into the single role, no word, flush, event or
+  ``aligned`` may show in the core. The middle role must then work once the
+  clock runs and its domain is reset.
 * ``aligner``: ``test_quick_restart`` (stops of 20, 30 and 60 cycles with
   rows of the old run arriving for 80 cycles), ``test_load_while_running``
   (loads forward and backward) and ``test_far_future_in_hold`` (ten frames
