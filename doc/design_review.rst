@@ -452,6 +452,41 @@ These faults were found in the RTL by the benches, the models and the proofs.
      - low
      - Each crossing is bounded by the smaller of the two periods.
      - ``make pnr`` of both link units.
+   * - V23
+     - In the single and head roles, with ``i_rx_clk`` idle from power-up,
+       ``STATUS.RX_ALIGNED`` showed the search state that the receive domain
+       powered up in (4 of 17 power-ups from random state in the top-level
+       bench). A receive clock that stopped while aligned showed the same
+       after a core reset.
+     - low
+     - The core masks the aligned bit with the roles that use the receive
+       clock. The other outputs of both link domains were checked and show
+       nothing of an idle domain, and two assertions say so.
+     - Unit ``link_rx`` ``test_idle_rx_clock_*``, unit ``link_tx``
+       ``test_idle_tx_clock_tail``. Top-level ``test_idle_link_clock.py``.
+       Chain ``test_idle_link_clocks``.
+   * - V24
+     - The crossing FIFO's restart bound (``a_restart_bound``, simulation
+       only) fired in every core cycle after a core reset when the write
+       clock had stopped, because it counted write edges from before the
+       reset.
+     - low
+     - The bound also waits until the write side has seen the last read
+       reset.
+     - The tests of V23 that stop a receive clock.
+   * - V25
+     - A stop whose stop cycle was the readout start of frame ``g`` still
+       started that readout, because the readout stage's run bit was
+       registered before the stop. Frame ``g`` left the upstream queue as a
+       match that was never added, instead of being discarded and counted as
+       stale.
+     - medium
+     - The readout start is gated with the running flag of its own cycle.
+       Every other stage that the stop rule names was checked and already
+       takes the stop in its own cycle.
+     - Unit ``aligner`` ``test_stop_at_readout_start``. Top-level
+       ``test_stop_boundaries.py``. Chain ``test_stop_at_readout_start``.
+       Proof ``aligner_frames`` (``a_readout_running``).
 
 Review of the 4-bit input
 =========================

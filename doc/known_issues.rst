@@ -119,7 +119,12 @@ Tests and checks
   from the RTL. The model does not use them: its output FIFO decides at the
   aligner lag (37) unless a test sets its own lag, and no test places a MAC
   stall so that a packet's fate turns on the cycles between the two, or a
-  commit in the first cycle of a readout.
+  commit in the first cycle of a readout. The readout lag that the model and
+  the link tests take from the design's package is 27, so the model cannot
+  decide a stop or a commit that falls between 27 and 35 cycles after a
+  frame's hold. The stop tests at a readout start
+  (``test_stop_boundaries.py``, chain ``test_stop_at_readout_start``) set the
+  specification's 35 themselves.
 * The statements of the specification on a load while a table switch is
   pending, a load that ends a pending epoch which changes the mode, and a
   link clock below its rated range have no test.
@@ -190,6 +195,25 @@ Tests and checks
   ``CNT_UP_FULL`` read 0.
 * No test covers a beat written before a timebase load and read at its tick
   after it.
+* ``a_desc_room_at_decision`` of the link transmitter assumes a transmit
+  clock in its rated range. A head whose ``i_tx_clk`` stopped while it ran
+  fired it while frames were dropped, which the specification allows below
+  that range. The idle-clock tests therefore reset the core before the next
+  frame leaves the aligner, and no test runs the transmitter below its range.
+* The Murphi model of the aligner readout has no stop, because its time moves
+  only at a readout start. The stop at a readout start is tested in the
+  benches and by the proof ``aligner_frames`` only.
+* The SK unit completes a block only if the read at its end tick is made
+  while running, so a block whose last read comes in the cycle before the
+  stop cycle does not complete, where the specification completes it. From
+  the RTL its decision would land after the stop and be dropped, so no
+  output should show the difference. This was found by reading, and no test
+  places a stop there.
+* In the simulator, a bound checker held off until its domain's first reset
+  (``checks_on_r``) can fire when that domain's clock runs from a random
+  start before the reset, because the simulator takes the hold-off from after
+  the reset edge and the property from before it. The benches assert each
+  reset before starting its clock.
 * The functional cover point of the skew window is sampled only in
   ``test_skew_window_edge``, and the inactive-bank table write only from 512
   ticks after an accepted switch.
@@ -318,10 +342,8 @@ Layout
   unbuffered nets, the worst such path misses the core clock by 266 ps. It
   runs from the control unit's epoch-pending register into a tap-pair
   register of every branch filter (``make synth``). Layout of the whole chip
-  would buffer this net, but no run here has done so. The worst path of the
-  synthesized chip (-291 ps) lies inside the aligner, from the register that
-  marks a run before its first readout into the upstream window's base, and
-  the aligner's layout buffers it and meets the clock with 233 ps to spare.
+  would buffer this net, but no run here has done so. It is also the worst
+  path of the synthesized chip.
 * The beam lane is laid out as lane 0 only, and the phasor with its default
   side channel of one bit, where the chip's engine gives it a wider one. The
   other lane variants differ in their constant antenna and slot only.

@@ -170,8 +170,8 @@ the tools. The regression figures are in Regression below.
 | Core clock at the slow corner, layout estimate by unit | meets 2,778 ps with 132 ps to spare in every unit, paths across unit borders not timed | met (routed slack by unit is the sign-off measure, see Layout) | `make synth` |
 | Spectral-kurtosis unit alone at the slow corner | 64,284 cells, 12,981 flops, 9,371 um2, core clock met with 92 ps to spare on the netlist and 315 ps by the layout estimate | met | `make synth SYNTH_TOP=ngp_sk` |
 | SK flagging disabled (reset value of `SK_CTRL`), single role, both input widths | `test_full_rate_bitexact` and `test_width4_full_rate_mode0` pass with the SK unit in the chip | every latency and output as without the unit | `make test BENCH=top SIM=verilator COCOTB_TEST_FILTER='test_full_rate_bitexact\|test_width4_full_rate_mode0'` |
-| Link clocks at the slow corner, netlist before buffering, every crossing bounded by 2,560 ps | receive +102 ps (lane FIFO write pointer to its word count, through the skip's ALIGN search), transmit +792 ps | met | `make synth` |
-| Cells, flops, area of the whole chip | 3,677,084 cells, 695,171 flops, 687,816 um2 with 272 macros, of which the SK unit has 64,846 cells, 12,981 flops and 9,441 um2 and the receiver 27,137 cells (20,763 before its lanes could skip) | | `make synth` |
+| Link clocks at the slow corner, netlist before buffering, every crossing bounded by 2,560 ps | receive +109 ps (lane FIFO write pointer to its word count, through the skip's ALIGN search), transmit +792 ps | met | `make synth` |
+| Cells, flops, area of the whole chip | 3,677,287 cells, 695,172 flops, 687,824 um2 with 272 macros, of which the SK unit has 64,846 cells, 12,981 flops and 9,441 um2 and the receiver 27,361 cells | | `make synth` |
 | Layout by unit | every unit routes with no violation, has no negative slack at WC and BC, is proved equal to its RTL and passes gate level; every unit but the adder tree and the phasor was laid out on the RTL of this release with every crossing bounded by 2,560 ps (see Layout) | every unit routed, no DRC, no negative slack at WC and BC | `make pnr` |
 | Gate level of the chip with the 64 lane pairs at RTL, with the 4-bit input, on the RTL before this release's stop and epoch fixes: netlist of 1,666,927 cells and 335,427 flops | reset check from X in the simulator: all 23 control outputs known, 150 s, peak 12.8 GB | every control output known after reset from X | `make pnr-gate-top PNR_TOP_GATE_SECONDS=1200` |
 | Gate level of the chip with the 64 lane pairs at RTL, on commit 0b7e646: netlist of 1,697,911 cells and 335,278 flops, on Verilator with the cells as their Liberty functions | `test_full_rate_bitexact` passes, 314 frames bit-exact with the model, 1,404 s at 16 core cycles a second, peak 0.40 GB; model built in 51.7 minutes, largest process 4.97 GB | one bit-exact top-level test passes | `make pnr-gate-top` |
@@ -224,12 +224,13 @@ slot 0), the variant that its bench holds first.
 
 Every row but the adder tree's and the phasor's is from a run on the RTL of
 this release, with every clock crossing bounded by 2,560 ps, made with
-`make pnr UNIT=name PNR_CORES=4 PNR_THREADS=4` (2 cores for the
-transmitter) on an eight-core machine, with the settings of the config left
-as they were. The aligner and the receiver were laid out at commits 22c2229
-and 74b8efc, the transmitter at 6bbc404 and the other units at 1db9162. The
-RTL of the release differs from those commits only in assertions, which are
-not synthesized. The adder tree and the phasor keep their runs on the RTL of
+`make pnr UNIT=name PNR_CORES=4 PNR_THREADS=4` on an eight-core machine,
+with the settings of the config left as they were. The aligner, the receiver
+and the transmitter were laid out at commit 2e93dc1, three at once with
+`PNR_CORES=2 PNR_THREADS=2`, and the other units at 1db9162. The RTL of the
+release differs from those commits only in assertions, which are not
+synthesized. Every row is a full run of `make pnr`, and no ECO or metal
+change was applied to any layout. The adder tree and the phasor keep their runs on the RTL of
 release 1.0, whose logic is unchanged. Slacks are in ps at the WC and BC
 corners, and times are wall seconds of synthesis, layout, equivalence and
 gate level.
@@ -237,14 +238,13 @@ gate level.
 The SK unit holds no memory macro, and its gate-level test is
 `test_bound_edges`, whose blocks sit on and next to each bound and the floor.
 
-The receiver's lanes now find their next ALIGN word with a masked priority
-encoder over one mark per lane FIFO entry, and the receiver grew from 34,135
-to 41,344 cells. Its setup slack on the link clock is +909 ps at WC, and the
-worst link path of the synthesized netlist runs from a lane FIFO's write
-pointer through that search into its word count (+102 ps before buffering).
-The aligner's worst setup path at WC (+233 ps) feeds the upstream window's
-base register, which now selects `T_START` from the control unit until a
-run's first readout.
+The receiver's lanes find their next ALIGN word with a masked priority
+encoder over one mark per lane FIFO entry. Its setup slack on the link clock
+is +906 ps at WC, and the worst link path of the synthesized netlist runs
+from a lane FIFO's write pointer through that search into its word count
+(+109 ps before buffering). The aligner's worst setup path at WC (+56 ps)
+runs from its row tag input into the skew buffer's tick register, under the
+input delay that the SDC gives every port.
 
 The ingest holds 128 register files, because each antenna buffer is split
 into two halves with their own macros for the 4-bit input. At 30 %
@@ -265,9 +265,9 @@ netlist, and it passes in 339 s
 | ngp_model_engine | 61,608 | 18,308 | 0.38 | +323 | +5 | +737 | +9 | 0 | 0 | proved | pass | 10, 122, 15, 26 |
 | ngp_tail | 60,590 | 9,698 | 0.56 | +458 | +41 | +1,229 | +11 | 0 | 0 | proved | pass | 6, 127, 14, 34 |
 | ngp_ingest | 142,826 | 50,707 | 0.33 | +408 | +19 | +788 | +8 | 0 | 0 | proved | pass | 7, 265, 19, 507 |
-| ngp_aligner | 93,020 | 84,445 | 0.32 | +233 | +12 | +1,166 | +11 | 0 | 0 | proved | pass | 3, 161, 3, 39 |
-| ngp_link_tx | 27,945 | 7,777 | 0.54 | +1,302 | +22 | +1,525 | +9 | 0 | 0 | proved | pass | 2, 84, 4, 24 |
-| ngp_link_rx | 41,344 | 10,702 | 0.55 | +909 | +29 | +1,497 | +15 | 0 | 0 | proved | pass | 4, 113, 11, 13 |
+| ngp_aligner | 101,285 | 85,149 | 0.32 | +56 | +33 | +1,032 | +15 | 0 | 0 | proved | pass | 5, 472, 9, 122 |
+| ngp_link_tx | 27,945 | 7,777 | 0.54 | +1,302 | +22 | +1,525 | +9 | 0 | 0 | proved | pass | 5, 206, 11, 49 |
+| ngp_link_rx | 40,219 | 10,630 | 0.54 | +906 | +31 | +1,023 | +10 | 0 | 0 | proved | pass | 9, 256, 17, 24 |
 | ngp_sk | 72,047 | 9,911 | 0.53 | +539 | +35 | +1,019 | +6 | 0 | 0 | proved | pass | 9, 138, 23, 109 |
 
 The gate-level runs take each unit's own bench. The phasor's test reads the
