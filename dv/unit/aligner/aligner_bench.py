@@ -204,6 +204,8 @@ class AlignerBench:
         dut.i_up_valid.value = 0
         dut.i_up_word.value = 0
         dut.i_up_flush.value = 0
+        if not GATE_LEVEL:
+            self.expect_protocol(True)
         await self.reset(reset_cycles)
 
     async def reset(self, cycles):
@@ -211,6 +213,7 @@ class AlignerBench:
         reset stops the datapath until the next start."""
         self.dut.i_rst_n.value = 0
         self.dut.i_running.value = 0
+        self.dut.i_up_valid.value = 0
         self.end_segment()
         self.valid = False
         for _ in range(cycles):
