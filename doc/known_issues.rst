@@ -209,6 +209,22 @@ Tests and checks
   the RTL its decision would land after the stop and be dropped, so no
   output should show the difference. This was found by reading, and no test
   places a stop there.
+* With a seed other than CI's, some unit benches fail on Verilator from an
+  assertion that fires at time 0 or at the first clock edge, before the unit
+  has seen a reset: ``a_idle_after_reset`` of ``ngp_fifo_sva`` in the
+  wrappers and receiver benches, and assertions of the aligner, the beam lane
+  and the SK unit at some seeds. Their hold-off flags read as set at time 0
+  on Verilator despite their initial values, and these benches, unlike the
+  top-level one, do not hold the reset from time 0. The rest of each test
+  passed at every seed tried (2 to 5, and every unit test alone at 11 and
+  12), and the simulator was clean, but ``make test SEED=n`` cannot be used
+  to look for a seed-dependent fault in these benches until it is mended.
+* The reset values of the registers, ``STATUS`` and ``o_irq`` at power-up are
+  checked only by the top-level ``test_registers``, which never runs first in
+  its part of ``make test`` and so never sees the power-up state. The lanes
+  after the power-up transmit reset, and most read-only registers after a
+  core reset under traffic, have no test. Probes of all of these from 32
+  random starts found them as the specification gives.
 * In the simulator, a bound checker held off until its domain's first reset
   (``checks_on_r``) can fire when that domain's clock runs from a random
   start before the reset, because the simulator takes the hold-off from after
