@@ -2248,9 +2248,10 @@ Properties
      - none, as a clean link is a property of the stimulus; the receiver
        bench's relock test checks the 400 link cycles
    * - an SK flag changes only on a read tick where a decision of a tested
-       block may land (``SK_DECISION_LAT`` ticks after a block end of the run
-       or of the run before an epoch), at a change of ``SK_CTRL`` in force, at a
-       width change or at a reset, seen at the read stage D
+       block may land (``SK_DECISION_LAT`` ticks after a block end of the run,
+       or of the run before an epoch that keeps ``SK_CTRL``), at a change of
+       ``SK_CTRL`` in force, at a width change or at a reset, seen at the read
+       stage D
      - ``ngp_sk``
      - ``sk_flags``
      - ``a_flag_changes_on_spec_ticks``, at every ``m``

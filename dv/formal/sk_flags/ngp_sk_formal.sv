@@ -85,6 +85,37 @@ module ngp_sk_formal
       .o_capture      (capture)
   );
 
+  // Clearing events as the SK unit must see them
+  logic staged;
+  sk_ctrl_t ctrl_now;
+  sk_ctrl_t ctrl_prev_r;
+  logic ctrl_seen_r;
+  width_e width_prev_r;
+  logic ctrl_change;
+
+  ngp_staged_in_force u_staged (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_epoch_pending(i_epoch_pending),
+      .i_staged       (i_staged),
+      .i_restart      (i_restart),
+      .o_staged       (staged)
+  );
+
+  assign ctrl_now = staged ? i_ctrl_shadow : i_ctrl_active;
+  assign ctrl_change = ctrl_seen_r && ctrl_now != ctrl_prev_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ctrl_seen_r  <= 1'b0;
+      width_prev_r <= WIDTH_8BIT;
+    end else begin
+      ctrl_prev_r  <= ctrl_now;
+      ctrl_seen_r  <= 1'b1;
+      width_prev_r <= i_width;
+    end
+  end
+
   // Reference runs of blocks: the run from the last restart, and the run
   // before it, whose decisions may still land up to SK_DECISION_LAT ticks
   // after an epoch that kept SK_CTRL
@@ -98,6 +129,7 @@ module ngp_sk_formal
   logic                 run_landing    [2];
   logic [  SINCE_W-1:0] previous_age_r;
   logic                 landing_tick;
+  logic                 allowed;
 
   assign live = i_valid && i_run && i_running;
 
@@ -121,7 +153,7 @@ module ngp_sk_formal
       run_mode_r[0] <= i_mode;
       since_r[0] <= '0;
       residue_r[0] <= '0;
-      run_r[1] <= run_r[0];
+      run_r[1] <= run_r[0] && !ctrl_change;
       run_mode_r[1] <= run_mode_r[0];
       since_r[1] <= since[0];
       residue_r[1] <= residue[0];
@@ -130,11 +162,13 @@ module ngp_sk_formal
       since_r <= since;
       residue_r <= residue;
       previous_age_r <= previous_age_r + 1'b1;
-      if (previous_age_r == SINCE_W'(SK_DECISION_LAT)) begin
+      if (ctrl_change || previous_age_r == SINCE_W'(SK_DECISION_LAT)) begin
         run_r[1] <= 1'b0;
       end
     end
   end
+
+  assign allowed = landing_tick || ctrl_change || i_width != width_prev_r;
 
   // Tags as the schedule issues them: restarts on 512-tick boundaries, a
   // mode that changes only at a restart, and run held from a restart until
@@ -154,39 +188,6 @@ module ngp_sk_formal
       assume (i_mode == run_mode_r[0]);
     end
   end
-
-  // Clearing events as the SK unit must see them
-  logic staged;
-  sk_ctrl_t ctrl_now;
-  sk_ctrl_t ctrl_prev_r;
-  logic ctrl_seen_r;
-  width_e width_prev_r;
-  logic allowed;
-
-  ngp_staged_in_force u_staged (
-      .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
-      .i_epoch_pending(i_epoch_pending),
-      .i_staged       (i_staged),
-      .i_restart      (i_restart),
-      .o_staged       (staged)
-  );
-
-  assign ctrl_now = staged ? i_ctrl_shadow : i_ctrl_active;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      ctrl_seen_r  <= 1'b0;
-      width_prev_r <= WIDTH_8BIT;
-    end else begin
-      ctrl_prev_r  <= ctrl_now;
-      ctrl_seen_r  <= 1'b1;
-      width_prev_r <= i_width;
-    end
-  end
-
-  assign allowed = landing_tick || ctrl_seen_r && ctrl_now != ctrl_prev_r ||
-      i_width != width_prev_r;
 
   // Flags change at stage D, three cycles after the tag's stage A
   // A reset clears the flags at every stage at once
