@@ -195,7 +195,7 @@ finish the bench's tests. The top-level and chain parts ran on commit
 | Every unit bench in both simulators, the top-level and chain benches on Verilator, one test each in the simulator | see Measured results | `make test` (in `.ci/run`) |
 | The chain's full-rate runs held back from CI, modes 1 and 2 of both input widths, on Verilator | 4 passed, 252 s | `make test REGRESS=1 BENCH=chain SIM=verilator` with those four tests |
 | The top-level bench whole in the simulator, in four parts | 107 passed, 0 failed, every test of the bench, `test_sk_largest_m_mode3` included, 3,681 s of CPU | `make test REGRESS=1 BENCH=top` with `SIM` set to the simulator |
-| The SK unit bench whole in the simulator, with `test_random_long` | not run on this RTL, whose SK unit differs from the last run only in assertions; that run gave 9 passed and `test_capture_timing` failing as in CI (a known failure) | `make test REGRESS=1 BENCH=sk` with `SIM` set to the simulator |
+| The SK unit bench whole in the simulator, with `test_random_long` | 9 passed, `test_random_long` included, and `test_capture_timing` failing as in CI (a known failure), 192 s of CPU | `make test REGRESS=1 BENCH=sk` with `SIM` set to the simulator |
 | The chain bench whole in the simulator | not run on this RTL; the last run, on the RTL before this round's mends, passed 16 of 36 tests and failed none before each of its three parts reached the limit of 3,600 s | `make test REGRESS=1 BENCH=chain` with `SIM` set to the simulator |
 
 ## Layout
