@@ -140,8 +140,11 @@ Tests and checks
   reached the limit of 3,600 s that a run of a bench has, so ``make
   regress`` as it stands cannot finish that bench. Its full-rate runs, its
   4-bit tests and its other tests have not been seen to pass in the
-  simulator on this RTL. The top-level bench whole in the simulator passed
-  107 of 107.
+  simulator on this RTL. In the simulator the fourth part of the top-level
+  bench, which holds ``test_sk_largest_m_mode3``, now runs past the limit of
+  3,600 s with this round's tests (3,609 s of CPU on an idle machine, 28 of
+  its 30 tests passed), so ``make regress`` cannot finish it either. Its last
+  two tests were run apart, and the other parts passed all their tests.
 * The chain's Verilator model is built without line and branch coverage. It
   is built as one hierarchical block for its three chips, and such a model
   crashed (signal 11) while writing its coverage data at the end of a run in
