@@ -1,11 +1,8 @@
 """Link clocks that the role leaves idle, from power-up or stopped in a state that a reset would clear."""
 
-import functools
-import zlib
-
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import RisingEdge, SimTimeoutError, Timer, with_timeout
+from cocotb.triggers import RisingEdge, Timer
 
 from ngp_env import CORE_PERIOD_PS, LINK_PERIOD_PS, REGS, Bench, Config, aligner_out_lag, check_stream, irq_bits, \
     random_bank, release_reset, run_model
@@ -14,7 +11,7 @@ from ngp_model import link
 from ngp_model.chip import ROLE_HEAD, ROLE_MIDDLE, ROLE_SINGLE, ROLE_TAIL
 from test_link import LINK_COUNTERS, UP_COUNTERS, Link, check_columns, check_link_counters, check_tx_frames, expect, \
     link_model, local_config, send_input, stop_in_readout, upstream_frame
-from test_top import bring_up, check_irq, read_counters, soft
+from test_top import bench_test, bring_up, check_irq, read_counters, soft
 
 LINK_IRQS = irq_bits(["RX_ALIGN", "RX_CRC", "UP_MISSING", "TX_DROP"])
 RUN_FRAMES = 12
@@ -62,21 +59,7 @@ class IdleClockBench(Bench):
 
 def idle_test(cycles, idle=()):
     """A cocotb test on its own fixed seed, with the clocks in idle never started."""
-    def decorate(function):
-        @functools.wraps(function)
-        async def test(dut):
-            bench = IdleClockBench(dut, zlib.crc32(function.__name__.encode()))
-            await bench.start(idle)
-            try:
-                await with_timeout(function(bench), cycles * CORE_PERIOD_PS, "ps")
-            except SimTimeoutError:
-                raise AssertionError(f"watchdog: {function.__name__} still running after {cycles} core cycles "
-                                     f"(cycle {bench.cycle}, TB {bench.tb})") from None
-            await bench.quiesce()
-            bench.check_errors()
-            assert not bench.findings, f"{len(bench.findings)} failed checks: " + " | ".join(bench.findings)
-        return cocotb.test(test)
-    return decorate
+    return bench_test(cycles, IdleClockBench, idle=idle)
 
 
 # adverse states of a link domain

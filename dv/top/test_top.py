@@ -25,13 +25,14 @@ from ngp_runs import ReadyRecord, chip_model, fifo_drops_settled, write_ctrl_cle
 SLACK = 1200
 
 
-def bench_test(cycles):
-    """A cocotb test on its own fixed seed, with a watchdog of cycles core cycles."""
+def bench_test(cycles, bench_class=Bench, **start):
+    """A cocotb test on its own fixed seed, with a watchdog of cycles core cycles. A bench class
+    of its own gets the start options."""
     def decorate(function):
         @functools.wraps(function)
         async def test(dut):
-            bench = Bench(dut, zlib.crc32(function.__name__.encode()))
-            await bench.start()
+            bench = bench_class(dut, zlib.crc32(function.__name__.encode()))
+            await bench.start(**start)
             try:
                 await with_timeout(function(bench), cycles * CORE_PERIOD_PS, "ps")
             except SimTimeoutError:
