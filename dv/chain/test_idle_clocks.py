@@ -5,13 +5,14 @@ from cocotb.triggers import Event
 from cocotb.utils import get_sim_time
 
 from chain_env import CHIPS, ROLE_NAMES, SLACK, chain_test, check_sent_frames, chip_settings, send_traffic
-from ngp_ctrl_write import WRITE_WINDOW, busy_phases, clear_tb, window_clear, write_ctrl_at
+from ngp_ctrl_write import busy_phases, clear_tb, write_ctrl_at
 from ngp_env import CORE_PERIOD_PS, IRQ_NAMES, REGS, check_stream, irq_bits, random_bank
 from ngp_lanes import FrameSource, LaneDriver, classify
 from ngp_model.chip import ROLE_HEAD, ROLE_MIDDLE
 from ngp_model.frame import Frame, empty_rows
 from ngp_model.link import pack_frame
 from ngp_sk import Handshakes
+from test_stop_restart import read_settled
 
 IDLE_MODE = 2
 IDLE_FRAMES = 16
@@ -35,20 +36,6 @@ def role_ctrl(role, position):
 async def together(*coroutines):
     tasks = [cocotb.start_soon(coroutine) for coroutine in coroutines]
     return [await task for task in tasks]
-
-
-async def read_clear_of_readouts(chip, hold, names):
-    """Registers of a chip, each read in a TB window without a readout start or frame end, with the window."""
-    phases = busy_phases(hold, True)
-    values = {}
-    for name in names:
-        while not window_clear(chip.tb, phases):
-            await chip.cycles(1)
-        first = chip.tb
-        value = await chip.read(getattr(REGS, name))
-        assert chip.tb - first < WRITE_WINDOW, f"read of {name} took TB {first} to {chip.tb}"
-        values[name] = (value, (first, chip.tb))
-    return values
 
 
 # held link domains
@@ -195,7 +182,7 @@ async def run_with_idle_clocks(bench):
     stop = clear_tb(bench.tb + 8, busy_phases(configs[-1].hold, True))
     windows = await together(*(write_ctrl_at(chip, stop, config.ctrl) for chip, config in zip(bench.chips, configs)))
     await bench.cycles(600)
-    values = [await read_clear_of_readouts(chip, config.hold, COUNTERS + ["IRQ_STATUS"])
+    values = [await read_settled(chip, busy_phases(config.hold, True), COUNTERS + ["IRQ_STATUS"])
               for chip, config in zip(bench.chips, configs)]
     stopped = await read_status(bench)
     for index, chip in enumerate(bench.chips):
@@ -361,7 +348,7 @@ async def test_stop_at_readout_start(bench):
             totals[index]["CNT_UP_MATCH"] += handled
             totals[index]["CNT_UP_STALE"] += sum(1 for tick in committed if tick + hold + READOUT_LAG >= stop)
             totals[index]["CNT_FRAMES"] += frames_before(first_tick, stop, hold + FIRST_ROW_LAG + 63)
-            values = await read_clear_of_readouts(chip, hold, UP_COUNTERS)
+            values = await read_settled(chip, busy_phases(hold, True), UP_COUNTERS)
             wrong = [f"{counter} read {value}, expected {totals[index][counter]}"
                      for counter, (value, _) in values.items() if value != totals[index][counter]]
             if wrong:

@@ -20,14 +20,14 @@ async def write_enable(chip, tb, enable):
     return await write_ctrl_at(chip, tb, value)
 
 
-async def read_settled(chip, phases):
-    """COUNTERS of a stopped chip, each read in a window clear of the phases, with its TB window.
+async def read_settled(chip, phases, names=COUNTERS):
+    """Counters of a stopped chip, each read in a window clear of the phases, with its TB window.
 
     While stopped the upstream buffer discards only as the schedule passes a readout, so
     no count moves inside such a window.
     """
     values = {}
-    for name in COUNTERS:
+    for name in names:
         while not window_clear(chip.tb, phases):
             await chip.cycles(1)
         first = chip.tb
