@@ -74,10 +74,14 @@ module ngp_adder_tree
   assign o_count = count_r;
 
   // Assertions
+  // A lane still shows its last output in the first cycle after a reset of one
+  // edge, with its contribution bit already cleared, so the input checks skip
+  // that cycle
   for (genvar lane = 0; lane < NUM_ANT; lane++) begin : g_check
     a_idle_zero :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !i_contrib[lane] |-> i_lane[lane] == '0)
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+        i_rst_n
+    ) && !i_contrib[lane] |-> i_lane[lane] == '0)
     else $error("antenna %0d adds a value without contributing", lane);
   end
 
@@ -86,8 +90,14 @@ module ngp_adder_tree
   else $error("contributor count above %0d", NUM_ANT);
 
   a_empty_sum :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_contrib == '0 |-> ##TREE_LAT o_sum == '0 && o_count == '0)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) && i_contrib == '0 |-> ##TREE_LAT o_sum == '0)
   else $error("row sum not zero without contributors");
+
+  a_empty_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_contrib == '0 |-> ##TREE_LAT o_count == '0)
+  else $error("contributor count not zero without contributors");
 
 endmodule

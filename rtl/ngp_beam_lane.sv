@@ -601,9 +601,11 @@ module ngp_beam_lane
   else $error("i_tag_next does not lead i_tag by one cycle");
 
   // Outputs
+  // The output register takes no reset and loads from the contribution bit
+  // of the cycle before, also at a reset edge
   a_idle_zero :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !o_contrib |-> o_out_x == '0 && o_out_y == '0)
+    !$past(contrib_r[STAGE_WEIGHTED]) |-> o_out_x == '0 && o_out_y == '0)
   else $error("lane output not zero without a contribution");
 
   a_clamp_run :
