@@ -425,19 +425,85 @@ async def reset(dut):
     dut.rst_n.value = 1
 
 
+def output_due(expected, lane_lat):
+    """True if a lane output due in the next cycle is not zero."""
+    return any(len(queue) >= lane_lat and queue[-lane_lat][0] != 0 for queue in expected.values())
+
+
+def start_reset(expected, lane_lat):
+    """Expected outputs across a reset that is low from the next rising edge.
+
+    The reset clears the contribution pipeline, so every tag in flight comes
+    out idle. The output register has no reset and loads at the reset edge
+    from the contribution of the cycle before, so the next cycle still shows
+    the output due then, with the contribution low. Returns 1 if that output
+    is not zero."""
+    stale = int(output_due(expected, lane_lat))
+    for queue in expected.values():
+        due = queue[-lane_lat] if len(queue) >= lane_lat else None
+        for index, entry in enumerate(queue):
+            queue[index] = (0, 0, 0, 0, entry[-1])
+        if due is not None:
+            queue[-lane_lat] = (due[0], 0, 0, 0, due[-1])
+    return stale
+
+
+def drive_tree(dut, lanes):
+    """Drive the tree with the X outputs and contributions the lanes show now."""
+    word = 0
+    mask = 0
+    values = []
+    for name in lanes:
+        antenna = PAIRS[name][0]
+        out_x = read(getattr(dut, f"{name}_out")) & ((1 << (2 * LANE_OUT_W)) - 1)
+        contrib = read(getattr(dut, f"{name}_contrib"))
+        word |= out_x << (2 * LANE_OUT_W * antenna)
+        mask |= contrib << antenna
+        values.append(unpack_complex(out_x, LANE_OUT_W))
+    dut.tree_lane.value = word
+    dut.tree_contrib.value = mask
+    total_i = to_signed(sum(re for re, _ in values), SUM_W)
+    total_q = to_signed(sum(im for _, im in values), SUM_W)
+    return (total_i, total_q), bin(mask).count("1")
+
+
+def check_tree(dut, inputs, tree_lat, reset_sampled):
+    """Sum and count of the inputs of tree_lat cycles before.
+
+    The count register is reset and shows zero after an edge that sampled
+    reset low. The sum pipeline has no reset and runs through it."""
+    if len(inputs) < tree_lat:
+        return
+    want_sum, want_count = inputs[0]
+    if reset_sampled:
+        want_count = 0
+    got_sum = unpack_complex(read(dut.tree_sum), SUM_W)
+    got_count = read(dut.tree_count)
+    assert (got_sum, got_count) == (want_sum, want_count), (
+        f"tree sum {got_sum} count {got_count}, expected {want_sum} {want_count}")
+
+
 def describe(tag, word):
     return f"tick {tag['tick']} mode {tag['mode']}: got {word}"
 
 
 async def run_lanes(dut, rng, schedule, engine, windows, probe_rate=0.0, probes=None,
-                    widths=None):
+                    widths=None, resets=None, tree=False):
     """Drive one tag stream through the lanes and check every cycle.
 
     widths maps a tick to the input width from that tick on; the width is 8-bit
-    before the first entry."""
+    before the first entry. resets lists (first, last, edges): reset goes low
+    for that many rising edges at the first cycle from first on at which a lane
+    output in its last stage is not zero, or at last. With tree set, the adder tree
+    takes the X outputs of the lanes at their antennas, as in the beamformer,
+    and its sum and count are checked against its inputs."""
     await reset(dut)
     lane_lat = read(dut.lane_lat)
+    tree_lat = read(dut.tree_lat)
     tags = schedule.tags() + [INVALID_TAG] * (lane_lat + 2)
+    resets = sorted(resets or [])
+    reset_edges = 0
+    tree_inputs = deque(maxlen=tree_lat)
     lanes = {name: LaneReference(pair) for name, pair in PAIRS.items()}
     # The netlist of a gate-level run is lane 0 alone
     if os.environ.get("NGP_GATE_UNIT") == "ngp_beam_lane":
@@ -446,13 +512,14 @@ async def run_lanes(dut, rng, schedule, engine, windows, probe_rate=0.0, probes=
     width = WIDTH_8BIT
     control = ProbeControl(rng, probe_rate)
     expected = {name: deque() for name in lanes}
-    stats = {"contrib": 0, "clamp": 0, "capture": 0, "idle": 0}
+    stats = {"contrib": 0, "clamp": 0, "capture": 0, "idle": 0, "resets": 0, "stale": 0}
     stats.update({f"contrib_{name}": 0 for name in lanes})
     probe = dict(IDLE_PROBE)
     previous_probe = dict(IDLE_PROBE)
 
     for cycle, tag in enumerate(tags):
         await FallingEdge(dut.clk)
+        reset_sampled = reset_edges > 0
 
         # Check outputs of earlier tags
         captured = False
@@ -484,7 +551,15 @@ async def run_lanes(dut, rng, schedule, engine, windows, probe_rate=0.0, probes=
             while len(queue) > lane_lat:
                 queue.popleft()
 
+        if tree:
+            check_tree(dut, tree_inputs, tree_lat, reset_sampled)
+            tree_inputs.append(drive_tree(dut, lanes))
+
         # Stimulus of this cycle
+        if reset_edges:
+            reset_edges -= 1
+            if not reset_edges:
+                dut.rst_n.value = 1
         if tag["valid"]:
             for tick, setting in width_plan:
                 if tick <= tag["tick"]:
@@ -502,6 +577,19 @@ async def run_lanes(dut, rng, schedule, engine, windows, probe_rate=0.0, probes=
         previous_probe = probe
 
         next_tag = tags[cycle + 1] if cycle + 1 < len(tags) else INVALID_TAG
+        due = resets and resets[0][0] <= cycle
+        if due and (cycle >= resets[0][1] or output_due(expected, lane_lat)):
+            edges = resets.pop(0)[2]
+            stats["resets"] += 1
+            stale = start_reset(expected, lane_lat)
+            stats["stale"] += stale
+            dut._log.info("reset of %d edges at cycle %d, %s output in the last stage", edges,
+                          cycle, "a" if stale else "no")
+            lanes = {name: LaneReference(PAIRS[name]) for name in lanes}
+            for later in range(cycle + 1, min(cycle + 1 + edges, len(tags))):
+                tags[later] = INVALID_TAG
+            dut.rst_n.value = 0
+            reset_edges = edges
         dut.tag_next.value = TAG.pack(**next_tag)
         if windows_changed or cycle == 0:
             dut.window_x.value = windows.words[0]
@@ -748,3 +836,49 @@ async def test_width_changes(dut):
     windows.advance = advance_with_width
     stats = await run_lanes(dut, rng, schedule, engine, windows, widths=plan)
     assert stats["contrib"] > 2000, stats
+
+
+# Short resets
+
+async def run_short_resets(dut, rng, edges):
+    """Resets of the given number of edges at random cycles of a run in modes 0 and 1 and
+    just after a stop, with the tree fed by the lanes."""
+    base = 90 * EPOCH_ALIGN
+    epoch = base + EPOCH_ALIGN
+    start = base - 40
+    end = base + 3 * EPOCH_ALIGN
+    stop = base + 600
+    schedule = Schedule(start, end - start, [(0, 0), (epoch, 1)], [(base, stop), (base + 700, end)])
+    engine = RandomEngine(rng, schedule)
+    windows = WindowSource(rng)
+
+    def cycle_of(tick):
+        return tick - start + LEAD_CYCLES
+
+    # In traffic anywhere, and after each stop at a cycle with rows still in the lanes
+    resets = []
+    for first in (base + 200, epoch + 250, epoch + 700):
+        cycle = cycle_of(rng.randint(first, first + 200))
+        resets.append((cycle, cycle, edges))
+    for tick in (stop, end):
+        resets.append((cycle_of(tick) + rng.randint(0, 3), cycle_of(tick) + LEAD_CYCLES + 5, edges))
+    stats = await run_lanes(dut, rng, schedule, engine, windows, probe_rate=0.02,
+                            resets=resets, tree=True)
+    assert stats["resets"] == len(resets), stats
+    assert stats["stale"] > 0, f"stimulus: no reset met an output in the last lane stage, {stats}"
+    assert stats["contrib"] > 1000, stats
+    return stats
+
+
+@cocotb.test(timeout_time=TIMEOUT_MS, timeout_unit="ms")
+async def test_one_edge_resets(dut):
+    """Resets of one edge in traffic and just after a stop. Every following output and tree
+    row is checked, and the outputs afterwards match a reference that starts from reset."""
+    await run_short_resets(dut, random.Random(9909), 1)
+
+
+@cocotb.test(timeout_time=TIMEOUT_MS, timeout_unit="ms")
+async def test_two_edge_resets(dut):
+    """The same with resets of two edges, one more than the unreset stages behind the last
+    reset register of the contribution."""
+    await run_short_resets(dut, random.Random(9919), 2)

@@ -594,3 +594,58 @@ async def test_epoch_armed_before_staged_ticks_end(dut):
         tick += 1
     await bench.drain()
     assert bench.checked >= 300
+
+
+# Short resets
+
+async def short_resets(dut, seed, edges, width):
+    """Resets of the given numbers of rising edges in the middle of a run and just after a
+    stop, with samples still in the pipeline, in modes 0 to 2. The windows and tags that
+    follow are checked against a history that starts from reset."""
+    rng = random.Random(seed)
+    bench = Bench(dut, rng)
+    await bench.start(width)
+    if width == WIDTH_4BIT:
+        bench.set_coefs(active=random_coefs(rng, "extreme"))
+    tick = 8192
+    resets = 0
+    for mode in (0, 1, 2):
+        count = edges[resets % len(edges)]
+        tick = (tick + 64) // 8 * 8
+        length = rng.randint(40, 120) << mode
+        tick = await run_segments(bench, [(mode, length, True, False, "reset")], tick)
+        await bench.reset(count - 1)
+        resets += 1
+
+        count = edges[resets % len(edges)]
+        tick = await run_segments(bench, [(mode, 64 << mode, False, False, "reset")], tick + 64)
+        stop = rng.randint(1, bench.latency - 1)
+        tick = await run_segments(bench, [(mode, stop, False, False, "reset")], tick, run=0)
+        await bench.reset(count - 1)
+        resets += 1
+
+    tick = (tick + 64) // 8 * 8
+    before = bench.checked
+    await run_segments(bench, [(0, 200, True, False, "reset")], tick)
+    await bench.drain()
+    assert bench.checked - before >= 200
+    return bench
+
+
+@cocotb.test(timeout_time=3000, timeout_unit="us")
+async def test_one_edge_resets(dut):
+    """Core resets of one edge in traffic and after a stop, with 8-bit input."""
+    await short_resets(dut, 707, [1], WIDTH_8BIT)
+
+
+@cocotb.test(timeout_time=3000, timeout_unit="us")
+async def test_4bit_one_edge_resets(dut):
+    """The same with 4-bit input, where saturations are counted."""
+    bench = await short_resets(dut, 717, [1], WIDTH_4BIT)
+    assert min(bench.sat_seen) > 0, f"no saturation in one half: {bench.sat_seen}"
+
+
+@cocotb.test(timeout_time=3000, timeout_unit="us")
+async def test_short_resets(dut):
+    """Resets of two to four edges, one more than the unreset flag stages behind the taps."""
+    await short_resets(dut, 727, [2, 3, 4], WIDTH_4BIT)

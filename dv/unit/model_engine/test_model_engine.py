@@ -4,7 +4,7 @@ import logging
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import Combine, FallingEdge, ReadOnly
+from cocotb.triggers import Combine, FallingEdge, ReadOnly, Timer
 from cocotbext.axi import AxiBurstType
 
 from engine_env import (CORE_PERIOD_PS, GAIN_BASE, MAP_END, MASK32, NUM_PAIR, RESP_DECERR,
@@ -524,6 +524,68 @@ async def test_one_cycle_reset_after_landing(dut):
     await run_blocks(bench, 4, length)
     assert read(dut.active_bank) == 1 and read(dut.table_valid) == 1
     assert bench.ref.landings and bench.checked_valid - before > 3 * length
+    bench.finish()
+
+
+async def reset_in_traffic(bench, edges):
+    """Reset low for the given number of rising edges while tags run on.
+
+    The tags driven up to the last edge in reset are lost with the loads in
+    flight, and the schedule from the next tag on starts from a reference in
+    its reset state, with bank 0 active and no table valid."""
+    dut = bench.dut
+    mode = bench.ref.base_mode
+    for edge in range(edges + 1):
+        await FallingEdge(dut.clk)
+        await Timer(1, "ns")
+        if edge == edges:
+            dut.rst_n.value = 1
+            break
+        dut.rst_n.value = 0
+        bench.tags = type(bench.tags)((cycle, False, 0, 0) for cycle, *_ in bench.tags)
+    bench.ref = Reference(bench.banks, mode)
+    await bench.cycles(4)
+    assert read(dut.active_bank) == 0 and read(dut.table_valid) == 0
+    assert read(dut.switch_pending) == 0 and read(dut.switch_late) == 0
+    bench.bank_seen = 0
+    bench.flips.clear()
+    bench.lates.clear()
+
+
+async def switch_in(bench, rng, length):
+    """Write a new table into the inactive bank and land a switch to it."""
+    pairs, gains = random_table(rng, "physical")
+    await bench.write_table(pairs, gains)
+    now = bench.current_tick()
+    bench.arm_switch(now + 8, now + rng.randrange(64, 2 * length))
+    await settle(bench)
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_short_resets_in_traffic(dut):
+    """Core resets of one and two edges at random cycles of a running schedule with a valid
+    table, each followed by a new table switch. Every load after a reset is checked against
+    a reference that starts from reset."""
+    mode = 1
+    length = 64 << mode
+    bench = await new_bench(dut, 97, base_mode=mode)
+    rng = bench.rng
+    bench.start_tag(0x0000_0050_0000_0000)
+    await switch_in(bench, rng, length)
+    for edges in (1, 2, 1):
+        await run_blocks(bench, 2, length)
+        assert read(dut.table_valid) == 1, "stimulus: no valid table before the reset"
+        before = bench.checked_valid
+        await bench.cycles(rng.randrange(1, length))
+        assert bench.checked_valid > before, "stimulus: no valid loads before the reset"
+        await reset_in_traffic(bench, edges)
+        checked = bench.checked
+        await run_blocks(bench, 1, length)
+        assert bench.checked - checked >= length and read(dut.table_valid) == 0
+        await switch_in(bench, rng, length)
+    before = bench.checked_valid
+    await run_blocks(bench, 3, length)
+    assert bench.checked_valid - before >= 2 * length
     bench.finish()
 
 

@@ -53,16 +53,25 @@ async def start(dut):
     dut.i_rst_n.value = 1
 
 
-async def run_vectors(dut, vectors, rng, idle_rate=0.1):
-    """Drive (theta, gain_x, gain_y) vectors with random gaps and check every output in order."""
+async def run_vectors(dut, vectors, rng, idle_rate=0.1, resets=None):
+    """Drive (theta, gain_x, gain_y) vectors with random gaps and check every output in order.
+
+    resets maps a vector index to (idle, edges): before that vector the input
+    stays idle for idle cycles and reset is then low for edges rising edges.
+    The vectors in flight are lost, and the outputs after it follow the vectors
+    driven after it."""
     # The bench widens the side bus, and a netlist keeps the default width
     side_width = len(dut.i_side)
+    resets = dict(resets or {})
     pending = deque()
     checked = 0
+    lost = 0
     index = 0
     cycles = 0
-    limit = 4 * len(vectors) + 200
-    while checked < len(vectors):
+    idle = 0
+    low = 0
+    limit = 4 * len(vectors) + 200 + 40 * len(resets)
+    while checked + lost < len(vectors):
         await FallingEdge(dut.i_clk)
         cycles += 1
         assert cycles < limit, f"watchdog: {checked} of {len(vectors)} checked in {cycles} cycles"
@@ -78,7 +87,22 @@ async def run_vectors(dut, vectors, rng, idle_rate=0.1):
                 f"vector {number}: WX {got_x} WY {got_y}, expected WX {want_x} WY {want_y}")
             checked += 1
 
-        if index < len(vectors) and rng.random() >= idle_rate:
+        start_reset = False
+        if idle:
+            idle -= 1
+            start_reset = not idle
+        elif low:
+            low -= 1
+            if not low:
+                dut.i_rst_n.value = 1
+        elif index in resets:
+            idle, low = resets.pop(index)
+            start_reset = not idle
+        if start_reset:
+            dut.i_rst_n.value = 0
+            lost += len(pending)
+            pending.clear()
+        if index < len(vectors) and not idle and not low and rng.random() >= idle_rate:
             theta, gain_x, gain_y = vectors[index]
             side = index & ((1 << side_width) - 1)
             dut.i_valid.value = 1
@@ -156,3 +180,18 @@ async def test_random(dut):
     vectors = [(rng.getrandbits(24), random_gain(rng), random_gain(rng)) for _ in range(3000)]
     await run_vectors(dut, vectors[:1500], rng, idle_rate=0.0)
     await run_vectors(dut, vectors[1500:], rng, idle_rate=0.3)
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_short_resets(dut):
+    """Resets of one to three edges with the pipeline full and just after the input stops,
+    then random vectors checked from the first one after each reset."""
+    rng = random.Random(5)
+    await start(dut)
+    vectors = [(rng.getrandbits(24), random_gain(rng), random_gain(rng)) for _ in range(600)]
+    resets = {}
+    for number, edges in enumerate((1, 1, 2, 3, 1, 2)):
+        index = 100 * number + rng.randint(30, 90)
+        idle = rng.randint(1, 8) if number % 2 else 0
+        resets[index] = (idle, edges)
+    await run_vectors(dut, vectors, rng, idle_rate=0.1, resets=resets)

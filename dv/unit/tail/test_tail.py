@@ -669,3 +669,57 @@ async def test_4bit_whole_packet_drop(dut):
     kept = eight + bench.frames[2:4]
     bench.check_packets(kept)
     assert [len(beats) for beats in bench.packets] == [18, 18, 10, 10]
+
+
+# Short resets
+
+async def short_resets(dut, seed, cycles, width=WIDTH_8BIT):
+    """Core resets of the given number of edges at random cycles of a frame or its packet,
+    and just after a stop with the last rows still in the stages. The frames after the
+    last reset go out whole, and the saturation counters count them alone."""
+    bench = TailBench(dut, seed=seed, mode=1, width=width)
+    await bench.start()
+    rng = bench.rng
+    first = FIRST_TICK
+    for _ in range(3):
+        # In traffic
+        bench.tready = 0.5
+        first += 0x1000
+        bench.schedule(2, extremes=True, first=first)
+        await bench.run_cycles(rng.randint(8, 64 + TAIL_LAT + 30))
+        await bench.reset(cycles)
+
+        # Just after a stop
+        first += 0x1000
+        bench.schedule(1, gap=1, extremes=True, first=first)
+        await bench.run_cycles(64 + rng.randint(0, 8))
+        await bench.reset(cycles)
+
+    before = len(bench.packets)
+    bench.tready = 1.0
+    bench.frames = []
+    bench.events.clear()
+    bench.schedule(3, extremes=True, first=first + 0x1000)
+    await bench.run_cycles(3 * 64 + TAIL_LAT + 60)
+    bench.packets = bench.packets[before:]
+    bench.check_packets(bench.frames)
+    assert bench.check_saturation(bench.frames) > 0, "no saturation exercised"
+    assert bench.events["o_pkt_sent"] == 3 and bench.events["o_pkt_drop"] == 0
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_one_edge_resets(dut):
+    """Resets of one edge in traffic and after a stop, with 8-bit input."""
+    await short_resets(dut, 61, 1)
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_4bit_one_edge_resets(dut):
+    """The same with 4-bit input."""
+    await short_resets(dut, 62, 1, WIDTH_4BIT)
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_two_edge_resets(dut):
+    """The same with resets of two edges."""
+    await short_resets(dut, 63, 2)
