@@ -374,9 +374,15 @@ module ngp_link_rx
 
   a_up_word_held :
   assert property (@(posedge i_clk) disable iff (core_checks_off)
-      o_up_valid && !i_up_ready && !o_up_flush |=> o_up_valid && $stable(
+      o_up_valid && !i_up_ready && !o_up_flush |=> !o_up_valid || $stable(
       o_up_word
   ));
+
+  // A stop of the crossing, as after a receive reset, drops the valid at once
+  // and raises the flush in the next cycle
+  a_up_drop_flushed :
+  assert property (@(posedge i_clk) disable iff (core_checks_off)
+      o_up_valid && !i_up_ready && !o_up_flush ##1 !o_up_valid |=> o_up_flush);
 
   // Receive clock still since the last core reset
   int   rx_edges;
