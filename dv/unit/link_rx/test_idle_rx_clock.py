@@ -26,7 +26,7 @@ async def reset_core(bench, cycles=CORE_RESET_CYCLES):
         await FallingEdge(bench.dut.clk)
 
 
-async def watch_idle(bench, role, cycles=IDLE_CORE_CYCLES):
+async def watch_idle(bench, role, cycles=IDLE_CORE_CYCLES, reset_cycles=CORE_RESET_CYCLES):
     """Resets the core into role and samples every core-side output of the receiver for
     cycles core cycles. Returns the outputs seen away from their idle value, with the
     number of cycles each was."""
@@ -35,7 +35,7 @@ async def watch_idle(bench, role, cycles=IDLE_CORE_CYCLES):
     bench.ready_low = 0
     bench.ready_rate = 1.0
     dut.role.value = role
-    await reset_core(bench)
+    await reset_core(bench, reset_cycles)
     seen = {}
     for _ in range(cycles):
         await FallingEdge(dut.clk)
@@ -68,11 +68,11 @@ async def take_role_again(bench, frames=3):
     assert int(dut.aligned.value) == 1
 
 
-async def check_idle_roles(bench):
+async def check_idle_roles(bench, reset_cycles=CORE_RESET_CYCLES):
     """The head role, then the single role, each after a core reset, show nothing of the
     stopped receive domain."""
-    seen = await watch_idle(bench, ROLE_HEAD)
-    seen |= await watch_idle(bench, ROLE_SINGLE)
+    seen = await watch_idle(bench, ROLE_HEAD, reset_cycles=reset_cycles)
+    seen |= await watch_idle(bench, ROLE_SINGLE, reset_cycles=reset_cycles)
     assert not seen, f"core cycles away from the idle value: {seen}"
 
 
@@ -106,11 +106,10 @@ async def test_idle_rx_clock_after_alignment(dut):
     await take_role_again(bench)
 
 
-@cocotb.test()
-async def test_idle_rx_clock_mid_frame(dut):
-    """The receive clock stops in the middle of a frame, with words waiting in the
-    crossing and a CRC event one link cycle old that the core has not yet counted. After
-    a core reset into the head or single role no word, flush, event or alignment shows."""
+async def stop_mid_frame(dut, reset_cycles):
+    """Stops the receive clock in the middle of a frame, with words waiting in the
+    crossing and a CRC event one link cycle old that the core has not yet counted, then
+    resets the core into the head and the single role for reset_cycles edges each."""
     bench = RxBench(dut, direct=True)
     await bench.start()
     await bench.send_paced(2)
@@ -138,11 +137,26 @@ async def test_idle_rx_clock_mid_frame(dut):
     bench.stop_rx_clock()
     bench.driver.tap = None
     await FallingEdge(dut.clk)
-    bench.core_reset_cycles = CORE_RESET_CYCLES
+    bench.core_reset_cycles = reset_cycles
     await ReadOnly()
     dut._log.info(f"receive domain stopped: {domain_state(dut)}")
     assert int(dut.up_valid.value) == 1, "no word waiting in the crossing"
     assert int(dut.dut.u_search.state_r.value) == 1, "the search is not aligned"
     assert bench.collector.crc_events == 0, "the core counted the CRC event before its reset"
-    await check_idle_roles(bench)
+    await check_idle_roles(bench, reset_cycles)
     await take_role_again(bench)
+
+
+@cocotb.test()
+async def test_idle_rx_clock_mid_frame(dut):
+    """The receive clock stops in the middle of a frame, with words waiting in the
+    crossing and a CRC event one link cycle old that the core has not yet counted. After
+    a core reset into the head or single role no word, flush, event or alignment shows."""
+    await stop_mid_frame(dut, CORE_RESET_CYCLES)
+
+
+@cocotb.test()
+async def test_idle_rx_clock_one_edge_core_reset(dut):
+    """The same with core resets of one edge, so the outputs must be idle from the first
+    cycle after the reset edge."""
+    await stop_mid_frame(dut, 1)

@@ -379,6 +379,103 @@ async def test_core_reset_mid_frame(dut):
     bench.check(lost=lost, crc=0, align=0, lane_ovf=0)
 
 
+SHORT_RESET_LENGTHS = (1, 2, 3)
+STOP_WINDOW_LINK_CYCLES = 80
+
+# A frame whose header comes while the crossing restarts after a core reset is
+# dropped as well, and the restart ends within 32 cycles of each clock
+CORE_RESTART_LINK_CYCLES = 40
+
+
+async def reset_domain(bench, domain, length):
+    """Holds the core or receive reset low for exactly length rising edges of its own clock
+    and returns once it is high again."""
+    dut = bench.dut
+    clock = dut.clk if domain == "core" else dut.rx_clk
+    if domain == "core":
+        bench.core_reset_cycles = length
+    else:
+        bench.rx_reset_cycles = length
+    while (bench.core_reset_cycles if domain == "core" else bench.rx_reset_cycles) > 0:
+        await FallingEdge(clock)
+    await FallingEdge(clock)
+
+
+async def short_resets(dut, domain, seed, stopped, resets):
+    """Resets one domain for 1, 2 or 3 edges of its clock, resets times, each at a random
+    link cycle of a frame in traffic or, with stopped, up to 80 link cycles after the last
+    frame has left the source. The core is not ready for a few cycles around each reset,
+    so words wait in the crossing. Only frames in flight at a reset, and after a core reset
+    those whose header comes while the crossing restarts, may be lost. Every other frame
+    commits unchanged and in order, and no event is counted."""
+    bench = RxBench(dut, seed=seed, skew=(0, 5, 0, 12))
+    bench.ready_rate = 0.9
+    rng = bench.rng
+    await bench.start()
+    await bench.send_paced(2)
+    collector = bench.collector
+    windows = []
+    for number in range(resets):
+        stamp = bench.send()
+        while stamp not in bench.source.starts:
+            await ClockCycles(dut.rx_clk, 1)
+        if stopped:
+            while not bench.source.idle:
+                await ClockCycles(dut.rx_clk, 1)
+            await ClockCycles(dut.rx_clk, rng.randrange(STOP_WINDOW_LINK_CYCLES + 1))
+        else:
+            # one link cycle of each band of three across the frame and its gap
+            offset = 3 * (number % (FRAME_PERIOD_LINK // 3)) + rng.randrange(3)
+            await ClockCycles(dut.rx_clk, offset)
+        length = SHORT_RESET_LENGTHS[number % len(SHORT_RESET_LENGTHS)]
+        flying = [s for s in bench.frames if s not in collector.committed]
+        bench.ready_low = rng.randint(4, 12)
+        windows.append((bench.source.cycle, length, flying))
+        await reset_domain(bench, domain, length)
+        await bench.send_paced(3)
+    await bench.drain()
+
+    starts = bench.source.starts
+    margin = CORE_RESTART_LINK_CYCLES if domain == "core" else 2
+    at_risk = set()
+    for cycle, length, flying in windows:
+        at_risk |= {s for s in flying if starts[s] <= cycle + length + margin}
+        at_risk |= {s for s in bench.frames if cycle < starts[s] <= cycle + length + margin}
+    lost = [s for s in bench.frames if s not in collector.committed]
+    dut._log.info(f"{domain} resets at link cycles {[w[0] for w in windows]}, "
+                  f"lost {len(lost)} of {len(bench.frames)} frames")
+    assert set(lost) <= at_risk, (
+        f"lost {[hex(s) for s in sorted(set(lost) - at_risk)]} outside every reset window")
+    assert len(bench.frames) - len(at_risk) >= resets, "too few frames outside the reset windows"
+    bench.check(lost=lost, crc=0, align=0, lane_ovf=0)
+
+
+@cocotb.test()
+async def test_short_core_resets_in_traffic(dut):
+    """Core resets of one, two and three edges at 23 places across a frame: no alignment
+    loss is counted and frames commit again after the flush."""
+    await short_resets(dut, "core", seed=31, stopped=False, resets=23)
+
+
+@cocotb.test()
+async def test_short_core_resets_after_stop(dut):
+    """Core resets of one to three edges while the last frame of a burst drains."""
+    await short_resets(dut, "core", seed=32, stopped=True, resets=15)
+
+
+@cocotb.test()
+async def test_short_rx_resets_in_traffic(dut):
+    """Receive resets of one, two and three edges at 23 places across a frame: only the
+    frames on the lanes are lost, and the receiver aligns again within the relock bound."""
+    await short_resets(dut, "rx", seed=33, stopped=False, resets=23)
+
+
+@cocotb.test()
+async def test_short_rx_resets_after_stop(dut):
+    """Receive resets of one to three edges while the last frame of a burst drains."""
+    await short_resets(dut, "rx", seed=34, stopped=True, resets=15)
+
+
 # roles
 
 @cocotb.test()
