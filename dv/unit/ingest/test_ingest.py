@@ -256,23 +256,22 @@ class Bench:
         self.chip.lag = read(dut.o_read_lag)
         self.latency = read(dut.o_ingest_lat)
 
-    async def reset(self, cycles, beat_after=None, keep_running=False):
+    async def reset(self, cycles, beat_after=None, keep_running=False, hold_inputs=False):
         """Core reset, optionally with a frame that starts in the first cycle after it.
 
         The timebase stops at a core reset. A test of the ingest alone can
-        keep it running, so that the first beat after the reset is taken."""
+        keep it running, so that the first beat after the reset is taken.
+        With hold_inputs the beat, tag and control inputs of the cycle driven
+        last stay for the first reset edge, as in the chip, where the units
+        that drive them are reset at that edge too."""
         dut = self.dut
         dut.i_rst_n.value = 0
-        dut.i_in_tvalid.value = 0
-        dut.i_tag.value = 0
-        if not keep_running:
-            self.chip.running = False
-            self.chip.enabled = False
-        self.chip.pending = False
-        self.drive_chip()
-        await FallingEdge(dut.i_clk)
-        for _ in range(cycles):
+        if not hold_inputs:
+            self.quiet(keep_running)
+        for edge in range(cycles + 1):
             await FallingEdge(dut.i_clk)
+            if hold_inputs and edge == 0:
+                self.quiet(keep_running)
             assert read(dut.o_in_tready) == 0, "TREADY high in reset"
             assert read(dut.o_tag) >> 69 == 0, "valid tag in reset"
             assert read(dut.o_in_late) + read(dut.o_in_early) + read(dut.o_in_ts) == 0
@@ -284,6 +283,16 @@ class Bench:
         self.restart_in_force = None
         if beat_after is not None:
             self.frames.appendleft(beat_after)
+
+    def quiet(self, keep_running):
+        dut = self.dut
+        dut.i_in_tvalid.value = 0
+        dut.i_tag.value = 0
+        if not keep_running:
+            self.chip.running = False
+            self.chip.enabled = False
+        self.chip.pending = False
+        self.drive_chip()
 
     def drive_chip(self):
         dut, chip = self.dut, self.chip
@@ -839,6 +848,64 @@ async def reset_mid_traffic(dut, cycles):
     await bench.run_until_sent(3000)
     await bench.drain(300)
     assert bench.reads_present > 10000
+
+
+@cocotb.test(timeout_time=20000, timeout_unit="us")
+async def test_short_resets(dut):
+    """Core resets of one to five edges at random cycles in traffic and just after a stop.
+
+    Each case runs a stream in one mode and width, some with an epoch pending,
+    resets with the inputs of the last cycle held for the first edge, and then
+    checks the counts and a new run from the same timebase load. The ticks of
+    the new run read the stamps written before the reset first, which must all
+    be missing."""
+    # mode, width, reset edges, reset after a stop, epoch pending
+    cases = [(0, WIDTH_8BIT, 1, False, False), (0, WIDTH_8BIT, 1, True, False),
+             (1, WIDTH_4BIT, 1, False, True), (1, WIDTH_8BIT, 1, True, True),
+             (2, WIDTH_8BIT, 1, False, False), (2, WIDTH_4BIT, 1, True, False),
+             (3, WIDTH_8BIT, 1, False, True), (3, WIDTH_4BIT, 1, True, False),
+             (0, WIDTH_4BIT, 2, False, False), (0, WIDTH_8BIT, 3, True, True),
+             (1, WIDTH_8BIT, 4, False, False), (0, WIDTH_4BIT, 5, True, False),
+             (2, WIDTH_8BIT, 2, True, False), (3, WIDTH_4BIT, 3, False, False)]
+    for n, (mode, width, edges, after_stop, epoch) in enumerate(cases):
+        seed = 300 + n
+        bench, t_start = await started(dut, seed, mode, random_delays(random.Random(seed), 0, 60),
+                                       clock=n == 0, pwr=seed % 7 + 1, width=width)
+        chip, rng = bench.chip, bench.rng
+        stride = 1 << mode
+        load = t_start - 400
+        if epoch:
+            chip.arm_epoch(512 * ((chip.tb + 2048) // 512 + 1), (mode + 1) % 4,
+                           random_delays(rng, 0, 60))
+
+        # Traffic up to the reset
+        bench.stream(t_start - 256, t_start + 400 * stride, rng.choice([5, 30, 100]),
+                     frame_lengths=(4, 40), flag_rate=0.2)
+        await bench.run(400 + rng.randint(20, 300))
+        if after_stop:
+            chip.enabled = False
+            await bench.run(rng.randint(0, 12))
+        assert bench.expect.counts["write"] > 20 and bench.reads_present > 0
+        bench.frames.clear()
+        data = [bench.rng.getrandbits(512) for _ in range(3)]
+        await bench.reset(edges - 1, beat_after=Frame(t_start + 5, [0, 0, 0], data, [1, 2, 3]),
+                          hold_inputs=True)
+        bench.check_counts()
+        cocotb.log.info("mode %d width %d: %d-edge reset at TB %d%s", mode, width, edges, chip.tb,
+                        " after a stop" if after_stop else "")
+        await bench.run(rng.randint(1, 8))
+
+        # A new run from the same load
+        chip.load(load, t_start)
+        chip.mode_shadow = chip.mode_active
+        chip.delay_shadow = list(chip.delay_active)
+        before = bench.reads_present
+        first = t_start + stride * rng.randint(60, 120)
+        bench.stream(first, first + 200 * stride, 30, flag_rate=0.2)
+        await bench.run_until_sent(4000 * stride)
+        await bench.drain(100 * stride)
+        assert bench.expect.counts["write"] > 150, bench.expect.counts
+        assert bench.reads_present - before > 100 * ANTENNAS, bench.reads_present - before
 
 
 @cocotb.test(timeout_time=4000, timeout_unit="us")

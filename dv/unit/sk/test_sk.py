@@ -793,6 +793,98 @@ async def test_reset_clears(dut):
         assert not read(dut.o_capture) >> CAP_DONE & 1
 
 
+async def short_reset(bench, edges, seed):
+    """A core reset low for edges rising edges, from the cycle the bench drove last.
+
+    The bench's stimulus goes on while the reset is low. The bench returned
+    takes over after it with a model of its own, the control unit's reset
+    values on the inputs and the timebase running on."""
+    dut = bench.dut
+    dut.i_rst_n.value = 0
+    for edge in range(edges):
+        if edge < edges - 1:
+            await bench.step()
+        else:
+            await FallingEdge(dut.i_clk)
+        assert read(dut.o_flag) == 0 and read(dut.o_report) == 0, f"flags or report after reset edge {edge}"
+        assert not read(dut.o_capture) >> CAP_DONE & 1
+    after = Bench(dut, seed)
+    after.width = bench.width
+    for name in ("i_tag", "i_data", "i_capture_req", "i_running", "i_epoch_pending"):
+        after.drive(name, 0)
+    after.drive("i_width", after.width)
+    after.drive("i_ctrl_active", pack_ctrl(after.ctrl_active))
+    after.drive("i_ctrl_shadow", pack_ctrl(after.ctrl_shadow))
+    after.drive("i_bounds", pack_bounds(sk.Bounds()))
+    dut.i_rst_n.value = 1
+    after.tb = bench.tb + 1
+    return after
+
+
+async def flagging_run(bench, mode, m, blocks):
+    """A run with two stuck antennas, out of band from the first decision on, up to the end of
+    block blocks - 1. Returns the block edges."""
+    n = 1 << mode
+    bench.mode_active = bench.mode_shadow = mode
+    bench.set_ctrl(1, m)
+    r_low, r_high = gaussian_bounds(m)
+    bench.write_bounds(r_low, r_high, 1)
+    t_start = bench.enable()
+    antennas = 32 if bench.width == WIDTH_4BIT else 16
+    for antenna in bench.rng.choice(antennas, 2, replace=False):
+        bench.source.add(t_start, t_start + (1 << 24), stuck(int(antenna)))
+    edges = [block_edges(t_start, n, m, k) for k in range(blocks)]
+    bench.arm_capture(int(bench.rng.integers(0, 2 * antennas)), 0)
+    await bench.run_until(edges[-1][1])
+    return edges
+
+
+@cocotb.test()
+async def test_short_resets(dut):
+    """Core resets of one to ten edges in every phase of a block's decision, in traffic and after
+    a stop, with an epoch pending or not.
+
+    The flags, reports and captures up to the reset are compared with the
+    model, and the run after it from the reset state with a model of its own,
+    so that no decision, flag or capture from before the reset may show."""
+    # TB after the block's end: its tag, the copy, the pass over both chains, the last compares,
+    # the landing and the report
+    phases = [0, READ_LAG, sk.COPY_LAG - 1, sk.COPY_LAG, sk.COPY_LAG + 1, sk.COPY_LAG + 40,
+              sk.COPY_LAG + 70, sk.COPY_LAG + 80, READ_LAG + sk.DECISION_LAT, sk.DECISION_LAT + sk.REPORT_LAG]
+    # mode, width, reset edges, reset after a stop, epoch pending
+    cases = [(0, WIDTH_8BIT, 1, False, False), (0, WIDTH_4BIT, 1, False, True),
+             (1, WIDTH_8BIT, 1, False, False), (0, WIDTH_8BIT, 1, True, False),
+             (1, WIDTH_4BIT, 1, True, True), (2, WIDTH_8BIT, 1, False, False),
+             (0, WIDTH_8BIT, 2, False, False), (0, WIDTH_4BIT, 3, True, False),
+             (1, WIDTH_8BIT, 5, False, True), (0, WIDTH_8BIT, 10, False, False)]
+    for index, (mode, width, edges, after_stop, epoch) in enumerate(cases):
+        seed = 110 + index
+        bench = await new_bench(dut, seed, width, clock=not index)
+        rng = bench.rng
+        m = 8
+        block_ends = [end for _, end in await flagging_run(bench, mode, m, 2)]
+        if epoch:
+            bench.arm_epoch(512 * -(-(bench.tb + 2048) // 512), ctrl=(1, 9))
+        phase = phases[index] + int(rng.integers(0, 3))
+        await bench.run_until(block_ends[-1] + phase)
+        if after_stop:
+            bench.stop()
+            await bench.run(int(rng.integers(0, sk.DECISION_LAT + 20)))
+        units = bench.check(cover=False)
+        assert units[-1].decisions and read(dut.o_flag), "the reset should come with flags set"
+        cocotb.log.info("mode %d width %d: %d-edge reset at TB %d, %d after a block end%s", mode, width, edges,
+                        bench.tb, bench.tb - block_ends[-1], " after a stop" if after_stop else "")
+
+        bench = await short_reset(bench, edges, seed + 50)
+        await bench.run(int(rng.integers(1, 20)))
+        assert not any(bench.flags_out.values()) and not bench.reports and not bench.captures, (
+            f"flags {[hex(flag) for flag in bench.flags_out.values()]} after the reset")
+        block_ends = [end for _, end in await flagging_run(bench, int(rng.integers(0, 2)), m, 3)]
+        await settle(bench, block_ends[-1])
+        units = bench.check()
+        assert len(units[0].decisions) == 3 and units[0].final_flags.any()
+
+
 @cocotb.test()
 async def test_random_long(dut):
     """Random epochs, stops, starts, width changes, bound writes near the copy and capture arms,
