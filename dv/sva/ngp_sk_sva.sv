@@ -115,8 +115,9 @@ module ngp_sk_sva
 
   // Assertions
   a_flag_changes_on_spec_ticks :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on_r)
-      i_rst_n [* INGEST_LAT] ##1 !$stable(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on_r) $past(
+      i_rst_n
+  ) && !$stable(
       o_flag
   ) |-> $past(
       allowed, INGEST_LAT - 1
