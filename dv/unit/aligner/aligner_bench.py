@@ -240,6 +240,27 @@ class AlignerBench:
         self.in_reset = False
         await self.reset(2)
 
+    async def pulse_reset(self, edges):
+        """Core reset at exactly the given number of rising edges, with every output
+        sampled. The first reset edge still sees the inputs driven before it. From then
+        on the rest of the core is in reset as well, so no local rows come, running is
+        low and the crossing FIFO is empty, and the upstream frame in progress is lost.
+        Returns the first and last cycle sampled in reset."""
+        dut = self.dut
+        dut.i_rst_n.value = 0
+        self.in_reset = True
+        self.end_segment()
+        self.valid = False
+        self.run_pattern = None
+        self.upstream.clear()
+        await self.step()
+        first = self.cycle
+        dut.i_running.value = 0
+        await self.run_cycles(edges - 1)
+        dut.i_rst_n.value = 1
+        self.in_reset = False
+        return first, self.cycle
+
     # Local stream control
 
     def start_stream(self, tick, run=True, mode=0, run_from=None):
@@ -329,7 +350,7 @@ class AlignerBench:
         if tick % 64 == 63:
             counts = self.np_rng.integers(0, 64 * 16 + 1, size=BEAMS)
             missing = int(self.rng.random() < 0.3)
-            self.fields[tick - 63] = (counts, missing)
+            self.fields[(self.cycle - 63, tick - 63)] = (counts, missing)
             frame_value = pack_frame_info(counts, missing)
         else:
             # Frame fields are read on the last row only
@@ -411,9 +432,10 @@ class AlignerBench:
         index = cycle - self.outputs[0].cycle
         return self.outputs[index] if 0 <= index < len(self.outputs) else None
 
-    def check_hold(self, first_cycle=None, last_cycle=None, rows=True):
+    def check_hold(self, first_cycle=None, last_cycle=None, rows=True, emptied_before=None):
         """Every valid output row is the input row of exactly hold + ALIGN_LAT cycles before,
-        with the same tick and run bit. Returns how many rows were compared."""
+        with the same tick and run bit. A core reset empties the aligner, so no input row
+        from before the cycle emptied_before leaves. Returns how many rows were compared."""
         delay = self.hold + ALIGN_LAT
         compared = 0
         for out in self.outputs:
@@ -422,6 +444,11 @@ class AlignerBench:
             if last_cycle is not None and out.cycle > last_cycle:
                 continue
             source = self.inputs.get(out.cycle - delay)
+            if emptied_before is not None and out.cycle - delay < emptied_before:
+                assert not out.tag.valid, (
+                    f"valid output at cycle {out.cycle} from input cycle {out.cycle - delay}, "
+                    f"before the reset at {emptied_before}")
+                continue
             if source is None:
                 assert not out.tag.valid, f"valid output at cycle {out.cycle} from no input"
                 continue
@@ -477,7 +504,7 @@ class AlignerBench:
         rows = np.zeros((ROWS, 8, 2), dtype=np.int64)
         for index in range(ROWS):
             rows[index] = self.rows[(segment.offset + tick + index, tick + index)]
-        counts, missing = self.fields[tick]
+        counts, missing = self.fields[(segment.offset + tick, tick)]
         return Frame(tick=tick, mode=self.inputs[segment.offset + tick][2], chips=1,
                      in_missing=bool(missing), position=self.position, rows=rows,
                      count_sums=np.asarray(counts, dtype=np.int64))

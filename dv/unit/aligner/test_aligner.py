@@ -1013,3 +1013,134 @@ async def test_stop_at_readout_start(dut):
     later = results[(ROLE_TAIL, 1)]
     assert later["CNT_UP_MATCH"] == results[(ROLE_TAIL, 0)]["CNT_UP_MATCH"] + 1
     assert later["CNT_UP_STALE"] == results[(ROLE_TAIL, 0)]["CNT_UP_STALE"] - 1
+
+
+# Short core resets
+
+
+def reset_edge_state(bench):
+    """What the next rising edge, the first reset edge, finds in the aligner."""
+    dut = bench.dut
+    return {
+        "adding": read(dut.add_match_r),
+        "reading": read(dut.u_upstream.read_active_r),
+        "writing": int(read(dut.u_upstream.writer_r) == 1),
+        "queued": int(read(dut.u_upstream.count_r) > 0),
+        "leaving": read(dut.complete_r),
+    }
+
+
+async def short_reset_case(dut, role, position, mode, edges, seed, clock, offset=None,
+                           stop=False):
+    """A run with upstream frames on the chain's schedule in the middle and tail roles,
+    and a core reset of the given edges in its traffic, offset cycles from the readout
+    start of its fourth frame, or a random number of cycles after a stop there. A new
+    run starts in the first cycle after the reset, with an upstream header in that
+    cycle. Both runs are checked against the model, and nothing of the first may leave
+    after the reset. Returns what the reset edge found."""
+    bench = await started(dut, role, position, seed=seed, clock=clock)
+    rng = bench.rng
+    summed = role in (ROLE_MIDDLE, ROLE_TAIL)
+    start = begin(bench, mode=mode)
+    frames = frames_from(start, 8)
+    if summed:
+        send_on_schedule(bench, frames, lead=CHAIN_LEAD, mode=mode)
+    offset = rng.randint(-50, 130) if offset is None else offset
+    await bench.run_until(bench.readout_cycle(frames[3]) + offset)
+    stop_cycle = None
+    if stop:
+        stop_cycle = bench.cycle
+        dut.i_running.value = 0
+        old_end = bench.tick + OLD_ROWS
+        bench.run_pattern = lambda tick: start <= tick < old_end
+        await bench.run_cycles(rng.randint(0, OLD_ROWS))
+    state = reset_edge_state(bench)
+    first, _ = await bench.pulse_reset(edges)
+
+    # The next run, on a timebase loaded anywhere near the old one
+    second = begin(bench, tick=bench.tick + rng.randint(-5000, 5000), mode=mode)
+    frames2 = frames_from(second, 3)
+    if summed:
+        bench.send(bench.make_frame(frames2[0], mode=mode), bench.cycle + 1)
+        send_on_schedule(bench, frames2[1:], lead=CHAIN_LEAD, mode=mode)
+    await run_frames(bench, second, 3)
+
+    # The first run up to the reset or the stop
+    before, _ = bench.check_against_model(bench.segments[0])
+    assert len(before) >= 2, f"only {len(before)} frames out before the reset"
+    if summed:
+        assert [matched(frame) for frame in before] == [1] * len(before)
+    if not stop:
+        bench.check_hold(last_cycle=first - 1)
+
+    # Nothing of the first run leaves after the reset, and the next run is exact
+    bench.check_hold(first_cycle=first, emptied_before=first)
+    after, counters = bench.check_against_model()
+    assert [frame.tick for frame in after] == frames2
+    assert [matched(frame) for frame in after] == [int(summed)] * len(frames2)
+    got = events_since(bench, first)
+    want = {"o_up_match": counters["CNT_UP_MATCH"], "o_up_missing": counters["CNT_UP_MISSING"],
+            "o_up_stale": counters["CNT_UP_STALE"], "o_up_full": counters["CNT_UP_FULL"],
+            "o_up_mode": counters["CNT_UP_MODE"]}
+    assert got == want, f"events after the reset {got}, expected {want}"
+    frame_outs = [cycle for cycle in bench.event_cycles["o_frame_out"] if cycle >= first]
+    assert len(frame_outs) == len(frames2), f"frames out after the reset at {frame_outs}"
+
+    # Readout starts after the reset are those of the next run's frames, and no other
+    readouts = [cycle for cycle in bench.readouts if cycle >= first]
+    want_readouts = []
+    if summed:
+        tick = second
+        while bench.readout_cycle(tick) <= bench.cycle - 1:
+            want_readouts.append(bench.readout_cycle(tick))
+            tick += 64
+    assert readouts == want_readouts, (
+        f"readout starts after the reset at {readouts}, expected {want_readouts}")
+
+    dut._log.info("role %d mode %d: reset of %d edges at cycle %d (%s), %s, frames %d + %d",
+                  role, mode, edges, first,
+                  f"{first - 1 - stop_cycle} cycles after a stop" if stop else f"offset {offset}",
+                  ", ".join(name for name, on in state.items() if on) or "idle",
+                  len(before), len(after))
+    return state
+
+
+# Role, position, mode and reset edges of the random cases. The deepest unreset stages
+# that an assertion reads beside reset ones, the window classes behind the base tick,
+# are two deep, so resets of up to three edges are enough.
+SHORT_RESET_CASES = [(ROLE_SINGLE, 0, 0, 1), (ROLE_HEAD, 0, 1, 1), (ROLE_MIDDLE, 1, 2, 1),
+                     (ROLE_TAIL, 2, 3, 1), (ROLE_MIDDLE, 2, 0, 2), (ROLE_TAIL, 1, 1, 3),
+                     (ROLE_HEAD, 0, 3, 2), (ROLE_SINGLE, 0, 2, 3)]
+
+# One-edge resets at and after a readout start: the readout itself, the first rows
+# of the add, the middle of the frame and its last row
+READOUT_OFFSETS = (0, 1, 2, 3, 30, 64, 65, 66)
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_short_reset_in_traffic(dut):
+    """Core resets of one to three edges in the middle of traffic, in every role and mode
+    code, at random cycles and at and after a readout start. Every assertion must hold
+    across them, nothing of the old run leaves afterwards, and the next run is exact."""
+    found = []
+    for index, (role, position, mode, edges) in enumerate(SHORT_RESET_CASES):
+        state = await short_reset_case(dut, role, position, mode, edges, seed=200 + index,
+                                       clock=index == 0)
+        if edges == 1:
+            found.append(state)
+    for index, offset in enumerate(READOUT_OFFSETS):
+        found.append(await short_reset_case(dut, ROLE_TAIL, 1, index % 4, 1, seed=220 + index,
+                                            clock=False, offset=offset))
+    missed = [name for name in found[0] if not any(state[name] for state in found)]
+    assert not missed, f"stimulus: no one-edge reset found the aligner {missed}"
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_short_reset_after_stop(dut):
+    """Core resets of one to three edges while the rows of a stopped run are still on
+    their way in, in every role."""
+    cases = [(ROLE_SINGLE, 0, 0, 1), (ROLE_MIDDLE, 1, 1, 1), (ROLE_TAIL, 2, 2, 1),
+             (ROLE_HEAD, 0, 3, 2), (ROLE_TAIL, 1, 0, 3), (ROLE_MIDDLE, 3, 2, 2)]
+    for index, (role, position, mode, edges) in enumerate(cases):
+        await short_reset_case(dut, role, position, mode, edges, seed=240 + index,
+                               clock=index == 0, stop=True)
