@@ -1082,6 +1082,172 @@ async def core_reset_mid_traffic(bench, count):
                    (0, [0] * ANTENNAS, reset_coefs(), [regs.TAIL_SCALE_RESET] * SCALES))
 
 
+# short core resets
+
+def random_sk_capture(rng):
+    return {"sk_cap_done": 1, "sk_cap_tested": rng.randrange(2), "sk_cap_low": rng.randrange(2),
+            "sk_cap_high": rng.randrange(2), "sk_cap_floor": rng.randrange(2), "sk_cap_s1": rng.randrange(1 << 32),
+            "sk_cap_s2": rng.randrange(1 << SK_S2_W), "sk_cap_block": rng.randrange(1 << 64)}
+
+
+def random_ctrl(rng):
+    regs = REGS
+    return rng.randrange(4) << regs.CTRL_ROLE_SHIFT | rng.randrange(16) << regs.CTRL_POSITION_SHIFT | \
+        rng.randrange(2) << regs.CTRL_WIDTH_SHIFT
+
+
+@ctrl_test(cycles=60000)
+async def test_one_edge_core_resets_in_run_and_stop(bench):
+    for place in ("run", "stop", "run", "stop"):
+        await short_core_reset(bench, 1, place)
+
+
+@ctrl_test(cycles=60000)
+async def test_two_edge_core_resets_in_run_and_stop(bench):
+    for place in ("stop", "run", "stop", "run"):
+        await short_core_reset(bench, 2, place)
+
+
+async def short_core_reset(bench, count, place):
+    """A core reset of count edges at a random cycle of a run or just after its stop, then a checked run."""
+    regs = REGS
+    rng = bench.random
+    table = full_register_table()
+
+    # a run with events, a pending epoch, taken captures and set registers
+    if not port(bench, "tb_running"):
+        await bench.start_timebase(rng.randrange(1 << 60))
+    ctrl = random_ctrl(rng)
+    await bench.write(regs.CTRL, ctrl)
+    await bench.write(regs.MODE, rng.randrange(4))
+    for _ in range(3):
+        await bench.write(regs.COARSE_DELAY(rng.randrange(ANTENNAS)), rng.randrange(256))
+        await bench.write(regs.FARROW(rng.randrange(COEFS)), rng.randrange(1 << COEF_W))
+        await bench.write(regs.TAIL_SCALE(rng.randrange(SCALES)), rng.randrange(1 << SCALE_W))
+    await bench.write(regs.SK_CTRL, sk_ctrl_value(1, rng.randint(regs.SK_M_MIN, regs.SK_M_MAX)))
+    await bench.write(regs.SK_FLOOR, rng.randrange(1 << SK_FLOOR_W))
+    await bench.write(regs.IRQ_ENABLE, regs.IRQ_ALL)
+    await bench.write(regs.PWR_SAMPLES, rng.randrange(1 << 17))
+    await bench.write64(regs.SWITCH_LO, regs.SWITCH_HI, rng.randrange(1 << 64))
+    await bench.write64(regs.TB_LOAD_LO, regs.TB_LOAD_HI, rng.randrange(1, 1 << 63))
+    await bench.write(regs.PROBE_SEL, rng.randrange(64))
+    await bench.write(regs.PROBE_ARM, regs.ARM)
+    await bench.write(regs.SK_CAP_ARM, regs.ARM)
+    bench.pulse(bench.cycle + 2, probe_done=1, **random_capture(rng), **random_sk_capture(rng))
+    await bench.cycles(4)
+    assert await bench.read(regs.PROBE_STATE) & regs.PROBE_STATE_DONE, "no probe capture before the reset"
+    assert await bench.read(regs.SK_CAP_STATE) & regs.SK_CAP_DONE, "no SK capture before the reset"
+    await bench.write(regs.PROBE_ARM, regs.ARM)
+    await bench.write(regs.SK_CAP_ARM, regs.ARM)
+    await bench.write(regs.CTRL, ctrl | regs.CTRL_ENABLE)
+    await bench.until(lambda s: s["sched_run"], 4000, "first run tag")
+    epoch = align_up(bench.tb + EPOCH_MIN_LEAD + rng.randrange(1, 600))
+    await bench.write64(regs.EPOCH_LO, regs.EPOCH_HI, epoch)
+    await bench.write(regs.EPOCH_ARM, regs.ARM)
+    bench.traffic = 0.1
+    for _ in range(rng.randint(2, 6)):
+        await bench.read(getattr(regs, rng.choice(COUNTERS)))
+        await bench.read(regs.IRQ_STATUS)
+
+    # in the run, sometimes with a timebase load in the reset's first cycle or just before it,
+    # or a few cycles after the stop cycle
+    if place == "run":
+        await bench.cycles(rng.randint(0, 200))
+        assert port(bench, "running") == 1 and port(bench, "epoch_pending") == 1
+        sync = None
+        if rng.random() < 0.5:
+            await bench.write(regs.TB_ARM, regs.ARM)
+            sync = bench.cycle + 1
+            bench.pulse(sync, sync=1)
+            await bench.cycles(rng.randint(0, 2))
+        stop = None
+    else:
+        access = await bench.write(regs.CTRL, ctrl)
+        stop = access.cycle + 1
+        await bench.cycles(max(0, stop + rng.randint(1, 80) - bench.cycle - 1))
+        assert bench.trace[stop - 1]["running"] == 1 and bench.trace[stop]["running"] == 0, \
+            f"RUNNING around the stop cycle {stop}"
+
+    # A TB_ARM write presented in reset and a sync held high from then on load the timebase in the
+    # first cycle after the release, so TB reads 0 from the second one
+    tasks = {}
+
+    def last_cycle():
+        tasks["arm"] = cocotb.start_soon(bench.write(regs.TB_ARM, regs.ARM))
+        tasks["read"] = cocotb.start_soon(bench.read_access(regs.IRQ_STATUS))
+        for cycle in range(bench.cycle, bench.cycle + 8):
+            bench.pulse(cycle, sync=1)
+        for cycle in range(bench.cycle, bench.cycle + 4):
+            bench.pulse(cycle, probe_done=1, **random_capture(rng), **random_sk_capture(rng))
+
+    await bench.reset(count, {1: last_cycle})
+    release = max(bench.reset_cycles) + 1
+    if stop is not None:
+        where = f"{release - count - stop} cycles after the stop cycle"
+    elif sync is not None:
+        where = f"in the run, with an armed sync {release - count - sync} cycles before its first cycle"
+    else:
+        where = "in the run"
+    bench.log.info("core reset of %d rising edges from cycle %d, %s", count, release - count, where)
+    arm = await tasks["arm"]
+    read = await tasks["read"]
+    assert arm.cycle == release and read.cycle == release, \
+        f"TB_ARM taken in cycle {arm.cycle}, IRQ_STATUS read in {read.cycle}, reset ended before cycle {release}"
+    await bench.cycles(6)
+    for cycle in range(release, bench.cycle):
+        sample = bench.trace[cycle]
+        loaded = cycle >= release + 2
+        tb = cycle - release - 2 if loaded else 0
+        assert sample["tb_running"] == loaded and sample["tb"] == tb, \
+            f"cycle {cycle}: TB {sample['tb']:#x} running {sample['tb_running']} after a reset " \
+            f"ending before cycle {release}, expected {tb:#x} running {int(loaded)}"
+        assert sample["sched_valid"] == loaded and (not loaded or sample["sched_tick"] == tb + SCHED_LEAD), \
+            f"cycle {cycle}: tag tick {sample['sched_tick']:#x} valid {sample['sched_valid']} at TB {tb:#x}"
+        assert not (sample["running"] or sample["sched_run"] or sample["sched_restart"] or sample["sched_staged"]
+                    or sample["epoch_pending"] or sample["switch_arm"] or sample["sk_cap_arm"]), \
+            f"cycle {cycle}: run, epoch or arm state left by the reset"
+
+    # registers at their reset values, and counters and interrupts from the events after the reset
+    skip = [getattr(regs, name) for name in COUNTERS] + [regs.IRQ_STATUS, regs.IRQ_ENABLE, regs.STATUS, regs.TB_LO]
+    await check_reset_values(bench, table, skip)
+    await bench.expect(regs.STATUS, regs.STATUS_TB_RUNNING, "STATUS after the reset and a load")
+    await bench.expect(regs.IRQ_ENABLE, 0, "IRQ_ENABLE after the reset")
+    for name in COUNTERS:
+        await bench.read(getattr(regs, name))
+    await bench.read(regs.IRQ_STATUS)
+    for name in ("probe_armed", "role", "position", "width", "switch_tick", "mode_active"):
+        assert port(bench, name) == 0, f"{name} is {port(bench, name):#x} after the reset"
+    compare_staged("active ports after the reset", staged_ports(bench, "active"),
+                   (0, [0] * ANTENNAS, reset_coefs(), [regs.TAIL_SCALE_RESET] * SCALES))
+
+    # a new run with an epoch, its tags checked against the start tick and the epoch
+    ctrl = random_ctrl(rng)
+    await bench.write(regs.IRQ_ENABLE, regs.IRQ_ALL)
+    await bench.write(regs.CTRL, ctrl)
+    access = await bench.write(regs.CTRL, ctrl | regs.CTRL_ENABLE)
+    await bench.cycles(3)
+    first = next(c for c in range(access.cycle, bench.cycle) if bench.trace[c]["running"])
+    start = t_start(bench.trace[first]["tb"])
+    assert port(bench, "start_tick") == start, \
+        f"start tick {port(bench, 'start_tick'):#x} after enable at TB {bench.trace[first]['tb']:#x}, " \
+        f"expected {start:#x}"
+    epoch = align_up(bench.tb + EPOCH_MIN_LEAD + rng.randrange(1, 600))
+    await bench.write64(regs.EPOCH_LO, regs.EPOCH_HI, epoch)
+    await bench.write(regs.EPOCH_ARM, regs.ARM)
+    await bench.until(lambda s: s["sched_tick"] >= epoch + 40, 6000, "tag of the epoch tick")
+    check_schedule(bench, first + 2, bench.cycle, start, epoch)
+    await bench.until(lambda s: s["tb"] >= epoch, 2000, "epoch tick")
+    await wait_epoch_free(bench)
+    await bench.expect(regs.STATUS, regs.STATUS_TB_RUNNING | regs.STATUS_RUNNING, "STATUS after the epoch")
+    for name in rng.sample(COUNTERS, 4):
+        await bench.read(getattr(regs, name))
+    await bench.read(regs.IRQ_STATUS)
+
+    # stopped with the timebase running, for the next reset
+    await bench.write(regs.CTRL, ctrl)
+    bench.traffic = 0
+
+
 # registers of 4-bit input
 
 @ctrl_test(cycles=20000)
