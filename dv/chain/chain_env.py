@@ -10,7 +10,7 @@ import numpy as np
 
 from ngp_cover import ResetEdge
 from ngp_env import (ANTENNAS, CORE_PERIOD_PS, LINK_PERIOD_PS, MASK32, OKAY, REGS, Bench, Config, model_lags,
-                     read_probe, release_reset, run_model)
+                     random_samples, read_probe, release_reset, run_model, stream)
 from ngp_model.arith import wrap
 from ngp_model.chip import ROLE_HEAD, ROLE_MIDDLE, ROLE_TAIL
 from ngp_lanes import ColumnChecker, LaneChannel, LaneDriver, LaneMonitor, LaneReceiver, classify
@@ -420,6 +420,45 @@ class FrameWatch:
             self.link.hooks.remove(self)
 
 
+
+async def rejoin(bench, chip, config, bank, reference, until):
+    """Brings a chip back into the running chain after its core reset, as software must.
+
+    The chip gets its settings, tables and ENABLE, and a timebase load on a sync that
+    gives it the TB of the reference chip. Its switch to bank is armed for the new
+    T_START and its input runs up to stamp until. Returns the new run.
+    """
+    from cocotb.triggers import FallingEdge
+    name = ROLE_NAMES[bench.chips.index(chip)]
+    await chip.configure(config, bank)
+    ctrl = await chip.read(REGS.CTRL)
+    await chip.write(REGS.CTRL, ctrl | REGS.CTRL_ENABLE)
+    sync_cycle = reference.cycle + 300
+    value = reference.load_value + sync_cycle - reference.load_cycle
+    await chip.write64(REGS.TB_LOAD_LO, REGS.TB_LOAD_HI, value)
+    await chip.write(REGS.TB_ARM, REGS.ARM)
+    assert reference.cycle < sync_cycle - 2, "stimulus: the timebase load was written too late for its sync"
+    while reference.cycle < sync_cycle - 1:
+        await FallingEdge(bench.dut.clk)
+    reference.sync_request = True
+    while reference.sync_request:
+        await FallingEdge(bench.dut.clk)
+    assert reference.sync_cycle == sync_cycle, f"sync in cycle {reference.sync_cycle}, planned {sync_cycle}"
+    chip.load_value, chip.load_cycle = value, sync_cycle
+    bench.log.info("%s timebase loaded with %d on the sync", name, value)
+    await bench.cycles(3)
+    value, first, final = await chip.read_timebase()
+    if not first <= value <= final:
+        bench.finding(f"{name} TB {value} after its load, the reference TB ran from {first} to {final}")
+    restart = ChipRun(config, value, 512 * (value // 512 + 3))
+    _, arm_tb = await chip.arm_switch(restart.t_start)
+    restart.switches.append((arm_tb, restart.t_start, bank))
+    n = config.n
+    lead = int(bench.rng.integers(0, 200)) * n
+    stamps = np.arange(first_stamp(chip, lead, n, restart), until + lead, n)
+    chip.send(stream(bench.rng, stamps, n, lead, random_samples(bench.rng, stamps.size), None, (1, 200)))
+    return restart
+
 # link frame checks
 
 def compare_frames(sent, expected, what):
@@ -577,12 +616,13 @@ def check_sent_frames(bench, sent, first, last):
             bench.finding(f"{ROLE_NAMES[index]} sent {len(bench.chips[index].packets)} beam packets")
 
 
-def match_options(bench, options, allowed, first, last):
+def match_options(bench, options, allowed, first, last, optional=None):
     """Each tail packet from first to last equal to one of the expectations allowed for its frame.
 
     options maps a name to an expectation, allowed(tick) lists the names a frame may
     take. Returns {tick: name}, and records a finding for every packet that matches
-    none, against the first name allowed.
+    none, against the first name allowed. A frame for which optional(tick) holds may
+    have no packet, and an expectation without the frame matches no packet.
     """
     from ngp_env import compare_packet
     packets = {packet.tick: packet for packet in bench.tail.packets}
@@ -592,10 +632,14 @@ def match_options(bench, options, allowed, first, last):
     for tick in range(first, last + 1, 64):
         packet = packets.get(tick)
         if packet is None:
-            bench.finding(f"no tail packet for frame {tick}")
+            if optional is None or not optional(tick):
+                bench.finding(f"no tail packet for frame {tick}")
             continue
         messages = []
         for name in allowed(tick):
+            if tick not in keyed[name]:
+                messages.append(f"{name}: no such frame")
+                continue
             beats, n = keyed[name][tick]
             message = compare_packet(tick, beats, packet.beats, n)
             if message is None:

@@ -1,11 +1,9 @@
 """A reset of one clock domain of the middle chip under traffic."""
 
-import numpy as np
 from types import SimpleNamespace
 
-from chain_env import (CHIPS, SLACK, ChipRun, chain_test, chip_settings, first_stamp, match_options,
-                       send_traffic)
-from ngp_env import REGS, aligner_out_lag, random_bank, random_samples, read_counters, stream, tx_reset_drops
+from chain_env import CHIPS, SLACK, chain_test, chip_settings, match_options, rejoin, send_traffic
+from ngp_env import REGS, aligner_out_lag, random_bank, read_counters, tx_reset_drops
 
 MODE = 1
 FRAMES = 64
@@ -174,7 +172,6 @@ async def test_middle_tx_reset(bench):
 
 @chain_test(cycles=20000)
 async def test_middle_core_reset(bench):
-    from cocotb.triggers import FallingEdge
     rng = bench.rng
     middle, head = bench.middle, bench.head
     runs, banks, t_start, last = await traffic(bench)
@@ -187,35 +184,7 @@ async def test_middle_core_reset(bench):
     middle.clear_accepted()
     middle.take_packets()
 
-    # software brings the middle back: settings, tables, and a timebase load on the next sync
-    config = runs[1].config
-    await middle.configure(config, banks[1])
-    ctrl = await middle.read(REGS.CTRL)
-    await middle.write(REGS.CTRL, ctrl | REGS.CTRL_ENABLE)
-    sync_cycle = head.cycle + 300
-    value = head.load_value + sync_cycle - head.load_cycle
-    await middle.write64(REGS.TB_LOAD_LO, REGS.TB_LOAD_HI, value)
-    await middle.write(REGS.TB_ARM, REGS.ARM)
-    assert head.cycle < sync_cycle - 2, "stimulus: the timebase load was written too late for its sync"
-    while head.cycle < sync_cycle - 1:
-        await FallingEdge(bench.dut.clk)
-    head.sync_request = True
-    while head.sync_request:
-        await FallingEdge(bench.dut.clk)
-    assert head.sync_cycle == sync_cycle, f"sync in cycle {head.sync_cycle}, planned {sync_cycle}"
-    middle.load_value, middle.load_cycle = value, sync_cycle
-    bench.log.info("middle timebase loaded with %d on the sync", value)
-    await bench.cycles(3)
-    value, first, final = await middle.read_timebase()
-    if not first <= value <= final:
-        bench.finding(f"middle TB {value} after its load, the head's TB ran from {first} to {final}")
-    restart = ChipRun(config, value, 512 * (value // 512 + 3))
-    _, arm_tb = await middle.arm_switch(restart.t_start)
-    restart.switches.append((arm_tb, restart.t_start, banks[1]))
-    n = config.n
-    lead = int(rng.integers(0, 200)) * n
-    stamps = np.arange(first_stamp(middle, lead, n, restart), last + 64 + SLACK + lead, n)
-    middle.send(stream(rng, stamps, n, lead, random_samples(rng, stamps.size), None, (1, 200)))
+    restart = await rejoin(bench, middle, runs[1].config, banks[1], head, last + 64 + SLACK)
     for index, chip in enumerate(bench.chips):
         status = await chip.read(REGS.STATUS)
         if index != 1 and not status & REGS.STATUS_RUNNING:

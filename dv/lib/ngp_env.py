@@ -666,6 +666,26 @@ async def release_reset(clock, reset, count):
     reset.value = 1
 
 
+class LowEdges:
+    """Counts the rising edges of clock that sample reset low."""
+
+    def __init__(self, clock, reset):
+        import cocotb
+        self.count = 0
+        self.task = cocotb.start_soon(self._run(clock, reset))
+
+    async def _run(self, clock, reset):
+        from cocotb.triggers import RisingEdge
+        edge = RisingEdge(clock)
+        while True:
+            await edge
+            if str(reset.value) == "0":
+                self.count += 1
+
+    def stop(self):
+        self.task.cancel()
+
+
 def tuser_bits(dut):
     """Width of the TUSER port: 96, or 80 on a bench that has not grown it yet."""
     try:

@@ -2,33 +2,15 @@
 
 import cocotb
 import numpy as np
-from cocotb.triggers import RisingEdge
 
-from ngp_env import ANTENNAS, REGS, Config, check_stream, random_bank, random_coefs, random_samples, random_scales, \
-    read_counters, stream
+from ngp_env import ANTENNAS, REGS, Config, LowEdges, check_stream, random_bank, random_coefs, random_samples, \
+    random_scales, read_counters, stream
 from ngp_lanes import LANES
 from ngp_model.chip import ROLE_TAIL
 from ngp_model.link import pack_frame
 from test_link import LINK_COUNTERS, Link, expect, upstream_frame
 from test_resets import CoreHandshakes
 from test_top import SLACK, bench_test, bring_up, check_counters, first_stamp, soft, wait_frames
-
-class LowEdges:
-    """Counts the rising edges of clock that sample reset low."""
-
-    def __init__(self, clock, reset):
-        self.count = 0
-        self.task = cocotb.start_soon(self._run(clock, reset))
-
-    async def _run(self, clock, reset):
-        edge = RisingEdge(clock)
-        while True:
-            await edge
-            if str(reset.value) == "0":
-                self.count += 1
-
-    def stop(self):
-        self.task.cancel()
 
 
 async def run_frames(bench, config, bank, frames):
