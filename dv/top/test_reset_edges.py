@@ -8,8 +8,8 @@ import cocotb
 import numpy as np
 from cocotb.triggers import SimTimeoutError, with_timeout
 
-from ngp_env import (ANTENNAS, CORE_PERIOD_PS, NARROW_ANTENNAS, REGS, TX_RESTART_CYCLES, Config, check_counters,
-                     check_stream, random_bank, random_coefs, random_samples, random_scales, read_counters,
+from ngp_env import (ANTENNAS, CORE_PERIOD_PS, NARROW_ANTENNAS, REGS, TX_RESTART_CYCLES, Config, LowEdges,
+                     check_counters, check_stream, random_bank, random_coefs, random_samples, random_scales, read_counters,
                      register_table, soft, stream, tx_reset_drops)
 from ngp_model import link
 from ngp_model.chip import COUNTER_NAMES, ROLE_HEAD, ROLE_MIDDLE, ROLE_SINGLE, ROLE_TAIL
@@ -19,7 +19,6 @@ from test_link import (ALIGNER_OUT_LAG, LINK_COUNTERS, UP_COUNTERS, Link, check_
                        check_idle_only, check_link_counters, check_tx_frames, expect, link_model, send_tb,
                        stop_in_readout, upstream_frame)
 from test_resets import TxValid
-from test_short_resets import LowEdges
 from test_start_stop import check_packets, check_sat, read_sat
 from test_top import SLACK, bench_test, bring_up, check_irq, first_stamp, wait_frames
 
