@@ -258,6 +258,7 @@ class LinkTxBench:
         self.rst_n = 0
         self.tx_rst_n = 0
         self.driven_tx_rst_n = 0
+        self.tx_reset_edges = 0
         self.core_reset_cycles = []
         self.tx_reset_cycles = []
         self.drops = []
@@ -339,8 +340,12 @@ class LinkTxBench:
             # The lanes are registers, so they answer the reset that the last
             # rising edge sampled, not the one driven now
             sampled_rst_n = self.driven_tx_rst_n
-            dut.tx_rst_n.value = self.tx_rst_n
-            self.driven_tx_rst_n = self.tx_rst_n
+            rst_n = self.tx_rst_n
+            if self.tx_reset_edges:
+                self.tx_reset_edges -= 1
+                rst_n = 0
+            dut.tx_rst_n.value = rst_n
+            self.driven_tx_rst_n = rst_n
             await Timer(1, unit="ps")
             valid, ctrl, data = read(dut.tx_valid), read(dut.tx_ctrl), read(dut.tx_data)
             frames = len(self.monitor.frames)
@@ -399,17 +404,21 @@ class LinkTxBench:
             self.drops.append(cycle)
         self.core_cycle += 1
 
-    async def run(self, cycles=None, core_resets=(), tx_resets=()):
-        """Runs the schedule. Resets are (first core cycle, length in core cycles)."""
+    async def run(self, cycles=None, core_resets=(), tx_resets=(), tx_edge_resets=()):
+        """Runs the schedule. Resets are (first core cycle, length in core cycles), and
+        tx_edge_resets (core cycle, length in transmit clock edges) from that cycle on."""
         cycles = self.total_cycles + 256 if cycles is None else cycles
         self.rst_n = 1
         self.tx_rst_n = 1
         core_resets = list(core_resets)
         tx_resets = list(tx_resets)
+        edge_resets = dict(tx_edge_resets)
         for _ in range(cycles):
             cycle = self.core_cycle
             self.rst_n = int(not any(s <= cycle < s + n for s, n in core_resets))
             self.tx_rst_n = int(not any(s <= cycle < s + n for s, n in tx_resets))
+            if cycle in edge_resets:
+                self.tx_reset_edges = edge_resets[cycle]
             if not self.tx_rst_n:
                 self.tx_reset_cycles.append(cycle)
             await self.core_step()
@@ -793,3 +802,104 @@ async def test_idle_tx_clock_tail(dut):
         assert sent.get(frame.tick) == frame.columns, f"frame {frame.tick:#x} not sent whole"
     assert not bench.drops
     assert not bench.monitor.errors, "\n".join(bench.monitor.errors)
+
+
+# Short resets of one domain
+
+SHORT_RESET_EDGES = (1, 1, 2, 1, 3, 1, 4, 1, 1, 2, 1, 1)
+
+
+def short_reset_schedule(bench, lengths, before_first):
+    """Groups of six frame periods with one short reset each, at a random row in
+    traffic, at the cycles just before a frame's first row, or soon after a frame
+    stopped at the aligner. Gives the resets as (core cycle, length), the frames that
+    start right after a reset and the stopped frames."""
+    resets, firsts, stopped = [], [], []
+    for index, length in enumerate(lengths):
+        kind = index % 3
+        if kind == 2:
+            bench.add_frames(5)
+            stop = bench.rng.randrange(1, ROWS)
+            bench.add_stopped_frame(stop)
+            stopped.append(bench.slots[-1].frame.tick)
+            at = ROWS * (len(bench.slots) - 1) + stop + bench.rng.randrange(24)
+        else:
+            bench.add_frames(6)
+            if kind == 1:
+                gap = bench.rng.randrange(before_first)
+                at = ROWS * (len(bench.slots) - 1) - length - gap
+                firsts.append(bench.slots[-1].frame.tick)
+            else:
+                at = ROWS * (len(bench.slots) - 3) + bench.rng.randrange(2 * ROWS)
+        resets.append((at, length))
+    bench.add_frames(4)
+    return resets, firsts, stopped
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_short_core_resets(dut):
+    """Core resets of one to four edges in traffic, just before a frame's first row and
+    soon after a stop at the aligner, in the head and middle roles. Frames clear of the
+    resets go out whole, a frame that starts right after a reset is dropped and
+    counted, and stopped frames never go out."""
+    for offset, (role, name) in enumerate(((ROLE_HEAD, "head"), (ROLE_MIDDLE, "middle"))):
+        bench = LinkTxBench(dut, SEED + 30 + offset, role=role, position=5)
+        await bench.start()
+        bench.add_frames(3)
+        resets, firsts, stopped = short_reset_schedule(bench, SHORT_RESET_EDGES, 4)
+        await bench.run(core_resets=resets)
+        await bench.stop()
+        complete = bench.complete_frames()
+        clear = bench.frames_clear_of(resets, complete)
+        lose = [tick for tick in complete if tick not in clear]
+        sent, dropped = bench.check(must_send=clear, must_drop=firsts, may_lose=lose)
+        assert not set(stopped) & set(sent)
+        assert len(clear) >= len(resets), f"only {len(clear)} frames clear of the resets"
+        dut._log.info(f"{name} role: {len(sent)} sent, {len(dropped)} dropped, "
+                      f"{len(clear)} clear of {len(resets)} resets")
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_short_tx_resets(dut):
+    """Transmit resets of one to four transmit clock edges in traffic and soon after a
+    stop at the aligner, in the head and middle roles. Every reset shows on the lanes,
+    each is followed by IDLE or ALIGN, and frames clear of the resets go out whole."""
+    for offset, (role, name) in enumerate(((ROLE_HEAD, "head"), (ROLE_MIDDLE, "middle"))):
+        bench = LinkTxBench(dut, SEED + 40 + offset, role=role, position=6)
+        await bench.start()
+        bench.add_frames(3)
+        resets, _, stopped = short_reset_schedule(bench, SHORT_RESET_EDGES, 4)
+        await bench.run(tx_edge_resets=resets)
+        await bench.stop()
+        # A reset of n link edges covers at most n + 1 core cycles
+        spans = [(at, edges + 1) for at, edges in resets]
+        complete = bench.complete_frames()
+        clear = bench.frames_clear_of(spans, complete)
+        lose = [tick for tick in complete if tick not in clear]
+        sent, dropped = bench.check(must_send=clear, may_lose=lose)
+        monitor = bench.monitor
+        assert len(monitor.first_after_reset) == len(resets) + 1, (
+            f"{len(monitor.first_after_reset) - 1} transmit resets seen of {len(resets)}")
+        for names in monitor.first_after_reset:
+            assert names <= {"IDLE", "ALIGN"}, f"first column after reset {names}"
+        assert not set(stopped) & set(sent)
+        assert len(clear) >= len(resets), f"only {len(clear)} frames clear of the resets"
+        dut._log.info(f"{name} role: {len(sent)} sent, {len(dropped)} dropped, "
+                      f"{monitor.cut_by_reset} cut on the lanes")
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_one_edge_core_reset_row_sweep(dut):
+    """A one-edge core reset at each of rows 36 to 52 of the third frame after a restart,
+    where the crossing's read pointer passes the middle of its range, with two idle frame
+    periods after it. Every frame whose rows were all live is sent whole."""
+    bench = LinkTxBench(dut, SEED + 50, role=ROLE_HEAD, position=1)
+    await bench.start()
+    resets = []
+    for row in range(36, 53):
+        bench.add_frames(3)
+        resets.append((ROWS * (len(bench.slots) - 1) + row, 1))
+        bench.add_idle(2)
+    await bench.run(core_resets=resets)
+    sent, dropped = bench.check()
+    assert len(sent) == 2 * len(resets) and not dropped

@@ -53,43 +53,64 @@ async def start_core(dut, reset_cycles=3):
 # Synchronizer
 
 
-@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
-async def test_sync(dut):
-    """Reset value, latency of three stages, and a word one cycle late under jitter."""
+async def run_sync(dut, in_reset, seed):
+    """Random levels into the three-stage synchronizer, held in reset in the cycles for
+    which in_reset(cycle) is true. The output is checked against a model of the stages."""
     stages = 3
     reset_value = 0b101
     jitter = "ngp_sync_jitter" in cocotb.plusargs
-    rng = random.Random(11)
+    rng = random.Random(seed)
 
     idle_inputs(dut)
     Clock(dut.i_clk, CORE_PERIOD_PS, unit="ps").start()
 
-    # Each entry is what the first stage may take at one edge
-    taken = []
-    inputs = []
+    # Each stage holds the words it may show, as the first stage may take the
+    # input one cycle late under jitter. A reset edge sets every stage.
+    pipe = None
     level = 0b010
+    previous = level
+    resets = 0
     for cycle in range(300):
         await FallingEdge(dut.i_clk)
-        in_reset = cycle < 4 or 150 <= cycle < 153
         if cycle % rng.randint(1, 6) == 0:
             level = rng.getrandbits(3)
-        dut.i_rst_n.value = 0 if in_reset else 1
+        reset = in_reset(cycle)
+        resets += int(reset)
+        dut.i_rst_n.value = 0 if reset else 1
         dut.i_sync_async.value = level
-        previous = inputs[-1] if inputs else level
-        inputs.append(level)
-        if in_reset:
-            taken.append((reset_value, reset_value))
-        else:
-            taken.append((level, previous if jitter else level))
         await ReadOnly()
 
         output = read(dut.o_sync_sync)
-        if 1 <= cycle < 4 or 151 <= cycle < 153:
-            assert output == reset_value, f"cycle {cycle}: {output:03b} in reset"
-        elif cycle >= 4 + stages:
-            # The output shows what the first stage took stages edges ago
-            now, late = taken[-1 - stages]
-            assert output in (now, late), f"cycle {cycle}: {output:03b}, expected {now:03b}"
+        if pipe is not None:
+            assert output in pipe[-1], (
+                f"cycle {cycle}: {output:03b}, expected one of {sorted(pipe[-1])}"
+            )
+        if reset:
+            pipe = [{reset_value}] * stages
+        elif pipe is not None:
+            pipe = [{level, previous} if jitter else {level}] + pipe[:-1]
+        previous = level
+    return resets
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_sync(dut):
+    """Reset value, latency of three stages, and a word one cycle late under jitter."""
+    await run_sync(dut, lambda cycle: cycle < 4 or 150 <= cycle < 153, 11)
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_sync_short_resets(dut):
+    """Resets of one and two edges at random cycles, each closer to the last than the
+    three stages or further: the output is the reset value at once and then the input."""
+    rng = random.Random(12)
+    cycles = set(range(4))
+    at = 4
+    while at < 280:
+        at += rng.randint(1, 12)
+        cycles.update(range(at, at + rng.choice((1, 1, 2))))
+    resets = await run_sync(dut, lambda cycle: cycle in cycles, 13)
+    assert resets == len(cycles), f"{resets} reset cycles of {len(cycles)}"
 
 
 # Synchronous FIFO
@@ -218,6 +239,44 @@ async def test_fifo_flops(dut):
 async def test_fifo_ram(dut):
     """64 x 512 FIFO in register-file tiles against a queue."""
     await run_fifo(dut, "fifo_ram", depth=64, width=512, latency=2, seed=22)
+
+
+async def run_fifo_short_resets(dut, unit, depth, width, latency, seed):
+    """Resets of one to three edges at random fill levels, in traffic and just after the
+    writer stops, each followed by an access in the first cycle after it."""
+    await start_core(dut)
+    bench = FifoBench(dut, unit, depth, width, latency, seed)
+    rng = random.Random(seed + 100)
+    for _ in range(3):
+        await bench.step(False, False, reset=True)
+    resets = 0
+    for index in range(30):
+        p_valid, p_ready = rng.choice(((0.5, 0.5), (0.9, 0.3), (0.3, 0.9), (1.0, 0.0)))
+        await bench.traffic(rng.randrange(2, 3 * depth), p_valid, p_ready)
+        if index % 3 == 2:
+            for _ in range(rng.randrange(3)):
+                await bench.step(False, rng.random() < 0.5)
+        words = len(bench.model)
+        for _ in range(rng.choice((1, 1, 1, 2, 3))):
+            await bench.step(rng.random() < 0.5, rng.random() < 0.5, reset=True)
+        resets += int(words > 0)
+        await bench.step(True, True)
+    assert resets > 15, f"only {resets} resets with words in the FIFO"
+    await bench.traffic(200, 0.6, 0.6)
+    await bench.drain()
+    dut._log.info(f"{unit}: {bench.pushes} writes, {bench.pops} reads")
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_fifo_flops_short_resets(dut):
+    """Five-entry flop FIFO through resets of one to three edges."""
+    await run_fifo_short_resets(dut, "fifo_small", depth=5, width=16, latency=1, seed=23)
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_fifo_ram_short_resets(dut):
+    """64 x 512 FIFO in register-file tiles through resets of one to three edges."""
+    await run_fifo_short_resets(dut, "fifo_ram", depth=64, width=512, latency=2, seed=24)
 
 
 # RAMs
