@@ -318,12 +318,16 @@ module ngp_link_tx
     end
   end
 
-  // At the rate of the aligner neither FIFO fills, in any mode
+  // At the rate of the aligner neither FIFO fills, in any mode. Fullness is
+  // checked only while a crossing runs, because until its restart the other
+  // side's pointer can still arrive from before a reset.
   a_data_never_full :
-  assert property (@(posedge i_clk) disable iff (checks_off) !u_data_fifo.wr_full);
+  assert property (@(posedge i_clk) disable iff (checks_off)
+      u_data_fifo.wr_run |-> !u_data_fifo.wr_full);
 
   a_desc_room_at_decision :
-  assert property (@(posedge i_clk) disable iff (checks_off) decide |-> !u_desc_fifo.wr_full);
+  assert property (@(posedge i_clk) disable iff (checks_off)
+      decide && u_desc_fifo.wr_run |-> !u_desc_fifo.wr_full);
 
   // The trailer goes in at the frame's end, after every payload column
   a_whole_frame_written :
