@@ -82,6 +82,12 @@ Tests and checks
   block out, and the chip does the same in the top-level
   ``test_sk_capture_arm_at_report``. Whether the bench's arm reaches the unit
   a cycle later than the control unit's arm would has not been traced.
+* The control unit bench's ``test_epoch_arm_after_load`` fails in both
+  simulators. An ``EPOCH_ARM`` whose handshake comes in the first cycle after
+  a timebase load is judged against the timebase from before the load, while
+  the specification's rule takes the loaded one. After a forward load the
+  unit accepts an epoch tick far below the new ``TB`` and the epoch goes
+  pending, and after a backward load it refuses one that the rule accepts.
 * The false-flag rate is measured at ``m = 8`` in mode 0 only. Larger ``m``
   run only in the full-scale tests (``m = 16``) and the epoch tests
   (``m = 9``).

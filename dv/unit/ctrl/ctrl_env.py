@@ -405,6 +405,24 @@ class Bench:
         await self.cycles(4)
         return sync_cycle + 1
 
+    async def write_after_sync(self, address, value, timing):
+        """A write whose handshake comes in the cycle after a sync pulse. Returns the response, access and sync cycle.
+
+        The sync is placed by the latency of the write timing, (address, value), issued first from the same phase.
+        """
+        await self.cycles(1)
+        issued = self.cycle
+        latency = (await self.write(*timing)).cycle - issued
+
+        sync_cycle = self.cycle + 2 + latency
+        self.pulse(sync_cycle, sync=1)
+        await self.cycles(3)
+        resp, access = await self.write_resp(address, value)
+        if access is None or access.cycle != sync_cycle + 1:
+            raise AssertionError(f"{REGS.name_of(address)} handshake in cycle {access and access.cycle}, "
+                                 f"expected {sync_cycle + 1}, the cycle after the sync")
+        return resp, access, sync_cycle
+
 
 def _value(handle):
     value = handle.value

@@ -3,8 +3,8 @@
 import cocotb
 from cocotb.triggers import FallingEdge, ReadOnly
 
-from ctrl_env import (COUNTERS, EPOCH_ALIGN, EPOCH_MIN_LEAD, EVENTS, IRQ_NAMES, MASK32, OKAY, REGS, SCHED_LEAD,
-                      SLVERR, START_BOUNDARIES, STATUS_INPUTS, ctrl_test, field_of, irq_bit, signed)
+from ctrl_env import (COUNTERS, EPOCH_ALIGN, EPOCH_MIN_LEAD, EVENTS, IRQ_NAMES, MASK32, OKAY, REGS, RESP_NAMES,
+                      SCHED_LEAD, SLVERR, START_BOUNDARIES, STATUS_INPUTS, ctrl_test, field_of, irq_bit, signed)
 from ngp_env import register_table
 from ngp_model import farrow
 
@@ -643,6 +643,54 @@ async def test_epochs(bench):
     await bench.write64(regs.EPOCH_LO, regs.EPOCH_HI, epoch)
     await bench.write(regs.EPOCH_ARM, regs.ARM)
     assert port(bench, "epoch_pending") == 1
+
+
+@ctrl_test(cycles=20000)
+async def test_epoch_arm_after_load(bench):
+    regs = REGS
+    rng = bench.random
+    await bench.start_timebase(rng.randrange(1 << 40))
+
+    # a forward and a backward load, each with an epoch tick that the old timebase judges the other way
+    for direction in ("forward", "backward"):
+        await wait_epoch_free(bench)
+        if direction == "forward":
+            epoch = align_up(bench.tb + EPOCH_MIN_LEAD + 1000)
+            reload = epoch + rng.randrange(1 << 32, 1 << 44)
+        else:
+            reload = rng.randrange(1 << 31)
+            epoch = align_up(reload + EPOCH_MIN_LEAD + rng.randrange(1, 3000))
+
+        # load armed, arm written in the first cycle after the sync
+        await bench.write64(regs.TB_LOAD_LO, regs.TB_LOAD_HI, reload)
+        await bench.write(regs.TB_ARM, regs.ARM)
+        await bench.write(regs.EPOCH_LO, epoch & MASK32)
+        got, access, sync_cycle = await bench.write_after_sync(regs.EPOCH_ARM, regs.ARM,
+                                                               (regs.EPOCH_HI, epoch >> 32))
+        old = bench.trace[sync_cycle]["tb"] + 1
+        accept = epoch % EPOCH_ALIGN == 0 and epoch >= reload + EPOCH_MIN_LEAD
+        assert accept != (epoch >= old + EPOCH_MIN_LEAD), \
+            f"{direction} load: epoch {epoch:#x} is judged alike by TB {old:#x} and {reload:#x}"
+        what = f"EPOCH_ARM in the cycle after a {direction} load"
+        where = f"(epoch {epoch:#x}, load {reload:#x} in cycle {sync_cycle}, lead {epoch - reload} on the new TB " \
+                f"and {epoch - old} on the old)"
+        if access.tb != reload:
+            bench.error(f"{what}: TB {access.tb:#x} in the arm cycle {where}")
+
+        # response and pending state from the rule at the new timebase
+        expected = OKAY if accept else SLVERR
+        if got != expected:
+            bench.error(f"{what}: answered {RESP_NAMES[got]}, expected {RESP_NAMES[expected]} {where}")
+        await bench.cycles(2)
+        if port(bench, "epoch_pending") != accept:
+            bench.error(f"{what}: epoch_pending {port(bench, 'epoch_pending')}, expected {int(accept)} {where}")
+        status = await bench.read(regs.STATUS)
+        if bool(status & regs.STATUS_EPOCH_PENDING) != accept:
+            bench.error(f"{what}: STATUS {status:#x}, EPOCH_PENDING expected {int(accept)} {where}")
+        if accept and port(bench, "epoch_tick") != epoch:
+            bench.error(f"{what}: epoch tick {port(bench, 'epoch_tick'):#x} {where}")
+        await bench.expect(regs.EPOCH_LO, epoch & MASK32)
+        await bench.expect(regs.EPOCH_HI, epoch >> 32)
 
 
 # spectral-kurtosis registers
