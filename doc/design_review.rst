@@ -487,6 +487,28 @@ These faults were found in the RTL by the benches, the models and the proofs.
      - Unit ``aligner`` ``test_stop_at_readout_start``. Top-level
        ``test_stop_boundaries.py``. Chain ``test_stop_at_readout_start``.
        Proof ``aligner_frames`` (``a_readout_running``).
+   * - V26
+     - A core reset of one edge with rows in the lanes fired
+       ``a_idle_zero`` of the beam lane and the adder tree and then
+       ``a_empty_sum``. The lane's output register has no reset and loaded
+       the last contribution at the reset edge, while the contribution bit
+       was already cleared. The same form fired the transmitter's
+       ``a_data_never_full`` and ``a_desc_room_at_decision`` after a core
+       reset of one or two edges, through a read pointer from before the
+       reset, and a receive reset of any length fired the receiver's
+       ``a_up_word_held``, whose valid falls a cycle before the flush.
+     - low
+     - Every assertion of every unit and bound checker was read for a
+       register the reset clears met with one it leaves. The lane check
+       now reads the contribution bit that forms the output, the tree's
+       input and sum checks skip the first cycle after a reset, fullness is
+       checked while the crossing runs, and a dropped word must be followed
+       by the flush. No synthesized logic changed.
+     - Unit ``beam_lane`` ``test_one_edge_resets``, ``link_tx``
+       ``test_short_core_resets`` and ``test_one_edge_core_reset_row_sweep``,
+       ``link_rx`` ``test_short_rx_resets_*``, and the short-reset tests of
+       every other unit bench. Top-level ``test_reset_edges.py``. Chain
+       ``test_reset_edges.py``.
 
 Review of the 4-bit input
 =========================

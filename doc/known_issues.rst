@@ -7,7 +7,8 @@ also named in ``dv/known_failures.txt`` and coverage misses in
 ``dv/coverage/known_misses.txt``, so they run in CI and are reported without
 failing it. Every feature of release 1.2 is built, the 4-bit input mode and
 spectral-kurtosis flagging included. No known fault corrupts data or hangs
-the chip.
+the chip, but an epoch arm in the cycle after a timebase load can leave an
+epoch pending until the next load (see Tests and checks).
 
 Targets
 =======
@@ -88,6 +89,10 @@ Tests and checks
   the specification's rule takes the loaded one. After a forward load the
   unit accepts an epoch tick far below the new ``TB`` and the epoch goes
   pending, and after a backward load it refuses one that the rule accepts.
+  The cause is the arm check's limit, registered from the timebase of the
+  cycle before. By the specification's rules an epoch accepted below the new
+  ``TB`` is never reached, so it stays pending and shadow writes are refused
+  until the next timebase load ends it. That outcome was not run.
 * The false-flag rate is measured at ``m = 8`` in mode 0 only. Larger ``m``
   run only in the full-scale tests (``m = 16``) and the epoch tests
   (``m = 9``).
@@ -239,6 +244,25 @@ Tests and checks
   start before the reset, because the simulator takes the hold-off from after
   the reset edge and the property from before it. The benches assert each
   reset before starting its clock.
+* A receive reset of one edge up to about 17 link cycles after a frame's
+  last column drops that frame, which then goes out local-only with the
+  upstream-missing flag, while the lane-level receiver model of the
+  top-level bench counts it as received. The specification drops the frame
+  in progress and gives no bound on how long after its last column a frame
+  is still in progress, so ``test_one_edge_rx_resets_middle`` and
+  ``_tail`` place their gap reset 50 link cycles after a trailer, and no
+  test holds the close case.
+* ``STATUS.RX_IN_RESET`` and ``TX_IN_RESET`` read 0 in the first two cycles
+  after a core reset even while a link domain is held in reset, because the
+  core's synchronizer of the link resets starts from 0 (the design review,
+  V19). The specification sets them while the reset is seen in the core
+  domain. This was found by reading, and no test reads them then.
+* The beam lane's ``a_idle_zero`` ties the outputs to the contribution bit of
+  the stage before them, so ``o_contrib`` itself is tied to the outputs only
+  by the adder tree's ``a_idle_zero`` and by the beam lane bench, and in the
+  first cycle after a reset by the bench alone.
+* The link transmitter's bench runs without the synchronizer jitter, so a
+  stop flag taken a cycle late after a transmit reset is not tested there.
 * The functional cover point of the skew window is sampled only in
   ``test_skew_window_edge``, and the inactive-bank table write only from 512
   ticks after an accepted switch.
@@ -304,6 +328,12 @@ Tests and checks
 
 Proofs
 ======
+
+* The receiver's frame proof (``link_rx_frame``) derives the header and
+  trailer marks from its own column count, so it never shows the marks that
+  the search's registers without reset give without a valid column after a
+  reset edge or when the enable falls. By reading the frame unit ignores
+  them then.
 
 * The aligner's frame proof (``aligner_frames``) takes the rows out of the
   skew buffer's RAM as free, so it does not cover the delay line itself, that

@@ -7,6 +7,19 @@ Expected values come from the bit-accurate NumPy model in ``dv/model``, which
 was written from the specification without the RTL, or from the float64
 reference beside it. ``make test`` runs every bench.
 
+Every assertion must hold in every cycle after a reset of any length of any
+domain, one edge included. A register that the reset leaves loads at every
+reset edge, so in the first cycles after a short reset it can still hold a
+value formed before it, while the registers that the reset clears are already
+at their reset values. An assertion that reads both is stated over the
+registers that its value is formed from (the beam lane's output against the
+contribution bit of the cycle before), or it is qualified by the reset's own
+past over exactly the cycles it reaches, with ``$past(i_rst_n)`` for one cycle
+and ``i_rst_n [* D] ##1`` for ``D``. Assertions that look back with ``$past``
+or ``$changed`` are qualified the same way. Every unit bench, the top level
+and the chain reset each domain for one to a few edges in traffic and just
+after a stop.
+
 Simulators and CI
 =================
 
@@ -981,6 +994,34 @@ reads its counters exactly.
        after a frame with a corrupted data word: ``CNT_RX_CRC`` reads 10 and
        nothing else is counted
      - Verilator
+   * - ``test_one_edge_core_reset_after_stop``,
+       ``test_one_edge_core_resets_across_stop``,
+       ``test_short_core_resets_across_stop``
+     - single role, mode 0: a core reset of one edge 61 cycles after the stop
+       cycle, then one each at 1, 8, 30, 61, 80 and 120 cycles, and resets of
+       2, 3 and 4 edges at the same offsets. The packets before the reset
+       match the stopped run, every register reads its reset value after it,
+       and the next run is bit-exact with its counters, ``SAT_CNT`` and
+       ``IRQ_STATUS``
+     - Verilator
+   * - ``test_one_edge_core_resets_in_run``, ``test_short_core_resets_in_run``
+     - core resets of one to four edges on a row of frame 6 at the aligner
+       output, single role, modes 0 to 3 (modes 0 and 3 also with 4-bit
+       input), each followed by a bring-up and a checked run
+     - Verilator
+   * - ``test_one_edge_core_resets_head``, ``_middle``, ``_tail`` and
+       ``test_short_core_resets_head``, ``_middle``, ``_tail``
+     - the same in the head, middle and tail roles with the link running,
+       modes 0 to 3, with the frames on the lanes or the packets checked
+       before and after each reset
+     - Verilator
+   * - ``test_one_edge_rx_resets_middle``, ``test_one_edge_rx_resets_tail``,
+       ``test_one_edge_tx_resets_head``, ``test_one_edge_tx_resets_middle``
+     - receive resets of one edge inside a frame, on its trailer, in a gap 50
+       link cycles after a trailer and just before an ALIGN column (that
+       frame is received), and transmit resets of one edge 16 to 30 rows into
+       a frame with ``CNT_TX_DROP`` by the specification's rule
+     - Verilator
 
 Spectral-kurtosis flagging
 --------------------------
@@ -1223,6 +1264,24 @@ cycle watchdog.
        middle's ``CNT_TX_DROP`` must equal the count of the specification's
        rule
      - Verilator
+   * - ``test_one_edge_core_reset_in_run_mode0``, ``_mode3``
+     - the core of the head, the middle and the tail reset in turn for one
+       edge in a run, each brought up again while the others go on, with the
+       same frame matching as the middle's reset test and the input counters
+       against the model
+     - Verilator
+   * - ``test_one_edge_core_reset_after_stop``,
+       ``test_short_core_resets_after_stop``
+     - every chip stopped, then one chip's core reset for one edge 4, 30, 61
+       or 80 cycles after its stop cycle, or for 2 and 3 edges 61 cycles
+       after it, and a new run of the chain bit-exact
+     - Verilator
+   * - ``test_one_edge_link_resets``
+     - receive resets of one edge of the middle and the tail and transmit
+       resets of the head and the middle in traffic, with the frames lost as
+       the receiver models and the transmit reset rule say, and
+       ``CNT_TX_DROP`` and the receive counters exact
+     - Verilator
    * - ``test_skew_window_edge``
      - the middle-to-tail link delayed a little more on each frame, down to
        one link cycle: frames that arrive in time are added, later ones go
@@ -1318,6 +1377,31 @@ also sends frames whose run flag rises, falls, or drops and returns partway,
 in every role, and checks that only whole frames leave
 (``test_partial_run_frames``), and a partial frame right after a matched one
 (``test_partial_frame_after_match``).
+
+Each unit bench also resets its unit for one edge, and for a few more where
+registers without reset lie deeper, at random cycles in traffic and just after
+a stop, and checks the traffic that follows against its reference. These are
+``test_one_edge_resets`` and ``test_two_edge_resets`` of the beam lanes (the
+adder tree fed by the lanes, and at least one reset meeting a non-zero output
+in the last lane stage), ``test_one_edge_resets``,
+``test_4bit_one_edge_resets`` and ``test_short_resets`` (2 to 4 edges) of the
+branch filters, ``test_one_edge_resets``, ``test_4bit_one_edge_resets`` and
+``test_two_edge_resets`` of the tail, ``test_short_resets`` of the phasor,
+the ingest (1 to 5 edges) and the SK unit (1 to 10 edges in each phase of a
+decision), ``test_short_resets_in_traffic`` of the model engine,
+``test_short_reset_in_traffic`` and ``test_short_reset_after_stop`` of the
+aligner (1 to 3 edges, eight one-edge resets around a readout start),
+``test_one_edge_core_resets_in_run_and_stop`` and
+``test_two_edge_core_resets_in_run_and_stop`` of the control unit, and
+``test_fifo_flops_short_resets``, ``test_fifo_ram_short_resets`` and
+``test_sync_short_resets`` of the wrappers. The link units reset each of
+their domains: ``test_short_core_resets``, ``test_short_tx_resets`` and
+``test_one_edge_core_reset_row_sweep`` (a one-edge reset at each of rows 36
+to 52 of a frame) of the transmitter, and
+``test_short_core_resets_in_traffic``, ``test_short_core_resets_after_stop``,
+``test_short_rx_resets_in_traffic``, ``test_short_rx_resets_after_stop`` and
+``test_idle_rx_clock_one_edge_core_reset`` of the receiver, where the core is
+not ready for 4 to 12 cycles around each reset.
 
 The crossing FIFO's stress tests (``test_cdc_flops_reset_stress`` and
 ``test_cdc_ram_reset_stress``) run random reset episodes at each of four clock
@@ -1697,7 +1781,8 @@ In ``make ci`` the proofs run beside the other steps, and their report comes
 after the mutants'.
 
 Each harness starts the unit in reset, drives its inputs freely and lets
-either reset rise again in any cycle. The assumptions each one makes are
+either reset rise again in any cycle, except ``link_rx_relock``, which keeps
+``i_rst_n`` high after the start. The assumptions each one makes are
 listed in the table of proofs, and each is a rule of the unit's interface.
 Every property also has a concurrent twin in a checker of ``dv/sva/``, bound
 into every instance of the unit, so it runs under every bench that holds the
