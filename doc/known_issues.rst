@@ -104,6 +104,21 @@ Tests and checks
 * The twin of ``a_frame_in_order`` in the aligner's bound checker compares the
   frames out within a run only, because a timebase load can move the ticks
   back. A backward load fired it before.
+* The aligner bench's ``test_role_change_after_stop_in_add`` fails in both
+  simulators on ``a_no_add_outside_up_role``. The datapath is stopped while a
+  matched frame is being added, the local rows then come invalid with their
+  tick at 0, and the role is changed to single while stopped, with no core
+  reset. The add stage still holds the match of the cut frame, and it keeps it
+  while the tick stays at 0. Every frame out and every row with run agree with
+  the model, because the next run passes a frame boundary before its first row
+  with run. Whether the beamformer ever holds its tick at 0 after a stop has
+  not been traced. The specification has the schedule's tags run on while the
+  datapath is stopped (Starting and stopping), and with the tick at 0 the
+  upstream buffer discards nothing while stopped, which the top-level
+  ``test_link_upstream_discards_while_stopped`` checks at the ports. No top-level
+  or chain test changes the role after a run without a core reset. With the
+  tick running on, the match is held only for the rest of the cut frame (33
+  cycles in the bench), and no test changes the role that soon after a stop.
 * ``RX_FAULT_LAG`` (12 link cycles) is derived from the search model's bound
   of two cycles, the two link cycles of refill after a skip and the crossing
   into the core, and is not model-checked at the receiver's sizes. The

@@ -1015,6 +1015,82 @@ async def test_stop_at_readout_start(dut):
     assert later["CNT_UP_STALE"] == results[(ROLE_TAIL, 0)]["CNT_UP_STALE"] - 1
 
 
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def test_role_change_after_stop_in_add(dut):
+    """A stop while a matched frame is being added, then local rows that come invalid
+    with their tick at 0, and a change to the single role while stopped, with no core
+    reset. The first run is exact up to the stop, and a new run in the single role
+    passes its rows straight through and emits its frames local-only."""
+    bench = await started(dut, ROLE_MIDDLE, 1, seed=260)
+    start = begin(bench)
+    frames = frames_from(start, 3)
+    send_on_schedule(bench, frames)
+
+    # Stop on row 30 of the add of frame 1
+    stop = bench.readout_cycle(frames[1]) + 2 + 30
+    await bench.run_until(stop)
+    assert read(dut.add_match_r) == 1, "stimulus: frame 1 is not being added at the stop"
+    dut.i_running.value = 0
+
+    # The bench drives invalid rows as an all-zero tag, so their tick stays at 0
+    bench.valid = False
+    await bench.step()
+    bench.end_segment()
+    await bench.run_cycles(100)
+
+    # The first run up to the stop
+    emitted, _ = bench.check_against_model(bench.segments[0])
+    assert [frame.tick for frame in emitted] == frames[:1]
+    assert [matched(frame) for frame in emitted] == [1]
+    bench.check_hold(last_cycle=stop - 1)
+    names = {"o_up_match": "CNT_UP_MATCH", "o_up_missing": "CNT_UP_MISSING",
+             "o_up_stale": "CNT_UP_STALE", "o_up_full": "CNT_UP_FULL", "o_up_mode": "CNT_UP_MODE"}
+    _, counters = bench.reference(bench.segments[0], frames, stop=stop, idle_until=stop)
+    got = {event: bench.count(event, stop) for event in names}
+    want = {event: counters[name] for event, name in names.items()}
+    assert got == want, f"events up to the stop {got}, expected {want}"
+    _, stopped = bench.reference(bench.segments[0], frames, stop=stop, idle_until=bench.cycle)
+
+    # Single role while stopped, as one CTRL write sets it
+    change = bench.cycle + 1
+    dut._log.info("role change %d cycles after the stop, add_match_r %d", change - stop,
+                  read(dut.add_match_r))
+    dut.i_role.value = ROLE_SINGLE
+    dut.i_position.value = 0
+    bench.role, bench.position, bench.hold = ROLE_SINGLE, 0, 0
+    await bench.run_cycles(50)
+
+    # The next run, on the timebase that kept running through the stop
+    second = begin(bench, tick=bench.tick + bench.cycle - stop)
+    frames2 = frames_from(second, 3)
+    await run_frames(bench, second, 3)
+
+    # Rows without run have no value in the specification, and the add stage runs on
+    # into them up to the next frame boundary, so their values are compared from the
+    # start tick on only
+    first_run = bench.cycle_of(second) + ALIGN_LAT
+    bench.check_hold(first_cycle=bench.segments[-1].first_cycle, rows=False)
+    bench.check_hold(first_cycle=first_run)
+    changed = sum(1 for out in bench.outputs
+                  if change <= out.cycle < first_run and out.tag.valid and not np.array_equal(
+                      unpack_row(out.row), bench.rows[(out.cycle - ALIGN_LAT, out.tag.tick)]))
+    dut._log.info("%d rows without run changed on the way", changed)
+    after, counters = bench.check_against_model()
+    assert [frame.tick for frame in after] == frames2
+    assert [matched(frame) for frame in after] == [0] * len(frames2)
+
+    # Frame 2 stays queued through the stop. The tick at 0 holds the buffer's schedule
+    # as well, so it is discarded once the new run's ticks move on rather than while
+    # stopped, and the events are compared over the whole test.
+    got = {event: bench.count(event) for event in names}
+    want = {event: stopped[name] + counters[name] for event, name in names.items()}
+    assert got == want, f"events {got}, expected {want}"
+    dut._log.info("stale discards at cycles %s, the role change at %d",
+                  bench.event_cycles["o_up_stale"], change)
+    late = [cycle for cycle in bench.readouts if cycle >= change]
+    assert not late, f"readout starts at {late} in the single role"
+
+
 # Short core resets
 
 
