@@ -127,14 +127,13 @@ The design review and the tests that cover each of its cases are in
 ## Measured results
 
 Each figure names the make target that measured it. The CI figures come from
-one run of `.ci/run` on a clean clone of commit 757e37f with an empty home
-folder, on the machine's eight cores while a regression run of the top-level
-bench in the simulator used four of them. The commits after it change only
-documents. The regression figures are in Regression below.
+one run of `.ci/run` on a clean clone of commit c84bd19 with an empty home
+folder, held to two of the machine's eight cores. The commits after it change
+only documents. The regression figures are in Regression below.
 
 | Result | Figure | Target | Measured by |
 |---|---|---|---|
-| Tests: every unit bench in both simulators, the top-level and chain benches on Verilator with one test each in the simulator | 586 passed, 0 failed, and 2 known failures (the SK unit bench's `test_capture_timing` in both simulators, see the known issues) | all pass | `make test` |
+| Tests: every unit bench in both simulators, the top-level and chain benches on Verilator with one test each in the simulator | 660 passed, 0 failed, and 6 known failures in both simulators (the SK unit bench's `test_capture_timing`, the control unit bench's `test_epoch_arm_after_load` and the aligner bench's `test_role_change_after_stop_in_add`, see the known issues) | all pass | `make test` |
 | The model's own tests, against float64 statistics and the specification's cases | 132 passed | all pass | `make model-test` |
 | Throughput and exactness, single role, modes 0 to 3, 20,000 cycles | every frame bit-exact, input ready never low | bit-exact, nothing lost | `make test`, top-level `test_full_rate_bitexact` and `test_full_rate_mode1` to `test_full_rate_mode3` |
 | Throughput and exactness, chain of three (head, middle, tail) at positions 0 to 2, 20,000 cycles, random lane skew and jitter | every frame summed and bit-exact in modes 0 to 3, input ready never low on any chip | bit-exact, nothing lost | `make test`, chain `test_full_rate_mode0` and `test_full_rate_mode3`; `make regress`, chain `test_full_rate_mode1` and `test_full_rate_mode2` |
@@ -160,11 +159,12 @@ documents. The regression figures are in Regression below.
 | Throughput and exactness with SK flags changing, modes 0 to 3, both widths | every packet bit-exact, input ready never low | bit-exact, nothing lost | `make test`, top-level `test_sk_full_rate_mode0` to `test_sk_width4_full_rate_mode3` |
 | Accuracy with SK enabled and bounds that flag nothing | the figures of the accuracy rows above, both widths | within 1 dB and 0.1 dB | `make test`, top-level `test_sk_fractional_delay_accuracy`, `test_sk_beam_snr` and their 4-bit twins |
 | Chain of three with SK on and different antennas flagged on each chip, both widths | flags land on the same tick in every chip, the chain's output equals the sum of each chip alone | bit-exact | `make test`, chain `test_sk_chain_flags`, `test_sk_width4_chain_flags` |
+| Resets of one to four edges of each clock domain alone, in traffic and after a stop, in every unit bench, every role at the top level and every chip of the chain | no assertion fires, and every packet, link frame and counter after each reset is as the model gives | no assertion fires, outputs as specified | `make test`, top-level and chain `test_reset_edges.py`, and the short-reset tests of each unit bench (see the test plan) |
 | Crossing FIFO reset stress with synchronizer jitter, flops and RAM forms, at the chip's clock ratio and 2:1 both ways | about 3,250 resets a test on Verilator and 1,300 in the simulator, every word in order with none lost, repeated or unwritten | no word lost, repeated, reordered or taken in reset | `make test`, unit `wrappers` `test_cdc_flops_reset_stress`, `test_cdc_ram_reset_stress` |
 | Line coverage of the shipped RTL, every bench but the chain | 99.8% of 3,320 lines with the exclusions, 96.8% of 3,660 without | 90% in every file | `make coverage` |
 | Branch coverage of the shipped RTL, every bench but the chain | 99.9% of 1,029 branches with the exclusions, 99.0% of 1,116 without | 90% in every file | `make coverage` |
 | Functional cover points of the test plan | 225 of 225 bins hit | every bin hit | `make coverage` |
-| Proofs | 25 of 25 proved, 14 unbounded and 11 bounded (the crossing FIFO at 40 to 100 steps, see the test plan, and 12, 14 and 25 steps), 2,363 s of CPU on the loaded machine | every property of the test plan | `make formal` |
+| Proofs | 25 of 25 proved, 14 unbounded and 11 bounded (the crossing FIFO at 40 to 100 steps, see the test plan, and 12, 14 and 25 steps), 1,151 s of CPU on two cores | every property of the test plan | `make formal` |
 | Deliberate test bugs (mutants), the whole table of 66 rows | 62 killed, 2 proved equal to the product (rows 42 and 43), 2 surviving with waivers (cdc3 and cdc4) | every survivor killed by a test or proved equivalent, at most two waived, each with a reason | `make mutants-ci` |
 | Murphi states: aligner messages, aligner readout, receiver search | 1,877 and 698,121 (last run before this release, the aligner models are unchanged), and 722,219 for the receiver search with skipping lanes in 28 s | under five minutes | `make model`, receiver search `make build/model/link_rx_search.ok` |
 | Core clock at the slow corner, layout estimate by unit | meets 2,778 ps with 132 ps to spare in every unit, paths across unit borders not timed | met (routed slack by unit is the sign-off measure, see Layout) | `make synth` |
@@ -175,8 +175,8 @@ documents. The regression figures are in Regression below.
 | Layout by unit | every unit routes with no violation, has no negative slack at WC and BC, is proved equal to its RTL and passes gate level; every unit but the adder tree and the phasor was laid out on the RTL of this release with every crossing bounded by 2,560 ps (see Layout) | every unit routed, no DRC, no negative slack at WC and BC | `make pnr` |
 | Gate level of the chip with the 64 lane pairs at RTL, with the 4-bit input, on the RTL before this release's stop and epoch fixes: netlist of 1,666,927 cells and 335,427 flops | reset check from X in the simulator: all 23 control outputs known, 150 s, peak 12.8 GB | every control output known after reset from X | `make pnr-gate-top PNR_TOP_GATE_SECONDS=1200` |
 | Gate level of the chip with the 64 lane pairs at RTL, on commit 0b7e646: netlist of 1,697,911 cells and 335,278 flops, on Verilator with the cells as their Liberty functions | `test_full_rate_bitexact` passes, 314 frames bit-exact with the model, 1,404 s at 16 core cycles a second, peak 0.40 GB; model built in 51.7 minutes, largest process 4.97 GB | one bit-exact top-level test passes | `make pnr-gate-top` |
-| `make ci` on 8 cores | exit 0 in 2,154 s (35.9 minutes) on commit 757e37f, clean clone, empty home folder, with a simulator regression on four of the cores (the run before, f65e65b beside layouts on four cores, took 953 s) | about half an hour on 8 cores | `.ci/run` |
-| `make ci` on 2 cores, clean clone, empty home folder | exit 0 in 2,488 s (41.5 minutes) on commit 7201868, held to two cores while other work used the other six; 561 tests passed, 25 proofs, 66 mutant rows as on eight cores; not run again with the 25 tests added since | 60 minutes | `.ci/run` under `taskset` on two cores |
+| `make ci` on 8 cores | exit 0 in 2,154 s (35.9 minutes) on commit 757e37f, clean clone, empty home folder, with a simulator regression on four of the cores; not run again with the tests added since | about half an hour on 8 cores | `.ci/run` |
+| `make ci` on 2 cores, clean clone, empty home folder | exit 0 in 2,997 s (50.0 minutes) on commit c84bd19, held to two cores while other work used the other six; 660 tests passed, 25 proofs, 66 mutant rows | 60 minutes | `.ci/run` under `taskset` on two cores |
 
 The synthesis figures are by unit in the output of `make synth`, and the
 excerpts of the last full run, made with the SK unit, are kept with the
@@ -188,8 +188,9 @@ tools.
 as the table shows, and the chain bench in the simulator stops at the limit
 of 3,600 s that a run of a bench has, so with two or three parts it cannot
 finish the bench's tests. The top-level and chain parts ran on commit
-6054052, whose RTL is this release's. The later commits change the SK
-unit's bound checker and the aligner bench only.
+6054052, whose RTL differs from this release's only in assertions. The
+later commits change assertions, bound checkers and tests, and the tests
+that they add ran in the simulator as two rows below show.
 
 | Part | Result | Measured by |
 |---|---|---|
@@ -197,6 +198,8 @@ unit's bound checker and the aligner bench only.
 | The chain's full-rate runs held back from CI, modes 1 and 2 of both input widths, on Verilator | 4 passed, 398 s | `make test REGRESS=1 BENCH=chain SIM=verilator` with those four tests |
 | The top-level bench whole in the simulator, in four parts | 118 of the bench's 120 tests passed, 0 failed, `test_sk_largest_m_mode3` included. The fourth part reached the limit of 3,600 s before its last two tests (see the known issues), and those two, run apart, passed (48 s), so all 120 passed | `make test REGRESS=1 BENCH=top` with `SIM` set to the simulator, and the two tests with `COCOTB_TEST_FILTER` |
 | The SK unit bench whole in the simulator, with `test_random_long` | 9 passed, `test_random_long` included, and `test_capture_timing` failing as in CI (a known failure), 192 s of CPU | `make test REGRESS=1 BENCH=sk` with `SIM` set to the simulator |
+| The top-level tests of resets of one to four edges (`test_reset_edges.py`, 15 tests) in the simulator, on commit 72d35fe | 15 passed, 502 s of CPU | `make test BENCH=top` with `SIM` set to the simulator and those tests in `COCOTB_TEST_FILTER` |
+| The chain tests of resets of one to three edges (`test_reset_edges.py`, 5 tests) in the simulator, on commit c84bd19 | 5 passed, 606 s of CPU | `make test BENCH=chain` with `SIM` set to the simulator and those tests in `COCOTB_TEST_FILTER` |
 | The chain bench whole in the simulator | not run on this RTL; the last run, on the RTL before this round's mends, passed 16 of 36 tests and failed none before each of its three parts reached the limit of 3,600 s | `make test REGRESS=1 BENCH=chain` with `SIM` set to the simulator |
 
 ## Layout
@@ -230,7 +233,9 @@ with the settings of the config left as they were. The aligner, the receiver
 and the transmitter were laid out at commit 2e93dc1, three at once with
 `PNR_CORES=2 PNR_THREADS=2`, and the other units at 1db9162. The RTL of the
 release differs from those commits only in assertions, which are not
-synthesized. Every row is a full run of `make pnr`, and no ECO or metal
+synthesized. `make synth` wrote the same netlist of the whole chip, byte for
+byte, from the RTL of this release (commit 72d35fe) as from commit 9901327,
+the last before the latest assertion changes. Every row is a full run of `make pnr`, and no ECO or metal
 change was applied to any layout. The adder tree and the phasor keep their runs on the RTL of
 release 1.0, whose logic is unchanged. Slacks are in ps at the WC and BC
 corners, and times are wall seconds of synthesis, layout, equivalence and
