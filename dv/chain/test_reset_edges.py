@@ -1,6 +1,5 @@
 """Core and link resets of one to three clock edges of one chip of the chain."""
 
-import os
 from types import SimpleNamespace
 
 import cocotb
@@ -9,25 +8,18 @@ from cocotb.triggers import Event, RisingEdge
 from chain_env import (CHIPS, ROLE_NAMES, SLACK, FrameWatch, chain_test, check_sent_frames, chip_settings,
                        compare_frames, match_options, rejoin, send_traffic)
 from ngp_ctrl_write import busy_phases, clear_tb, write_ctrl_at
-from ngp_env import (REGS, LowEdges, aligner_out_lag, check_counters, check_stream, random_bank, read_counters,
-                     tx_reset_drops)
+from ngp_env import (REGS, LowEdges, aligner_out_lag, check_counters, check_stream, chosen_cases, random_bank,
+                     read_counters, tx_reset_drops)
 from ngp_sk import Handshakes
 from test_idle_clocks import COUNTERS, together
 from test_resets import link_losses, order_check, pulse
-
-# A designer picks one case of a test by its name
-CASE = os.environ.get("NGP_RESET_CASE") or None
 
 INPUT_COUNTERS = ["CNT_IN_LATE", "CNT_IN_EARLY", "CNT_IN_TS"]
 RX_COUNTERS = ["CNT_RX_CRC", "CNT_RX_ALIGN", "CNT_RX_LANE_OVF"]
 
 
-def selected(cases):
-    if CASE is None:
-        return cases
-    chosen = [case for case in cases if case.name == CASE]
-    assert chosen, f"NGP_RESET_CASE {CASE} names none of {[case.name for case in cases]}"
-    return chosen
+def case_name(case):
+    return case.name
 
 
 def case(name, **fields):
@@ -125,7 +117,7 @@ async def core_resets_in_run(bench, mode, edges=1):
     banks = [random_bank(rng) for _ in range(CHIPS)]
     runs = await bench.bring_up(configs, banks, int(rng.integers(1 << 32, 1 << 40)))
     t_start = runs[0].t_start
-    cases = selected([case(ROLE_NAMES[index], index=index) for index in range(CHIPS)])
+    cases = chosen_cases([case(ROLE_NAMES[index], index=index) for index in range(CHIPS)], case_name)
     horizon = t_start + 5500 * len(cases) + 64 * 16
     send_traffic(bench, runs, horizon + SLACK, rng)
 
@@ -261,7 +253,7 @@ async def stop_and_reset(bench, run, index, offset, edges):
 
 async def resets_after_stop(bench, cases):
     bench.probing = False
-    cases = selected(cases)
+    cases = chosen_cases(cases, case_name)
     run = await chain_run(bench, cases[0].mode)
     for step, chosen in enumerate(cases):
         await stop_and_reset(bench, run, chosen.index, chosen.offset, chosen.edges)
@@ -317,8 +309,8 @@ async def test_one_edge_link_resets(bench):
     banks = [random_bank(rng) for _ in range(CHIPS)]
     runs = await bench.bring_up(configs, banks, int(rng.integers(1 << 32, 1 << 40)))
     t_start = runs[0].t_start
-    cases = selected([case("middle-rx", index=1, domain="rx"), case("tail-rx", index=2, domain="rx"),
-                      case("head-tx", index=0, domain="tx"), case("middle-tx", index=1, domain="tx")])
+    cases = chosen_cases([case("middle-rx", index=1, domain="rx"), case("tail-rx", index=2, domain="rx"),
+                          case("head-tx", index=0, domain="tx"), case("middle-tx", index=1, domain="tx")], case_name)
     last = t_start + 64 * (LINK_SPACING * len(cases) + 8)
     send_traffic(bench, runs, last + 64 + SLACK, rng)
     drops_before = [await bench.chips[index].read(REGS.CNT_TX_DROP) for index in (0, 1)]

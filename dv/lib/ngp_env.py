@@ -686,6 +686,18 @@ class LowEdges:
         self.task.cancel()
 
 
+def chosen_cases(cases, label=lambda case: case.label):
+    """The cases of a test, or those that NGP_RESET_CASE names (labels separated by commas)."""
+    names = os.environ.get("NGP_RESET_CASE")
+    if not names:
+        return cases
+    wanted = [name.strip() for name in names.split(",")]
+    picked = [case for case in cases if label(case) in wanted]
+    assert picked, f"NGP_RESET_CASE={names} names no case of this test, whose cases are " \
+                   f"{', '.join(label(case) for case in cases)}"
+    return picked
+
+
 def tuser_bits(dut):
     """Width of the TUSER port: 96, or 80 on a bench that has not grown it yet."""
     try:

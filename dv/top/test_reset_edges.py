@@ -1,6 +1,5 @@
 """Resets of one to four clock edges in each domain, while rows or frames are in flight."""
 
-import os
 from dataclasses import dataclass
 from types import SimpleNamespace
 
@@ -9,8 +8,8 @@ import numpy as np
 from cocotb.triggers import SimTimeoutError, with_timeout
 
 from ngp_env import (ANTENNAS, CORE_PERIOD_PS, NARROW_ANTENNAS, REGS, TX_RESTART_CYCLES, Config, LowEdges,
-                     check_counters, check_stream, random_bank, random_coefs, random_samples, random_scales, read_counters,
-                     register_table, soft, stream, tx_reset_drops)
+                     check_counters, check_stream, chosen_cases, random_bank, random_coefs, random_samples,
+                     random_scales, read_counters, register_table, soft, stream, tx_reset_drops)
 from ngp_model import link
 from ngp_model.chip import COUNTER_NAMES, ROLE_HEAD, ROLE_MIDDLE, ROLE_SINGLE, ROLE_TAIL
 from ngp_runs import chip_model
@@ -39,18 +38,6 @@ class Case:
     mode: int = 0
     width: int = 8
     offset: int = 0
-
-
-def chosen(cases):
-    """The cases of a test, or those named in NGP_RESET_CASE (labels separated by commas)."""
-    names = os.environ.get("NGP_RESET_CASE")
-    if not names:
-        return cases
-    wanted = [name.strip() for name in names.split(",")]
-    picked = [case for case in cases if case.label in wanted]
-    assert picked, f"NGP_RESET_CASE={names} names no case of this test, whose cases are " \
-                   f"{', '.join(case.label for case in cases)}"
-    return picked
 
 
 def random_config(rng, role, position, mode, width=8, **options):
@@ -184,7 +171,7 @@ async def resets_after_stop(bench, cases):
     rng = bench.rng
     handshakes = Handshakes(bench)
     load = int(rng.integers(0, 1 << 40))
-    for case in chosen(cases):
+    for case in chosen_cases(cases):
         config = random_config(rng, ROLE_SINGLE, 0, 0)
         run, last = await start_run(bench, config, load, 3)
         await wait_frames(bench, run, last)
@@ -210,7 +197,7 @@ async def resets_in_run(bench, cases):
     rng = bench.rng
     handshakes = Handshakes(bench)
     load = int(rng.integers(0, 1 << 40))
-    for case in chosen(cases):
+    for case in chosen_cases(cases):
         config = random_config(rng, ROLE_SINGLE, 0, case.mode, case.width)
         run, last = await start_run(bench, config, load, RESET_FRAME + 4)
         reset_tb = run.t_start + 64 * RESET_FRAME + ALIGNER_OUT_LAG + int(rng.integers(8, 56))
@@ -284,7 +271,7 @@ async def core_resets_with_link(bench, role, cases):
     position = link_position(role)
     side = RunLink(bench, position, channel=False).start()
     load = int(rng.integers(1 << 32, 1 << 36))
-    for case in chosen(cases):
+    for case in chosen_cases(cases):
         config = random_config(rng, role, position, case.mode)
         run, last = await link_run(bench, side, config, load, RESET_FRAME + 4)
         reset_tb = run.t_start + 64 * RESET_FRAME + config.hold + ALIGNER_OUT_LAG + int(rng.integers(8, 56))
