@@ -177,17 +177,21 @@ class Bench:
         dut = self.dut
         if clock:
             Clock(dut.i_clk, CORE_PERIOD_PS, unit="ps").start()
+        self.drive_reset_inputs()
+        dut.i_rst_n.value = 0
+        for _ in range(4):
+            await FallingEdge(dut.i_clk)
+        dut.i_rst_n.value = 1
+        self.tb = timebase
+
+    def drive_reset_inputs(self):
+        """The inputs as the control unit and the ingest leave them at reset, with the bench's width."""
         for name in ("i_tag", "i_data", "i_capture_req", "i_running", "i_epoch_pending"):
             self.drive(name, 0)
         self.drive("i_width", self.width)
         self.drive("i_ctrl_active", pack_ctrl(self.ctrl_active))
         self.drive("i_ctrl_shadow", pack_ctrl(self.ctrl_shadow))
         self.drive("i_bounds", pack_bounds(sk.Bounds()))
-        dut.i_rst_n.value = 0
-        for _ in range(4):
-            await FallingEdge(dut.i_clk)
-        dut.i_rst_n.value = 1
-        self.tb = timebase
 
     def set_ctrl(self, enable, m):
         """SK_CTRL while the timebase is not running or between epochs, active and shadow."""
@@ -810,12 +814,7 @@ async def short_reset(bench, edges, seed):
         assert not read(dut.o_capture) >> CAP_DONE & 1
     after = Bench(dut, seed)
     after.width = bench.width
-    for name in ("i_tag", "i_data", "i_capture_req", "i_running", "i_epoch_pending"):
-        after.drive(name, 0)
-    after.drive("i_width", after.width)
-    after.drive("i_ctrl_active", pack_ctrl(after.ctrl_active))
-    after.drive("i_ctrl_shadow", pack_ctrl(after.ctrl_shadow))
-    after.drive("i_bounds", pack_bounds(sk.Bounds()))
+    after.drive_reset_inputs()
     dut.i_rst_n.value = 1
     after.tb = bench.tb + 1
     return after
